@@ -126,8 +126,13 @@ package hs_pkg;
   localparam int unsigned TRAIN_DELAY_K   = 16;
 
   // Leader sets
+`ifdef HS_CFG_FORMAL
+  localparam int unsigned LEADERS_RESET   = 2;
+  localparam int unsigned LEADERS_MIN     = 1;
+`else
   localparam int unsigned LEADERS_RESET   = 32;
   localparam int unsigned LEADERS_MIN     = 8;
+`endif
   localparam int unsigned LEADER_CNT_W    = SET_W + 1;
   localparam int unsigned SCORE_W         = 64;
 
@@ -138,6 +143,9 @@ package hs_pkg;
 
   // Error log sources: tag pipeline, data array, MSHR file, eviction
   localparam int unsigned ERR_SOURCES     = 4;
+
+  // Write response sources: tag banks 0 and 1, data array, MSHR file
+  localparam int unsigned BRESP_SOURCES   = 4;
 
   // Sampler ways of each policy
   function automatic int unsigned sampler_ways(int unsigned policy);
@@ -256,7 +264,8 @@ package hs_pkg;
     DACT_READ     = 3'd1,  // beats to RDB rows
     DACT_WRITE    = 3'd2,  // WDB slot into the line, read-modify-write below a row
     DACT_AROUND   = 3'd3,  // WDB slot copied into a write-around WBB entry
-    DACT_INVAL    = 3'd4   // nothing to move; keeps bank order for maintenance
+    DACT_INVAL    = 3'd4,  // nothing to move; keeps bank order for maintenance
+    DACT_ERROR    = 3'd5   // SLVERR beats to the RDB rows, no array access
   } hs_dact_e;
 
   typedef struct packed {
@@ -341,7 +350,8 @@ package hs_pkg;
     logic                      around;
   } hs_wbb_alloc_t;
 
-  // Write response from a commit to the ingress
+  // Write response to the ingress. The slot's data is no longer needed once
+  // its response is given.
   typedef struct packed {
     hs_wslot_t                 slot;
     hs_resp_e                  resp;
