@@ -1,0 +1,639 @@
+// Register file unit test, checked against the C register header
+
+module tb;
+  timeunit 1ns; timeprecision 1ps;
+  import hs_pkg::*;
+
+  `include "hs_llc_regs_hdr.svh"
+
+  localparam realtime CLK_PERIOD = 2.6ns;
+
+  logic                            clk;
+  logic                            rst_n;
+  logic                            psel;
+  logic                            penable;
+  logic                            pwrite;
+  logic        [   APB_ADDR_W-1:0] paddr;
+  logic        [   APB_DATA_W-1:0] pwdata;
+  logic        [ APB_DATA_W/8-1:0] pstrb;
+  logic                            pready;
+  logic        [   APB_DATA_W-1:0] prdata;
+  logic                            pslverr;
+  hs_cfg_t                         cfg;
+  logic                            drain_req;
+  logic                            drain_idle;
+  logic                            idle_enable;
+  logic                            init_done;
+  logic        [NUM_TAG_BANKS-1:0] commit_valid;
+  hs_commit_t  [NUM_TAG_BANKS-1:0] commit;
+  logic        [  ERR_SOURCES-1:0] err_valid;
+  hs_err_evt_t [  ERR_SOURCES-1:0] err;
+  logic                            irq;
+
+  int                              failures;
+
+  hs_regs u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .psel_i          (psel),
+    .penable_i       (penable),
+    .pwrite_i        (pwrite),
+    .paddr_i         (paddr),
+    .pwdata_i        (pwdata),
+    .pstrb_i         (pstrb),
+    .pprot_i         (3'b000),
+    .pready_o        (pready),
+    .prdata_o        (prdata),
+    .pslverr_o       (pslverr),
+    .cfg_o           (cfg),
+    .cfg_drain_req_o (drain_req),
+    .cfg_drain_idle_i(drain_idle),
+    .init_done_i     (init_done),
+    .commit_valid_i  (commit_valid),
+    .commit_i        (commit),
+    .err_valid_i     (err_valid),
+    .err_i           (err),
+    .irq_o           (irq)
+  );
+
+  // The pipeline stand-in reports idle whenever the test allows it
+  assign drain_idle = drain_req && idle_enable;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  // Checking
+  task automatic check(string what, logic [31:0] got, logic [31:0] expected);
+    if (got !== expected) begin
+      $error("%s: got 0x%08h, expected 0x%08h", what, got, expected);
+      failures++;
+    end
+  endtask
+
+  // APB transfers, driven on the falling edge
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] data, input logic [3:0] strb,
+                            output logic [31:0] rdata, output logic slverr);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    if (pready !== 1'b1) begin
+      $error("PREADY low in the access phase");
+      failures++;
+    end
+    rdata  = prdata;
+    slverr = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  task automatic write_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [31:0] unused_data;
+    logic        slverr;
+    apb_access(1'b1, addr, data, strb, unused_data, slverr);
+    check($sformatf("PSLVERR of write 0x%03h", addr), 32'(slverr), 32'd0);
+  endtask
+
+  task automatic read_reg(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    logic slverr;
+    apb_access(1'b0, addr, '0, '0, data, slverr);
+    check($sformatf("PSLVERR of read 0x%03h", addr), 32'(slverr), 32'd0);
+  endtask
+
+  task automatic expect_reg(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected);
+    logic [31:0] data;
+    read_reg(addr, data);
+    check($sformatf("register 0x%03h", addr), data, expected);
+  endtask
+
+  task automatic expect_slverr(logic write, logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] data;
+    logic        slverr;
+    apb_access(write, addr, 32'hFFFF_FFFF, 4'hF, data, slverr);
+    check($sformatf("PSLVERR at 0x%03h", addr), 32'(slverr), 32'd1);
+    check($sformatf("read data at 0x%03h", addr), data, 32'd0);
+  endtask
+
+  task automatic wait_drain();
+    @(negedge clk);
+    idle_enable = 1'b1;
+    do @(negedge clk); while (drain_req);
+    @(negedge clk);
+    idle_enable = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    #(CLK_PERIOD / 3);
+    rst_n = 1'b0;
+    #(CLK_PERIOD * 2);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Commit record stimulus
+  function automatic hs_commit_t make_commit(hs_op_e op, logic predicted, hs_outcome_e outcome,
+                                             logic victim_dirty, hs_resp_e resp);
+    hs_commit_t rec;
+    rec              = '0;
+    rec.op           = op;
+    rec.predicted    = predicted;
+    rec.outcome      = outcome;
+    rec.victim_valid = victim_dirty;
+    rec.victim_dirty = victim_dirty;
+    rec.resp         = resp;
+    return rec;
+  endfunction
+
+  task automatic drive_commit(hs_commit_t bank0, logic valid0, hs_commit_t bank1, logic valid1);
+    @(negedge clk);
+    commit_valid = {valid1, valid0};
+    commit[0]    = bank0;
+    commit[1]    = bank1;
+    @(negedge clk);
+    commit_valid = '0;
+  endtask
+
+  function automatic logic [APB_ADDR_W-1:0] policy_reg(int unsigned policy, logic [31:0] offset);
+    return APB_ADDR_W'(offset + policy * H_POLICY_STRIDE);
+  endfunction
+
+  function automatic logic [31:0] sext13(hs_yout_t value);
+    return 32'(signed'(value));
+  endfunction
+
+  // Reset values of every register
+  task automatic check_reset_values();
+    logic [31:0] feat_reset[H_POL_FEATURES];
+    logic [31:0] pi_hit_reset[4];
+    logic [31:0] pi_ins_reset[3];
+    logic [31:0] sample_reset[H_MAX_POLICIES];
+    feat_reset = '{
+        H_FEAT0_RESET,
+        H_FEAT1_RESET,
+        H_FEAT2_RESET,
+        H_FEAT3_RESET,
+        H_FEAT4_RESET,
+        H_FEAT5_RESET,
+        H_FEAT6_RESET,
+        H_FEAT7_RESET,
+        H_FEAT8_RESET,
+        H_FEAT9_RESET
+    };
+    pi_hit_reset = '{H_PI_HIT0_RESET, H_PI_HIT1_RESET, H_PI_HIT2_RESET, H_PI_HIT3_RESET};
+    pi_ins_reset = '{H_PI_INS0_RESET, H_PI_INS1_RESET, H_PI_INS2_RESET};
+    sample_reset = '{
+        H_SAMPLE_OFFSET0_RESET,
+        H_SAMPLE_OFFSET1_RESET,
+        H_SAMPLE_OFFSET2_RESET,
+        H_SAMPLE_OFFSET3_RESET
+    };
+
+    expect_reg(APB_ADDR_W'(H_ID), H_ID_RESET);
+    expect_reg(APB_ADDR_W'(H_VERSION), H_VERSION_RESET);
+`ifndef HS_CFG_PNR
+`ifndef HS_CFG_FORMAL
+    expect_reg(APB_ADDR_W'(H_BUILD), H_BUILD_RESET);
+    for (int p = 0; p < H_MAX_POLICIES; p++) begin
+      expect_reg(APB_ADDR_W'(H_LEADERS_0 + 4 * p), p < NUM_POLICIES ? H_LEADERS_RESET : 0);
+    end
+    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), H_LEADERS_MIN_RESET);
+`endif
+`endif
+    expect_reg(APB_ADDR_W'(H_CTRL), H_CTRL_RESET);
+    expect_reg(APB_ADDR_W'(H_STATUS), init_done ? H_STATUS_INIT_DONE : 0);
+    expect_reg(APB_ADDR_W'(H_EPOCH), H_EPOCH_RESET);
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_STATUS_RESET);
+    expect_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_ENABLE_RESET);
+    expect_reg(APB_ADDR_W'(H_CNT_CLEAR), 0);
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 0);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), 0);
+    expect_reg(APB_ADDR_W'(H_ERR_INFO), 0);
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), 0);
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_HI), 0);
+    for (int n = 0; n < H_PART_COUNT; n++) begin
+      expect_reg(APB_ADDR_W'(H_PART_MASK_0 + n * H_PART_MASK_STRIDE),
+                 H_PART_MASK_RESET & ((32'd1 << NUM_WAYS) - 1));
+    end
+    for (int n = 1; n < H_CNT_COUNT; n++) begin
+      expect_reg(APB_ADDR_W'(H_CNT_LO_0 + n * H_CNT_STRIDE), 0);
+      expect_reg(APB_ADDR_W'(H_CNT_HI_0 + n * H_CNT_STRIDE), 0);
+    end
+
+    for (int p = 0; p < H_MAX_POLICIES; p++) begin
+      bit built;
+      built = (p < NUM_POLICIES);
+      for (int f = 0; f < H_POL_FEATURES; f++) begin
+        expect_reg(policy_reg(p, H_POL_FEAT_0 + 4 * f), built ? feat_reset[f] : 0);
+      end
+      expect_reg(policy_reg(p, H_POL_PC_TABLES), built ? H_PC_TABLES_RESET : 0);
+      expect_reg(policy_reg(p, H_POL_T_BYPASS), built ? H_T_BYPASS_RESET : 0);
+      expect_reg(policy_reg(p, H_POL_T_REVIVE), built ? H_T_REVIVE_RESET : 0);
+      expect_reg(policy_reg(p, H_POL_THETA), built ? H_THETA_RESET : 0);
+      expect_reg(policy_reg(p, H_POL_F_INSERT), built ? H_F_INSERT_RESET : 0);
+      for (int i = 0; i < 4; i++) begin
+        expect_reg(policy_reg(p, H_POL_PI_HIT_0 + 4 * i), built ? pi_hit_reset[i] : 0);
+      end
+      expect_reg(policy_reg(p, H_POL_TAU_HIT), built ? H_TAU_HIT_RESET : 0);
+      for (int i = 0; i < 3; i++) begin
+        expect_reg(policy_reg(p, H_POL_PI_INS_0 + 4 * i), built ? pi_ins_reset[i] : 0);
+      end
+      expect_reg(policy_reg(p, H_POL_TAU_INS), built ? H_TAU_INS_RESET : 0);
+      expect_reg(policy_reg(p, H_POL_SAMPLE_OFFSET), built ? sample_reset[p] : 0);
+    end
+
+    // Live copy after reset, decoded field by field
+    check("live force_lru", 32'(cfg.force_lru), H_CTRL_RESET & H_CTRL_FORCE_LRU);
+    check("live epoch", cfg.epoch, H_EPOCH_RESET);
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      check("live partition mask", 32'(cfg.part_mask[n]),
+            H_PART_MASK_RESET & ((32'd1 << NUM_WAYS) - 1));
+    end
+    for (int p = 0; p < NUM_POLICIES; p++) begin
+      for (int f = 0; f < H_POL_FEATURES; f++) begin
+        check("live kind", 32'(cfg.policy[p].feat[f].kind),
+              (feat_reset[f] >> H_FEAT_KIND_SHIFT) & 32'h7);
+        check("live assoc", 32'(cfg.policy[p].feat[f].assoc),
+              (feat_reset[f] >> H_FEAT_ASSOC_SHIFT) & 32'h3F);
+        check("live shift", 32'(cfg.policy[p].feat[f].shift),
+              (feat_reset[f] >> H_FEAT_SHIFT_SHIFT) & 32'hF);
+        check("live hist", 32'(cfg.policy[p].feat[f].hist),
+              (feat_reset[f] >> H_FEAT_HIST_SHIFT) & 32'hF);
+        check("live xor", 32'(cfg.policy[p].feat[f].xor_pc),
+              (feat_reset[f] >> H_FEAT_XOR_SHIFT) & 32'h1);
+      end
+      check("live pc_tables_en", 32'(cfg.policy[p].pc_tables_en), H_PC_TABLES_RESET);
+      check("live t_bypass", sext13(cfg.policy[p].t_bypass), H_T_BYPASS_RESET);
+      check("live t_revive", sext13(cfg.policy[p].t_revive), H_T_REVIVE_RESET);
+      check("live theta", sext13(cfg.policy[p].theta), H_THETA_RESET);
+      check("live f_insert", sext13(cfg.policy[p].f_insert), H_F_INSERT_RESET);
+      for (int i = 0; i < 4; i++) begin
+        check("live pi_hit", sext13(cfg.policy[p].pi_hit[i]), pi_hit_reset[i]);
+      end
+      for (int i = 0; i < 3; i++) begin
+        check("live pi_ins", sext13(cfg.policy[p].pi_ins[i]), pi_ins_reset[i]);
+        check("live tau_hit", 32'(cfg.policy[p].tau_hit[i]),
+              (H_TAU_HIT_RESET >> (8 * i)) & H_TAU_MASK);
+        check("live tau_ins", 32'(cfg.policy[p].tau_ins[i]),
+              (H_TAU_INS_RESET >> (8 * i)) & H_TAU_MASK);
+      end
+      check("live sample_offset", 32'(cfg.policy[p].sample_offset), sample_reset[p]);
+    end
+  endtask
+
+  // Shadow registers, drains and the epoch
+  task automatic check_drain();
+    logic        slverr;
+    logic [31:0] epoch;
+
+    read_reg(APB_ADDR_W'(H_EPOCH), epoch);
+
+    // One write, held until the pipeline reports idle
+    write_reg(policy_reg(0, H_POL_T_BYPASS), 32'hFFFF_FFFB);
+    expect_reg(policy_reg(0, H_POL_T_BYPASS), 32'hFFFF_FFFB);
+    expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE | H_STATUS_DRAIN);
+    repeat (5) @(negedge clk);
+    check("drain request", 32'(drain_req), 1);
+    check("live t_bypass before the drain", sext13(cfg.policy[0].t_bypass), H_T_BYPASS_RESET);
+    wait_drain();
+    check("live t_bypass after the drain", sext13(cfg.policy[0].t_bypass), 32'hFFFF_FFFB);
+    expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 1);
+    expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE);
+
+    // Several writes go live together in one epoch
+    write_reg(APB_ADDR_W'(H_PART_MASK_0 + 3 * H_PART_MASK_STRIDE), 32'h0000_00F0);
+    write_reg(APB_ADDR_W'(H_CTRL), H_CTRL_FORCE_LRU);
+    write_reg(policy_reg(0, H_POL_TAU_HIT), 32'h001F_1410);
+    check("live force_lru before the drain", 32'(cfg.force_lru), 0);
+    wait_drain();
+    check("live force_lru", 32'(cfg.force_lru), 1);
+    check("live partition mask 3", 32'(cfg.part_mask[3]),
+          32'h0000_00F0 & ((32'd1 << NUM_WAYS) - 1));
+    check("live tau_hit 1", 32'(cfg.policy[0].tau_hit[0]), 32'd16);
+    check("live tau_hit 2", 32'(cfg.policy[0].tau_hit[1]), 32'd20);
+    check("live tau_hit 3", 32'(cfg.policy[0].tau_hit[2]), 32'd31);
+    expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 2);
+    expect_reg(policy_reg(0, H_POL_TAU_HIT), 32'h001F_1410);
+
+    // A write in the cycle of the copy waits for the next drain
+    write_reg(policy_reg(0, H_POL_THETA), 32'd10);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = policy_reg(0, H_POL_F_INSERT);
+    pwdata  = 32'd5;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable     = 1'b1;
+    idle_enable = 1'b1;
+    slverr      = pslverr;
+    @(negedge clk);
+    psel        = 1'b0;
+    penable     = 1'b0;
+    idle_enable = 1'b0;
+    check("PSLVERR of the write in the copy cycle", 32'(slverr), 0);
+    check("live theta after the first copy", sext13(cfg.policy[0].theta), 32'd10);
+    check("live f_insert after the first copy", sext13(cfg.policy[0].f_insert), H_F_INSERT_RESET);
+    check("drain after the first copy", 32'(drain_req), 1);
+    expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 3);
+    wait_drain();
+    check("live f_insert after the second copy", sext13(cfg.policy[0].f_insert), 32'd5);
+    expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 4);
+
+    // Byte strobes and the unused feature kind
+    write_reg(policy_reg(0, H_POL_FEAT_0), 32'hFFFF_FFFF, 4'b0001);
+    expect_reg(policy_reg(0, H_POL_FEAT_0), (H_FEAT0_RESET & 32'hFFFF_FF00) | 32'd5);
+    write_reg(policy_reg(0, H_POL_SAMPLE_OFFSET), 32'hFFFF_FFFF);
+    expect_reg(policy_reg(0, H_POL_SAMPLE_OFFSET), (32'd1 << SET_W) - 1);
+    write_reg(policy_reg(0, H_POL_PI_INS_0 + 8), 32'h0000_1000);
+    expect_reg(policy_reg(0, H_POL_PI_INS_0 + 8), 32'hFFFF_F000);
+    wait_drain();
+    check("live kind 7", 32'(cfg.policy[0].feat[0].kind), 32'(FEAT_BIAS));
+    check("live pi_ins 2", sext13(cfg.policy[0].pi_ins[2]), 32'hFFFF_F000);
+
+    // Unbuilt policy blocks ignore writes and start no drain
+    for (int p = NUM_POLICIES; p < H_MAX_POLICIES; p++) begin
+      write_reg(policy_reg(p, H_POL_THETA), 32'd7);
+      expect_reg(policy_reg(p, H_POL_THETA), 0);
+      check("drain after an unbuilt policy write", 32'(drain_req), 0);
+    end
+
+    // Unmapped and misaligned addresses
+    expect_slverr(1'b0, 12'h00C);
+    expect_slverr(1'b0, 12'h038);
+    expect_slverr(1'b0, 12'h054);
+    expect_slverr(1'b0, 12'h0C0);
+    expect_slverr(1'b0, APB_ADDR_W'(H_CNT_LO_0 + H_CNT_COUNT * H_CNT_STRIDE));
+    expect_slverr(1'b0, 12'h200);
+    expect_slverr(1'b0, policy_reg(0, H_POL_SAMPLE_OFFSET + 4));
+    expect_slverr(1'b0, APB_ADDR_W'(H_CTRL + 1));
+    expect_slverr(1'b0, 12'h800);
+    expect_slverr(1'b1, policy_reg(0, H_POL_SAMPLE_OFFSET + 4));
+    expect_slverr(1'b1, APB_ADDR_W'(policy_reg(0, H_POL_THETA) + 2));
+    check("drain after unmapped writes", 32'(drain_req), 0);
+    expect_reg(policy_reg(0, H_POL_THETA), 32'd10);
+
+    // Read-only registers ignore writes
+    write_reg(APB_ADDR_W'(H_ID), 32'h0);
+    expect_reg(APB_ADDR_W'(H_ID), H_ID_RESET);
+    write_reg(APB_ADDR_W'(H_EPOCH), 32'h0);
+    expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 5);
+  endtask
+
+  // Event counters
+  task automatic expect_counter(int unsigned index, logic [31:0] expected);
+    expect_reg(APB_ADDR_W'(H_CNT_LO_0 + index * H_CNT_STRIDE), expected);
+    expect_reg(APB_ADDR_W'(H_CNT_HI_0 + index * H_CNT_STRIDE), 0);
+  endtask
+
+  task automatic check_counters();
+    hs_commit_t pred_hit;
+    hs_commit_t pred_miss_dirty;
+    hs_commit_t pred_bypass;
+    hs_commit_t pred_noalloc;
+    hs_commit_t pred_error;
+    hs_commit_t write_hit;
+    hs_commit_t write_miss_dirty;
+    hs_commit_t write_around;
+    hs_commit_t fill_inval;
+    logic [31:0] first;
+    logic [31:0] second;
+
+    pred_hit         = make_commit(OP_READ, 1'b1, OUT_HIT, 1'b0, RESP_OKAY);
+    pred_miss_dirty  = make_commit(OP_READ, 1'b1, OUT_MISS, 1'b1, RESP_OKAY);
+    pred_bypass      = make_commit(OP_READ, 1'b1, OUT_BYPASS, 1'b0, RESP_OKAY);
+    pred_noalloc     = make_commit(OP_READ, 1'b1, OUT_NOALLOC, 1'b0, RESP_OKAY);
+    pred_error       = make_commit(OP_READ, 1'b1, OUT_NOALLOC, 1'b0, RESP_SLVERR);
+    write_hit        = make_commit(OP_WRITE, 1'b0, OUT_HIT, 1'b0, RESP_OKAY);
+    write_miss_dirty = make_commit(OP_WRITE, 1'b0, OUT_MISS, 1'b1, RESP_OKAY);
+    write_around     = make_commit(OP_WRITE, 1'b0, OUT_NOALLOC, 1'b0, RESP_OKAY);
+    fill_inval       = make_commit(OP_FILL_INVAL, 1'b0, OUT_MISS, 1'b1, RESP_OKAY);
+
+    write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
+    drive_commit(pred_hit, 1'b1, write_miss_dirty, 1'b1);
+    drive_commit(pred_hit, 1'b1, write_miss_dirty, 1'b1);
+    drive_commit(pred_hit, 1'b1, pred_miss_dirty, 1'b1);
+    drive_commit(write_around, 1'b1, pred_error, 1'b1);
+    drive_commit(pred_bypass, 1'b1, write_hit, 1'b1);
+    drive_commit(pred_noalloc, 1'b1, write_hit, 1'b0);
+    drive_commit(fill_inval, 1'b1, write_hit, 1'b1);
+    repeat (3) @(negedge clk);
+
+    expect_counter(H_CNT_PRED_HIT, 3);
+    expect_counter(H_CNT_PRED_MISS, 1);
+    expect_counter(H_CNT_PRED_BYPASS, 1);
+    expect_counter(H_CNT_PRED_NOALLOC, 1);
+    expect_counter(H_CNT_WRITE_HIT, 2);
+    expect_counter(H_CNT_WRITE_MISS, 2);
+    expect_counter(H_CNT_WRITE_AROUND, 1);
+    expect_counter(H_CNT_DIRTY_VICTIM, 3);
+    expect_counter(H_CNT_WRITEBACK, 4);
+    expect_counter(H_CNT_ERROR_RESP, 1);
+    expect_counter(H_CNT_FILL_INVAL, 1);
+
+    read_reg(APB_ADDR_W'(H_CNT_LO_0 + H_CNT_CYCLES * H_CNT_STRIDE), first);
+    read_reg(APB_ADDR_W'(H_CNT_LO_0 + H_CNT_CYCLES * H_CNT_STRIDE), second);
+    check("cycles between two reads", second - first, 3);
+
+    // A commit in the clearing write's access phase counts, one in its
+    // setup phase does not
+    @(negedge clk);
+    psel         = 1'b1;
+    penable      = 1'b0;
+    pwrite       = 1'b1;
+    paddr        = APB_ADDR_W'(H_CNT_CLEAR);
+    pwdata       = H_CNT_CLEAR_ALL;
+    pstrb        = 4'hF;
+    commit_valid = 2'b01;
+    commit[0]    = pred_hit;
+    @(negedge clk);
+    penable      = 1'b1;
+    commit_valid = 2'b10;
+    commit[1]    = write_hit;
+    @(negedge clk);
+    psel         = 1'b0;
+    penable      = 1'b0;
+    commit_valid = 2'b00;
+    repeat (3) @(negedge clk);
+    expect_counter(H_CNT_PRED_HIT, 0);
+    expect_counter(H_CNT_WRITE_HIT, 1);
+    expect_counter(H_CNT_WRITEBACK, 0);
+  endtask
+
+  // Error log and interrupt
+  task automatic check_errors();
+    hs_err_evt_t data_ce;
+    hs_err_evt_t writeback;
+    hs_err_evt_t tag_ue;
+    logic [ADDR_W-1:0] addr;
+
+    data_ce = '{
+        kind: ERR_DATA_CE,
+        set: SET_W'(5),
+        way: WAY_W'(3),
+        beat: 1'b1,
+        line: LINE_W'(42'h123_4567_89AB)
+    };
+    writeback = '{
+        kind: ERR_WRITEBACK,
+        set: SET_W'(9),
+        way: WAY_W'(2),
+        beat: 1'b0,
+        line: LINE_W'(42'h2AB_CDEF_0123)
+    };
+    tag_ue = '{
+        kind: ERR_TAG_UE,
+        set: SET_W'(1),
+        way: WAY_W'(7),
+        beat: 1'b0,
+        line: LINE_W'(42'h000_0000_0042)
+    };
+
+    write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
+
+    // Two sources in one cycle
+    @(negedge clk);
+    err_valid = 4'b1010;
+    err[1]    = data_ce;
+    err[3]    = writeback;
+    @(negedge clk);
+    err_valid = '0;
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 2);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_reg(APB_ADDR_W'(H_ERR_INFO),
+               (32'(ERR_WRITEBACK) << H_ERR_INFO_KIND_SHIFT) | (32'd3 << H_ERR_INFO_SOURCE_SHIFT)
+               | (32'd0 << H_ERR_INFO_BEAT_SHIFT) | (32'(writeback.way) << H_ERR_INFO_WAY_SHIFT)
+               | (32'(writeback.set) << H_ERR_INFO_SET_SHIFT));
+    addr = {writeback.line, 6'b0};
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), addr[31:0]);
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_HI), 32'(addr[47:32]));
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_DATA_CE | H_IRQ_WRITEBACK);
+    check("irq with nothing enabled", 32'(irq), 0);
+
+    write_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_WRITEBACK);
+    @(negedge clk);
+    check("irq enabled", 32'(irq), 1);
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_WRITEBACK);
+    @(negedge clk);
+    check("irq after clear", 32'(irq), 0);
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_DATA_CE);
+    write_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), 0);
+
+    // One event, then an event in the cycle of its status clear
+    @(negedge clk);
+    err_valid = 4'b0001;
+    err[0]    = tag_ue;
+    @(negedge clk);
+    err_valid = '0;
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID);
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 3);
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_DATA_CE | H_IRQ_TAG_UE);
+    addr = {tag_ue.line, 6'b0};
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), addr[31:0]);
+
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = APB_ADDR_W'(H_IRQ_STATUS);
+    pwdata  = H_IRQ_ALL;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable   = 1'b1;
+    err_valid = 4'b0100;
+    err[2]    = '{kind: ERR_FILL, set: '0, way: '0, beat: 1'b0, line: '0};
+    @(negedge clk);
+    psel      = 1'b0;
+    penable   = 1'b0;
+    err_valid = '0;
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_FILL);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+
+    write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 0);
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
+    write_reg(APB_ADDR_W'(H_IRQ_ENABLE), 0);
+  endtask
+
+  // Reset in the middle of a drain, and an access in the first cycle after it
+  task automatic check_reset_mid_drain();
+    logic [31:0] data;
+    logic        slverr;
+    write_reg(policy_reg(0, H_POL_T_REVIVE), 32'd3);
+    check("drain pending before reset", 32'(drain_req), 1);
+    fork
+      do_reset();
+      begin
+        @(negedge clk);
+        err_valid = 4'b0001;
+        err[0]    = '{kind: ERR_TAG_CE, set: '0, way: '0, beat: 1'b0, line: '0};
+      end
+    join
+    err_valid = '0;
+    check("drain after reset", 32'(drain_req), 0);
+
+    // rst_n rose on this falling edge, so the setup phase is the first cycle
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = policy_reg(0, H_POL_T_REVIVE);
+    @(negedge clk);
+    penable = 1'b1;
+    data    = prdata;
+    slverr  = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    check("first read after reset", data, H_T_REVIVE_RESET);
+    check("first read after reset, PSLVERR", 32'(slverr), 0);
+    check_reset_values();
+  endtask
+
+  initial begin
+    failures     = 0;
+    rst_n        = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    idle_enable  = 1'b0;
+    init_done    = 1'b0;
+    commit_valid = '0;
+    commit       = '0;
+    err_valid    = '0;
+    err          = '0;
+
+    #(CLK_PERIOD * 3);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    check_reset_values();
+    init_done = 1'b1;
+    expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE);
+    check_drain();
+    check_counters();
+    check_errors();
+    check_reset_mid_drain();
+
+    if (failures == 0) begin
+      $display("tb: PASS");
+    end else begin
+      $error("tb: %0d checks failed", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,616 @@
+// APB register file, event counters, error log and interrupt
+//
+// Policy, partition and force-LRU writes land in shadow registers and raise a
+// configuration drain; once the tag pipeline and prediction engine report idle,
+// the shadow copies move to the live configuration and the epoch increments in
+// the same cycle. Read data and PSLVERR are registered in the APB setup phase,
+// so PREADY stays high and no port-to-port path runs through the read mux.
+
+module hs_regs
+  import hs_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // APB4
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [  APB_ADDR_W-1:0] paddr_i,
+  input  logic [  APB_DATA_W-1:0] pwdata_i,
+  input  logic [APB_DATA_W/8-1:0] pstrb_i,
+  input  logic [             2:0] pprot_i,
+  output logic                    pready_o,
+  output logic [  APB_DATA_W-1:0] prdata_o,
+  output logic                    pslverr_o,
+
+  output hs_cfg_t cfg_o,
+  output logic    cfg_drain_req_o,
+  input  logic    cfg_drain_idle_i,
+  input  logic    init_done_i,
+
+  input logic       [NUM_TAG_BANKS-1:0] commit_valid_i,
+  input hs_commit_t [NUM_TAG_BANKS-1:0] commit_i,
+
+  input logic        [ERR_SOURCES-1:0] err_valid_i,
+  input hs_err_evt_t [ERR_SOURCES-1:0] err_i,
+
+  output logic irq_o
+);
+
+  `include "hs_assert.svh"
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEADERS_MIN = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEADERS_0 = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEADERS_1 = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEADERS_2 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LEADERS_3 = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEAR = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_COUNT = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_STATUS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_INFO = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h050;
+
+  // Address regions: partition masks, counters and policy blocks
+  localparam logic [5:0] PART_REGION = 6'h02;  // 0x080 to 0x0BF
+  localparam logic [3:0] CNT_REGION = 4'h1;  // 0x100 to 0x1FF
+  localparam logic [1:0] POLICY_REGION = 2'b01;  // 0x400 to 0x7FF
+
+  // Words of a policy block
+  localparam int unsigned WORD_PC_TABLES = 10;
+  localparam int unsigned WORD_T_BYPASS = 11;
+  localparam int unsigned WORD_T_REVIVE = 12;
+  localparam int unsigned WORD_THETA = 13;
+  localparam int unsigned WORD_F_INSERT = 14;
+  localparam int unsigned WORD_PI_HIT_0 = 15;
+  localparam int unsigned WORD_PI_HIT_3 = 18;
+  localparam int unsigned WORD_TAU_HIT = 19;
+  localparam int unsigned WORD_PI_INS_0 = 20;
+  localparam int unsigned WORD_PI_INS_2 = 22;
+  localparam int unsigned WORD_TAU_INS = 23;
+  localparam int unsigned WORD_SAMPLE_OFFSET = 24;
+  localparam int unsigned POLICY_WORD_W = 6;
+
+  // Identification
+  localparam logic [31:0] ID_VALUE = 32'h4853_4C43;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] BUILD_VALUE = {
+    1'b0, 7'(NUM_MSHRS), 3'b0, 5'(NUM_WAYS), 4'b0, 4'(SET_W), 4'b0, 4'(NUM_POLICIES)
+  };
+
+  // Leader counts, clamped to what the build's sets can hold
+  localparam int unsigned LEADERS_BUILD = (LEADERS_RESET > NUM_SETS) ? NUM_SETS : LEADERS_RESET;
+  localparam int unsigned LEADERS_MIN_BUILD = (LEADERS_MIN > NUM_SETS) ? NUM_SETS : LEADERS_MIN;
+
+  // Event counters
+  localparam int unsigned CNT_CYCLES = 0;
+  localparam int unsigned CNT_PRED_HIT = 1;
+  localparam int unsigned CNT_PRED_MISS = 2;
+  localparam int unsigned CNT_PRED_BYPASS = 3;
+  localparam int unsigned CNT_PRED_NOALLOC = 4;
+  localparam int unsigned CNT_WRITE_HIT = 5;
+  localparam int unsigned CNT_WRITE_MISS = 6;
+  localparam int unsigned CNT_WRITE_AROUND = 7;
+  localparam int unsigned CNT_DIRTY_VICTIM = 8;
+  localparam int unsigned CNT_WRITEBACK = 9;
+  localparam int unsigned CNT_ERROR_RESP = 10;
+  localparam int unsigned CNT_FILL_INVAL = 11;
+  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned COUNTER_W = 64;
+  localparam int unsigned CNT_INDEX_W = 5;
+
+  // Error log
+  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned ERR_SRC_W = 2;
+  localparam int unsigned ERR_COUNT_W = 32;
+
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  // Field packing
+  function automatic logic [31:0] yout_word(hs_yout_t value);
+    return {{(32 - YOUT_W) {value[YOUT_W-1]}}, value};
+  endfunction
+
+  function automatic logic [31:0] feat_word(hs_feat_desc_t desc);
+    logic [31:0] word;
+    word        = '0;
+    word[2:0]   = desc.kind;
+    word[13:8]  = desc.assoc;
+    word[19:16] = desc.shift;
+    word[27:24] = desc.hist;
+    word[31]    = desc.xor_pc;
+    return word;
+  endfunction
+
+  // Kind 7 is no feature and is kept as bias
+  function automatic hs_feat_desc_t feat(logic [2:0] kind, logic [FEAT_ASSOC_W-1:0] assoc,
+                                         logic [3:0] shift, logic [HIST_IDX_W-1:0] hist,
+                                         logic xor_pc);
+    hs_feat_desc_t desc;
+    desc.kind   = (kind == 3'd7) ? FEAT_BIAS : hs_feat_kind_e'(kind);
+    desc.assoc  = assoc;
+    desc.shift  = shift;
+    desc.hist   = hist;
+    desc.xor_pc = xor_pc;
+    return desc;
+  endfunction
+
+  function automatic logic [31:0] tau_word(logic [2:0][4:0] tau);
+    return {11'b0, tau[2], 3'b0, tau[1], 3'b0, tau[0]};
+  endfunction
+
+  // Policy block read and write
+  function automatic logic [31:0] policy_read(hs_policy_cfg_t cfg, logic [POLICY_WORD_W-1:0] word);
+    logic [31:0] value;
+    value = '0;
+    if (word < POLICY_WORD_W'(NUM_HASHED)) begin
+      value = feat_word(cfg.feat[word[3:0]]);
+    end else if (word >= POLICY_WORD_W'(WORD_PI_HIT_0) && word <= POLICY_WORD_W'(WORD_PI_HIT_3)) begin
+      value = yout_word(cfg.pi_hit[2'(word-POLICY_WORD_W'(WORD_PI_HIT_0))]);
+    end else if (word >= POLICY_WORD_W'(WORD_PI_INS_0) && word <= POLICY_WORD_W'(WORD_PI_INS_2)) begin
+      value = yout_word(cfg.pi_ins[2'(word-POLICY_WORD_W'(WORD_PI_INS_0))]);
+    end else begin
+      case (int'(word))
+        WORD_PC_TABLES:     value = {31'b0, cfg.pc_tables_en};
+        WORD_T_BYPASS:      value = yout_word(cfg.t_bypass);
+        WORD_T_REVIVE:      value = yout_word(cfg.t_revive);
+        WORD_THETA:         value = yout_word(cfg.theta);
+        WORD_F_INSERT:      value = yout_word(cfg.f_insert);
+        WORD_TAU_HIT:       value = tau_word(cfg.tau_hit);
+        WORD_TAU_INS:       value = tau_word(cfg.tau_ins);
+        WORD_SAMPLE_OFFSET: value = 32'(cfg.sample_offset);
+        default:            value = '0;
+      endcase
+    end
+    return value;
+  endfunction
+
+  // Reserved bits of a written word are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hs_policy_cfg_t policy_write(
+      hs_policy_cfg_t cfg, logic [POLICY_WORD_W-1:0] word, logic [31:0] value);
+    hs_policy_cfg_t next;
+    next = cfg;
+    if (word < POLICY_WORD_W'(NUM_HASHED)) begin
+      next.feat[word[3:0]] = feat(value[2:0], value[13:8], value[19:16], value[27:24], value[31]);
+    end else if (word >= POLICY_WORD_W'(WORD_PI_HIT_0) && word <= POLICY_WORD_W'(WORD_PI_HIT_3)) begin
+      next.pi_hit[2'(word-POLICY_WORD_W'(WORD_PI_HIT_0))] = value[YOUT_W-1:0];
+    end else if (word >= POLICY_WORD_W'(WORD_PI_INS_0) && word <= POLICY_WORD_W'(WORD_PI_INS_2)) begin
+      next.pi_ins[2'(word-POLICY_WORD_W'(WORD_PI_INS_0))] = value[YOUT_W-1:0];
+    end else begin
+      case (int'(word))
+        WORD_PC_TABLES:     next.pc_tables_en = value[0];
+        WORD_T_BYPASS:      next.t_bypass = value[YOUT_W-1:0];
+        WORD_T_REVIVE:      next.t_revive = value[YOUT_W-1:0];
+        WORD_THETA:         next.theta = value[YOUT_W-1:0];
+        WORD_F_INSERT:      next.f_insert = value[YOUT_W-1:0];
+        WORD_TAU_HIT:       next.tau_hit = {value[20:16], value[12:8], value[4:0]};
+        WORD_TAU_INS:       next.tau_ins = {value[20:16], value[12:8], value[4:0]};
+        WORD_SAMPLE_OFFSET: next.sample_offset = value[SET_W-1:0];
+        default:            next = cfg;
+      endcase
+    end
+    return next;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Policy reset values
+  function automatic hs_policy_cfg_t policy_reset(int unsigned policy);
+    hs_policy_cfg_t cfg;
+    cfg.feat[0]       = feat(FEAT_PC, 6'd16, 4'd0, 4'd0, 1'b0);
+    cfg.feat[1]       = feat(FEAT_PC, 6'd8, 4'd2, 4'd1, 1'b1);
+    cfg.feat[2]       = feat(FEAT_PC, 6'd12, 4'd0, 4'd2, 1'b1);
+    cfg.feat[3]       = feat(FEAT_PC, 6'd20, 4'd1, 4'd4, 1'b1);
+    cfg.feat[4]       = feat(FEAT_TAG, 6'd16, 4'd4, 4'd0, 1'b1);
+    cfg.feat[5]       = feat(FEAT_TAG, 6'd6, 4'd0, 4'd1, 1'b0);
+    cfg.feat[6]       = feat(FEAT_OFFSET, 6'd16, 4'd0, 4'd0, 1'b1);
+    cfg.feat[7]       = feat(FEAT_INSERT, 6'd20, 4'd0, 4'd0, 1'b1);
+    cfg.feat[8]       = feat(FEAT_BIAS, 6'd20, 4'd0, 4'd0, 1'b1);
+    cfg.feat[9]       = feat(FEAT_LASTMISS, 6'd16, 4'd0, 4'd0, 1'b0);
+    cfg.pc_tables_en  = 1'b1;
+    cfg.t_bypass      = 13'sd96;
+    cfg.t_revive      = 13'sd16;
+    cfg.theta         = 13'sd64;
+    cfg.f_insert      = -13'sd4096;
+    cfg.pi_hit[0]     = 13'sd96;
+    cfg.pi_hit[1]     = 13'sd64;
+    cfg.pi_hit[2]     = 13'sd32;
+    cfg.pi_hit[3]     = 13'sd16;
+    cfg.tau_hit[0]    = 5'd12;
+    cfg.tau_hit[1]    = 5'd8;
+    cfg.tau_hit[2]    = 5'd4;
+    cfg.pi_ins[0]     = 13'sd64;
+    cfg.pi_ins[1]     = 13'sd32;
+    cfg.pi_ins[2]     = 13'sd8;
+    cfg.tau_ins[0]    = 5'd15;
+    cfg.tau_ins[1]    = 5'd12;
+    cfg.tau_ins[2]    = 5'd8;
+    cfg.sample_offset = SET_W'(2 * policy + 1);
+    return cfg;
+  endfunction
+
+  // Counter events of one commit record entry. Only the fields that classify
+  // an entry are read, so the rest of the record is waived.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NUM_COUNTERS-1:0] commit_events(hs_commit_t rec);
+    logic [NUM_COUNTERS-1:0] events;
+    logic                    around;
+    events = '0;
+    around = 1'b0;
+    if (rec.op == OP_FILL_INVAL) begin
+      events[CNT_FILL_INVAL] = 1'b1;
+    end else if (rec.resp != RESP_OKAY) begin
+      events[CNT_ERROR_RESP] = 1'b1;
+    end else if (rec.predicted) begin
+      events[CNT_PRED_HIT]     = (rec.outcome == OUT_HIT);
+      events[CNT_PRED_MISS]    = (rec.outcome == OUT_MISS);
+      events[CNT_PRED_BYPASS]  = (rec.outcome == OUT_BYPASS);
+      events[CNT_PRED_NOALLOC] = (rec.outcome == OUT_NOALLOC);
+    end else if (rec.op == OP_WRITE) begin
+      around                   = (rec.outcome == OUT_NOALLOC);
+      events[CNT_WRITE_HIT]    = (rec.outcome == OUT_HIT);
+      events[CNT_WRITE_MISS]   = (rec.outcome == OUT_MISS);
+      events[CNT_WRITE_AROUND] = around;
+    end
+    if (rec.op != OP_FILL_INVAL && rec.resp == RESP_OKAY && rec.outcome == OUT_MISS &&
+        rec.victim_valid && rec.victim_dirty) begin
+      events[CNT_DIRTY_VICTIM] = 1'b1;
+    end
+    events[CNT_WRITEBACK] = events[CNT_DIRTY_VICTIM] || around;
+    return events;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // APB phases
+  logic                  setup;
+  logic                  access;
+  logic                  write;
+  logic [APB_DATA_W-1:0] byte_mask;
+
+  assign setup  = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+  assign write  = access && pwrite_i;
+
+  always_comb begin
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  // Address decode
+  logic                     aligned;
+  logic                     in_part;
+  logic                     in_cnt;
+  logic                     in_policy;
+  logic [       PART_W-1:0] part_index;
+  logic [  CNT_INDEX_W-1:0] cnt_index;
+  logic                     cnt_hi;
+  logic [              1:0] policy_index;
+  logic [POLICY_WORD_W-1:0] policy_word;
+  logic                     policy_built;
+  logic                     mapped;
+
+  assign aligned = (paddr_i[1:0] == 2'b00);
+  assign part_index = paddr_i[5:2];
+  assign cnt_index = paddr_i[7:3];
+  assign cnt_hi = paddr_i[2];
+  assign policy_index = paddr_i[9:8];
+  assign policy_word = paddr_i[7:2];
+  assign policy_built = (32'(policy_index) < NUM_POLICIES);
+  assign in_part = (paddr_i[11:6] == PART_REGION);
+  assign in_cnt = (paddr_i[11:8] == CNT_REGION) && (32'(cnt_index) < NUM_COUNTERS);
+  assign in_policy    = (paddr_i[11:10] == POLICY_REGION) &&
+                        (policy_word <= POLICY_WORD_W'(WORD_SAMPLE_OFFSET));
+
+  always_comb begin
+    unique case (paddr_i)
+      ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_EPOCH,
+      ADDR_LEADERS_MIN, ADDR_LEADERS_0, ADDR_LEADERS_1, ADDR_LEADERS_2,
+      ADDR_LEADERS_3, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_CNT_CLEAR,
+      ADDR_ERR_COUNT, ADDR_ERR_STATUS, ADDR_ERR_INFO, ADDR_ERR_ADDR_LO,
+      ADDR_ERR_ADDR_HI:
+      mapped = 1'b1;
+      default: mapped = aligned && (in_part || in_cnt || in_policy);
+    endcase
+  end
+
+  // State
+  logic                                                 force_lru_shadow_q;
+  logic                                                 force_lru_shadow_d;
+  hs_way_mask_t   [    NUM_PARTS-1:0]                   part_mask_shadow_q;
+  hs_way_mask_t   [    NUM_PARTS-1:0]                   part_mask_shadow_d;
+  hs_policy_cfg_t [ NUM_POLICIES-1:0]                   policy_shadow_q;
+  hs_policy_cfg_t [ NUM_POLICIES-1:0]                   policy_shadow_d;
+  logic                                                 force_lru_q;
+  hs_way_mask_t   [    NUM_PARTS-1:0]                   part_mask_q;
+  hs_policy_cfg_t [ NUM_POLICIES-1:0]                   policy_q;
+  hs_epoch_t                                            epoch_q;
+  logic                                                 drain_q;
+  logic                                                 drain_d;
+  logic                                                 copy;
+  logic                                                 shadow_write;
+
+  logic           [NUM_TAG_BANKS-1:0][NUM_COUNTERS-1:0] event_q;
+  counter_t       [ NUM_COUNTERS-1:0]                   counter_q;
+  logic           [             31:0]                   cnt_hold_q;
+  logic                                                 cnt_clear;
+
+  logic           [        IRQ_W-1:0]                   irq_status_q;
+  logic           [        IRQ_W-1:0]                   irq_status_d;
+  logic           [        IRQ_W-1:0]                   irq_enable_q;
+  logic           [  ERR_COUNT_W-1:0]                   err_count_q;
+  logic                                                 err_valid_q;
+  logic                                                 err_overflow_q;
+  hs_err_evt_t                                          err_evt_q;
+  logic           [    ERR_SRC_W-1:0]                   err_source_q;
+
+  logic           [   APB_DATA_W-1:0]                   rdata_q;
+  logic                                                 slverr_q;
+
+  // Read mux
+  logic           [             31:0]                   read_value;
+  logic           [             31:0]                   err_info;
+  logic           [       ADDR_W-1:0]                   err_addr;
+
+  always_comb begin
+    err_info        = '0;
+    err_info[2:0]   = err_evt_q.kind;
+    err_info[5:4]   = err_source_q;
+    err_info[8]     = err_evt_q.beat;
+    err_info[15:12] = 4'(err_evt_q.way);
+    err_info[26:16] = 11'(err_evt_q.set);
+    err_addr        = {err_evt_q.line, {OFFSET_W{1'b0}}};
+  end
+
+  always_comb begin
+    read_value = '0;
+    if (in_part) begin
+      read_value = 32'(part_mask_shadow_q[part_index]);
+    end else if (in_cnt) begin
+      read_value = cnt_hi ? cnt_hold_q : counter_q[cnt_index][31:0];
+    end else if (in_policy) begin
+      if (policy_built) begin
+        read_value = policy_read(policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word);
+      end
+    end else begin
+      case (paddr_i)
+        ADDR_ID:          read_value = ID_VALUE;
+        ADDR_VERSION:     read_value = VERSION_VALUE;
+        ADDR_BUILD:       read_value = BUILD_VALUE;
+        ADDR_CTRL:        read_value = {31'b0, force_lru_shadow_q};
+        ADDR_STATUS:      read_value = {30'b0, drain_q, init_done_i};
+        ADDR_EPOCH:       read_value = epoch_q;
+        ADDR_LEADERS_MIN: read_value = 32'(LEADERS_MIN_BUILD);
+        ADDR_LEADERS_0:   read_value = (NUM_POLICIES > 0) ? 32'(LEADERS_BUILD) : '0;
+        ADDR_LEADERS_1:   read_value = (NUM_POLICIES > 1) ? 32'(LEADERS_BUILD) : '0;
+        ADDR_LEADERS_2:   read_value = (NUM_POLICIES > 2) ? 32'(LEADERS_BUILD) : '0;
+        ADDR_LEADERS_3:   read_value = (NUM_POLICIES > 3) ? 32'(LEADERS_BUILD) : '0;
+        ADDR_IRQ_STATUS:  read_value = 32'(irq_status_q);
+        ADDR_IRQ_ENABLE:  read_value = 32'(irq_enable_q);
+        ADDR_ERR_COUNT:   read_value = err_count_q;
+        ADDR_ERR_STATUS:  read_value = {30'b0, err_overflow_q, err_valid_q};
+        ADDR_ERR_INFO:    read_value = err_info;
+        ADDR_ERR_ADDR_LO: read_value = err_addr[31:0];
+        ADDR_ERR_ADDR_HI: read_value = 32'(err_addr[ADDR_W-1:32]);
+        default:          read_value = '0;
+      endcase
+    end
+  end
+
+  // Write decode
+  logic [31:0] merged;
+  logic [IRQ_W-1:0] clear_bits;
+
+  assign merged     = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
+  assign clear_bits = write && mapped ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
+  assign cnt_clear  = write && (paddr_i == ADDR_CNT_CLEAR) && clear_bits[0];
+
+  always_comb begin
+    force_lru_shadow_d = force_lru_shadow_q;
+    part_mask_shadow_d = part_mask_shadow_q;
+    policy_shadow_d    = policy_shadow_q;
+    shadow_write       = 1'b0;
+    if (write && mapped) begin
+      if (paddr_i == ADDR_CTRL) begin
+        force_lru_shadow_d = merged[0];
+        shadow_write       = 1'b1;
+      end else if (in_part) begin
+        part_mask_shadow_d[part_index] = merged[NUM_WAYS-1:0];
+        shadow_write                   = 1'b1;
+      end else if (in_policy && policy_built) begin
+        policy_shadow_d[policy_index[POLICY_W-1:0]] =
+            policy_write(policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word, merged);
+        shadow_write = 1'b1;
+      end
+    end
+  end
+
+  // Configuration drain. A write in the cycle of the copy is not part of it
+  // and keeps the request up for the next drain.
+  assign copy    = drain_q && cfg_drain_idle_i;
+  assign drain_d = shadow_write || (drain_q && !copy);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_lru_shadow_q <= 1'b0;
+      part_mask_shadow_q <= {NUM_PARTS{{NUM_WAYS{1'b1}}}};
+      for (int p = 0; p < NUM_POLICIES; p++) begin
+        policy_shadow_q[p] <= policy_reset(p);
+      end
+      force_lru_q <= 1'b0;
+      part_mask_q <= {NUM_PARTS{{NUM_WAYS{1'b1}}}};
+      for (int p = 0; p < NUM_POLICIES; p++) begin
+        policy_q[p] <= policy_reset(p);
+      end
+      epoch_q <= '0;
+      drain_q <= 1'b0;
+    end else begin
+      force_lru_shadow_q <= force_lru_shadow_d;
+      part_mask_shadow_q <= part_mask_shadow_d;
+      policy_shadow_q    <= policy_shadow_d;
+      drain_q            <= drain_d;
+      if (copy) begin
+        force_lru_q <= force_lru_shadow_q;
+        part_mask_q <= part_mask_shadow_q;
+        policy_q    <= policy_shadow_q;
+        epoch_q     <= epoch_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    cfg_o.force_lru  = force_lru_q;
+    cfg_o.part_mask  = part_mask_q;
+    cfg_o.policy     = policy_q;
+    cfg_o.leader_min = LEADER_CNT_W'(LEADERS_MIN_BUILD);
+    cfg_o.epoch      = epoch_q;
+    for (int p = 0; p < NUM_POLICIES; p++) begin
+      cfg_o.leader_reset[p] = LEADER_CNT_W'(LEADERS_BUILD);
+    end
+  end
+
+  assign cfg_drain_req_o = drain_q;
+
+  // Event counters. Commit events are registered once before the adders.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+        event_q[b] <= commit_valid_i[b] ? commit_events(commit_i[b]) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_q <= '0;
+    end else if (cnt_clear) begin
+      counter_q <= '0;
+    end else begin
+      counter_q[CNT_CYCLES] <= counter_q[CNT_CYCLES] + 1'b1;
+      for (int n = 1; n < NUM_COUNTERS; n++) begin
+        counter_q[n] <= counter_q[n] + COUNTER_W'(event_q[0][n]) + COUNTER_W'(event_q[1][n]);
+      end
+    end
+  end
+
+  // A read of a low word keeps the high word for the following read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_hold_q <= '0;
+    end else if (setup && !pwrite_i && aligned && in_cnt && !cnt_hi) begin
+      cnt_hold_q <= counter_q[cnt_index][63:32];
+    end
+  end
+
+  // Error log
+  logic                 err_any;
+  logic [          2:0] err_events;
+  logic [ERR_SRC_W-1:0] err_pick;
+  logic [    IRQ_W-1:0] irq_set;
+  logic [    IRQ_W-1:0] irq_clear;
+  logic [          1:0] err_clear;
+  logic                 err_overflow;
+  logic [ERR_COUNT_W:0] err_count_sum;
+
+  always_comb begin
+    err_any    = 1'b0;
+    err_events = '0;
+    err_pick   = '0;
+    irq_set    = '0;
+    for (int s = 0; s < ERR_SOURCES; s++) begin
+      if (err_valid_i[s]) begin
+        err_any    = 1'b1;
+        err_events = err_events + 1'b1;
+        err_pick   = ERR_SRC_W'(s);
+        if (err_i[s].kind != ERR_NONE && int'(err_i[s].kind) <= IRQ_W) begin
+          irq_set[int'(err_i[s].kind)-1] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign err_count_sum = (cnt_clear ? '0 : {1'b0, err_count_q}) + (ERR_COUNT_W + 1)'(err_events);
+  assign irq_clear     = (paddr_i == ADDR_IRQ_STATUS) ? clear_bits : '0;
+  assign irq_status_d  = (irq_status_q & ~irq_clear) | irq_set;
+  assign err_clear     = (paddr_i == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
+  assign err_overflow  = err_any && (err_valid_q || err_events > 3'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q   <= '0;
+      irq_enable_q   <= '0;
+      err_count_q    <= '0;
+      err_valid_q    <= 1'b0;
+      err_overflow_q <= 1'b0;
+      err_evt_q      <= '0;
+      err_source_q   <= '0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      if (write && paddr_i == ADDR_IRQ_ENABLE) begin
+        irq_enable_q <= merged[IRQ_W-1:0];
+      end
+      err_count_q <= err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
+      if (err_any) begin
+        err_evt_q    <= err_i[err_pick];
+        err_source_q <= err_pick;
+      end
+      err_valid_q    <= (err_valid_q && !err_clear[0]) || err_any;
+      err_overflow_q <= (err_overflow_q && !err_clear[1]) || err_overflow;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // APB response, taken in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else if (setup) begin
+      rdata_q  <= (!pwrite_i && mapped) ? read_value : '0;
+      slverr_q <= !mapped;
+    end else begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end
+  end
+
+  assign pready_o  = 1'b1;
+  assign prdata_o  = rdata_q;
+  assign pslverr_o = slverr_q;
+
+  // Protocol checks
+  `HS_ASSERT(apb_access_after_setup, access |-> $past(setup))
+  `HS_ASSERT(apb_stable_in_access, access |-> $stable(paddr_i) && $stable(pwrite_i))
+  `HS_ASSERT(apb_enable_needs_select, penable_i |-> psel_i)
+  `HS_ASSERT_KNOWN(apb_select_known, psel_i)
+  `HS_ASSERT_KNOWN(irq_known, irq_o)
+  `HS_ASSERT_KNOWN(drain_req_known, cfg_drain_req_o)
+  `HS_ASSERT(live_changes_at_copy, !$past(copy) |-> $stable(cfg_o))
+  `HS_ASSERT(epoch_steps_at_copy, $past(copy) |-> epoch_q == $past(epoch_q) + 1'b1)
+  `HS_ASSERT(drain_holds_until_copy, drain_q && !copy |=> drain_q)
+
+  for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
+    `HS_ASSERT(err_kind_valid,
+               err_valid_i[s] |-> err_i[s].kind inside {
+                                 ERR_DATA_CE, ERR_DATA_UE, ERR_TAG_CE, ERR_TAG_UE,
+                                 ERR_FILL, ERR_WRITEBACK})
+  end
+
+  // PPROT carries no meaning here
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+endmodule
