@@ -1,0 +1,222 @@
+Halstead-LLC design review
+==========================
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who saw only the requirements and the plan. They worked concrete cases
+through it (operations meeting on the same state, full queues, errors and
+resets in mid-operation) and recomputed its budgets. Every finding below was
+shown with a failing case, and the plan was changed as the fix column says.
+A second review of the revised plan raised six more cases, listed after the
+first table.
+
+"Covered by" names the test or run that covers a finding. Tests named
+``test_*`` are top-level tests, and a unit test is named by its folder under
+``dv/unit``. "Planned" marks a test or run that does not exist yet. Naming a
+test here says that it targets the case, not that it passes.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Read Y to line L misses and commits in cycle c. Access X to L, queued
+       behind it, issues in cycle c while its registered MSHR and WBB search
+       still shows nothing, and hits the new tag before the fill (or a write
+       lands before the fill and is overwritten). The same stale search can
+       append to an MSHR that has just freed, or let a read pass a fresh
+       write-around.
+     - high
+     - The same-set hold covers lookup to commit, and every issue check is
+       exact: the registered searches are corrected with the commit stage's
+       allocations and the tables' frees.
+     - ``test_same_line``; planned: Murphi model of a bank's pipeline
+   * - 2
+     - R1 to L is bypassed and R2, R3 merge onto its MSHR. Replaying R2 as a
+       new operation either loops onto the same MSHR or allocates a second
+       MSHR for L. An error fill's invalidate and set/way maintenance on a
+       pending way meet the same loop.
+     - high
+     - An MSHR never frees while it has targets. After a fill that allocated
+       nothing its oldest target becomes the primary and re-arms the same
+       MSHR. An error fill completes its targets with SLVERR and issues a
+       tag-checked invalidate of its own way. Set/way maintenance on a
+       pending way waits at issue.
+     - planned: ``test_merge_bypass``, fill-error tests with merged targets,
+       formal MSHR uniqueness (merging is not built)
+   * - 3
+     - Dirty V goes to WBB entry 3 (AWID 3), is forwarded back, dirtied and
+       evicted again to entry 7 (AWID 7). Memory completes 7 before 3 and
+       keeps the older data. A read matching both entries may forward the
+       stale one.
+     - high
+     - An entry sends its AW only when no older write of its line is
+       outstanding, and a forward takes the newest matching entry.
+     - ``test_writeback_race``; Murphi message model (``model/``)
+   * - 4
+     - An atomic hit commits in cycle c and a full-line write to the same
+       line in c + 4. The atomic's write-back, after read, ECC and ALU, lands
+       behind the write and overwrites it. Two partial writes race the same
+       way, and an 8-byte write overwrites the rest of its row because the
+       macros have no write mask.
+     - high
+     - Every write smaller than a row, every atomic and every scrub is one
+       bank read-modify-write with no other access to the row in between.
+     - ``test_partial_writes``; planned: atomic then write (atomics are not
+       built)
+   * - 5
+     - A read matches WBB entry E as E's B returns. E retires, is reused for
+       victim U, and the forward reads U's data into the line tagged V.
+     - high
+     - A match at issue pins the entry until the forward has read both
+       beats, and a data entry frees only after its W is sent and no forward
+       is pending.
+     - ``test_forward_race``
+   * - 6
+     - A correctable data error queues a scrub carrying the corrected row. A
+       later write to the row, or a refill of the way, completes first, and
+       the scrub then restores the old data with good check bits and no log
+       entry.
+     - high
+     - A scrub is a bank read-modify-write of the row's current contents. A
+       read-modify-write that meets a double-bit error writes nothing and
+       answers SLVERR.
+     - ``dv/unit/data`` (ECC injection)
+   * - 7
+     - A steal from policy L (9 sets) is pending when software re-seeds with
+       L = 8, and the next commit in a leader set of L leaves it at 7. Counts
+       that sum above the number of sets leave the map and the counts
+       disagreeing, and a steal from a policy with no sets left never
+       executes, which stops stealing for good.
+     - medium
+     - A re-seed or a write of the minimum clears the pending steal and all
+       scores. A steal re-checks the minimum when it executes. The walk
+       places counts in policy order until the sets run out, and the live
+       counts are what it placed. Reset counts and minimum are build
+       parameters.
+     - ``dv/unit/repl`` (walk clamping); planned: re-seed at extreme counts
+       under traffic, formal leader-count properties (stealing is not built)
+   * - 8
+     - A policy register write drains only the tag pipeline. Training still
+       queued for the last K commits then runs with the new θ, t_revive, F or
+       A, so counters depend on timing and the model cannot agree.
+     - medium
+     - The drain also empties the sampler and training queues before the
+       write takes effect.
+     - ``test_reprogram``; ``dv/unit/engine`` (drains); ``dv/unit/regs``
+       (shadow, drain and epoch)
+   * - 9
+     - With every hashed feature set to insert, burst or lastmiss, 13 of the
+       17 terms depend on the tag compare, so the adder tree starts after
+       check and y\ :sub:`out` arrives too late for bypass, insertion and the
+       reuse bits.
+     - high
+     - By the end of check the engine has a base sum and one partial sum per
+       value of each lookup-dependent feature. Decide selects and adds three.
+       If that does not fit, the pipeline gets one more stage.
+     - ``dv/unit/engine`` (all lookup-dependent descriptors); planned:
+       ``make synth`` timing at the full size
+   * - 10
+     - A WBB entry held from commit to memory's B (about 111 cycles), with
+       AWID = WBB index, limits dirty-victim streaming to 16 / 111 = 0.14
+       lines per cycle, 29% of the manager port.
+     - high
+     - The data entry frees once W is sent. The line moves to a 64-entry
+       OWT, indexed by AWID, until B, and accesses to it wait at issue.
+     - ``test_fig_stream`` (dirty victims)
+   * - 11
+     - A line read as two 32-byte requests takes two 64-byte read slots, so
+       64 slots carry only 0.27 lines per cycle. A FIFO bank queue held by
+       the same-set rule adds a five-cycle period per line.
+     - medium
+     - The RDB has 128 rows of 32 bytes and a read takes one per line half.
+       The bank arbiter issues the oldest eligible request.
+     - ``test_fig_stream`` (32-byte reads)
+   * - 12
+     - Hashed tables in flip-flops are 4 x 10 x 256 x 6 = 61,440 flops with
+       two 256:1 read ports each, about 200,000 cells, too large for
+       ``make pnr`` with the full predictor.
+     - medium
+     - Each hashed table is one 64 x 25 macro of four counters a row, with
+       the lookup-dependent bit at index bit 0. Training read-modify-writes
+       share the port with predictions.
+     - planned: cell count from ``make pnr``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 12 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+     - Covered by
+   * - S1
+     - A younger write-around of line L reaches memory before an older
+       writeback of L, because the two have different AWIDs and memory
+       reorders them. Memory ends with the older data.
+     - high
+     - A WBB entry sends its AW only when no older write of the same line
+       remains in the WBB (sent or not) or in the OWT.
+     - built
+     - ``test_writeback_race``; ``test_same_line`` (write-around pattern)
+   * - S2
+     - An uncorrectable tag error makes a way match the wrong address, so a
+       read returns stale data, and its eviction writes a dirty line to the
+       wrong address.
+     - high
+     - Log it and keep the stored code. The way never matches, is never a
+       victim and is never written back until maintenance invalidates it. An
+       access to the set that hits no other way gets SLVERR and allocates
+       nothing.
+     - built
+     - planned: ``test_tag_ue``
+   * - S3
+     - A request merges onto an MSHR after its fill has failed. The targets
+       present at the error complete, the MSHR frees at its invalidate, and
+       the late target is never completed.
+     - high
+     - When the invalidate commits, targets appended since the error are
+       replayed as after a fill that allocated nothing, and the MSHR frees
+       only if there are none.
+     - rule set, merging not built
+     - planned: ``test_merge_fill_error``
+   * - S4
+     - A clean or flush reports completion while an earlier eviction of a
+       covered line is still in the WBB or OWT, so software sees the
+       operation done before the data is in memory.
+     - high
+     - A clean or flush completes only when every writeback it covers,
+       earlier evictions in the WBB or OWT included, has its B response.
+     - rule set, maintenance not built
+     - planned: ``test_flush_pending``
+   * - S5
+     - A configuration drain waits for pending training, but the K delay
+       keeps updates pending until K more predicted commits, which the drain
+       never lets issue, so the drain hangs or the model applies updates
+       under the wrong epoch.
+     - medium
+     - A drain applies every pending update in commit order before the new
+       epoch's first prediction, overriding K. The model does the same.
+     - built
+     - ``test_reprogram``; ``dv/unit/engine`` (drains)
+   * - S6
+     - Reads merged onto a bypassed fill each become the primary in turn and
+       fetch the same line again, one memory read per target.
+     - medium
+     - After a fill that allocated nothing, the merged reads ahead of the
+       first write or atomic are served from that fill's data and committed
+       in order. Only the remaining targets re-arm the MSHR.
+     - rule set, merging not built
+     - planned: ``test_merge_bypass``

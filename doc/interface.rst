@@ -1,0 +1,847 @@
+Halstead-LLC interface
+======================
+
+The slice has one clock, one reset and three interfaces: an AXI5 subordinate
+port for requests from the home node, an AXI4 manager port to the memory
+controller and an APB4 port for registers, plus one level interrupt. The
+rules that decide hits, victims and predictions are in ``specification.rst``.
+This document covers what is seen at the ports.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - the only clock, 384 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low; release synchronously to ``clk_i``
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while an enabled ``IRQ_STATUS`` bit is set
+
+.. list-table:: AXI5 subordinate (prefix ``s_``)
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``awid``, ``arid``
+     - in
+     - 12
+     - transaction ID
+   * - ``awaddr``, ``araddr``
+     - in
+     - 48
+     - byte address
+   * - ``awlen``, ``arlen``
+     - in
+     - 8
+     - beats minus one
+   * - ``awsize``, ``arsize``
+     - in
+     - 3
+     - bytes per beat, up to 32 (size 5)
+   * - ``awburst``, ``arburst``
+     - in
+     - 2
+     - FIXED, INCR or WRAP
+   * - ``awlock``, ``arlock``
+     - in
+     - 1
+     - exclusive access, answered as a normal access with OKAY
+   * - ``awcache``, ``arcache``, ``awprot``, ``arprot``
+     - in
+     - 4, 3
+     - ignored
+   * - ``awatop``
+     - in
+     - 6
+     - atomic opcode; nonzero is answered SLVERR with no effect in this
+       release
+   * - ``awuser``, ``aruser``
+     - in
+     - 20
+     - [15:0] PC signature (or source ID), [19:16] partition
+   * - ``awvalid``/``awready``, ``arvalid``/``arready``
+     - in/out
+     - 1
+     - address handshakes
+   * - ``wdata``, ``wstrb``, ``wlast``
+     - in
+     - 256, 32, 1
+     - write data
+   * - ``wvalid``/``wready``
+     - in/out
+     - 1
+     - write data handshake
+   * - ``bid``, ``bresp``
+     - out
+     - 12, 2
+     - write response
+   * - ``bvalid``/``bready``
+     - out/in
+     - 1
+     - write response handshake
+   * - ``rid``, ``rdata``, ``rresp``, ``rlast``
+     - out
+     - 12, 256, 2, 1
+     - read data
+   * - ``rvalid``/``rready``
+     - out/in
+     - 1
+     - read data handshake
+
+.. list-table:: AXI4 manager (prefix ``m_``)
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``awid``, ``arid``
+     - out
+     - 6
+     - AWID is an OWT index, ARID an MSHR index
+   * - ``awaddr``, ``araddr``
+     - out
+     - 48
+     - line address, bits 5:0 zero
+   * - ``awlen``, ``arlen``
+     - out
+     - 8
+     - always 1 (two beats)
+   * - ``awsize``, ``arsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``awburst``, ``arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``awvalid``/``awready``, ``arvalid``/``arready``
+     - out/in
+     - 1
+     - address handshakes
+   * - ``wdata``, ``wstrb``, ``wlast``
+     - out
+     - 256, 32, 1
+     - write data; strobes are low for bytes a write-around did not write
+   * - ``wvalid``/``wready``
+     - out/in
+     - 1
+     - write data handshake
+   * - ``bid``, ``bresp``, ``bvalid``/``bready``
+     - in, in, in/out
+     - 6, 2, 1
+     - write response
+   * - ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``/``rready``
+     - in, in, in, in, in/out
+     - 6, 256, 2, 1, 1
+     - read data
+
+.. list-table:: APB4
+   :header-rows: 1
+   :widths: 22 10 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - transfer control
+   * - ``paddr_i``
+     - in
+     - 12
+     - byte offset into the register window
+   * - ``pwdata_i``, ``pstrb_i``
+     - in
+     - 32, 4
+     - write data and byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - always high
+   * - ``prdata_o``, ``pslverr_o``
+     - out
+     - 32, 1
+     - read data and error, registered; zero outside an access phase
+
+Subordinate port
+----------------
+
+Reads
+~~~~~
+
+A read burst is accepted when every byte it names lies in one 64-byte line:
+INCR of any length and size up to 32 bytes, WRAP of 2, 4, 8 or 16 beats with
+an aligned address and a wrap container of at most 64 bytes, and FIXED of one
+beat. Unaligned INCR start addresses are allowed. Every other burst (one
+that crosses a line, FIXED with more than one beat, WRAP of another length or
+larger than a line, or a size above 32 bytes) is refused: it touches nothing
+and returns all of its beats with RRESP SLVERR.
+
+R beats follow AXI's beat order for the burst, with the bytes of each beat
+on their byte lanes. RRESP is per beat:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - RRESP
+   * - hit or fill with good data, or a corrected single-bit error
+     - OKAY
+   * - refused burst
+     - SLVERR on every beat
+   * - double-bit data error in the half that the beat comes from
+     - SLVERR on that beat
+   * - fill answered SLVERR or DECERR by memory
+     - SLVERR on every beat
+   * - uncorrectable tag in the set and no hit in another way
+     - SLVERR on every beat
+   * - forward from a WBB entry whose readout met a double-bit error
+     - SLVERR on the beats of that half
+
+Exclusive reads are normal reads answered OKAY, which tells the requester
+that the exclusive access failed.
+
+Writes
+~~~~~~
+
+Write bursts follow the same acceptance rules as reads. A refused write takes
+its W beats, touches nothing and gets BRESP SLVERR. A write whose strobes are
+all low is answered OKAY by the ingress and never reaches the cache. An
+atomic (AWATOP nonzero) takes its W beats, touches nothing and gets BRESP
+SLVERR. AtomicLoad, AtomicSwap and AtomicCompare also get one R beat with
+RLAST set and RRESP SLVERR, whose data is not defined. Reserved AWATOP encodings are treated
+as atomics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - BRESP
+   * - write committed into the array or into a write-around WBB entry
+     - OKAY
+   * - refused burst or atomic
+     - SLVERR
+   * - partial write that meets a double-bit error in its read-modify-write
+     - SLVERR (that beat is not written)
+   * - partial write miss whose fill is answered SLVERR or DECERR
+     - SLVERR
+   * - uncorrectable tag in the set and no hit in another way
+     - SLVERR
+
+A write's B is sent once its data is in the array or in the WBB, or once its
+failure is known. The B of a write-around does not wait for memory's B, and a
+later error from memory on that writeback is logged but cannot be reported on
+the write's B.
+
+Order
+~~~~~
+
+Responses are in order per ID on R and per ID on B, and in any order across
+IDs. Reads and writes are ordered only through the rules below.
+
+AxUSER
+~~~~~~
+
+AxUSER[15:0] is the PC signature that feeds the predictor. Requesters without
+a PC, such as DMA engines, send their source ID there. AxUSER[19:16] selects
+one of the 16 partition way masks. A hit may be in any way, and an all-zero
+mask makes every miss of its partition uncached (reads are fetched without
+allocation, writes are written around).
+
+Manager port
+------------
+
+Every read is one line, ARLEN = 1 and ARSIZE = 5 with INCR and ARID equal to
+the index of the MSHR that fetches it, so at most one read per ARID is
+outstanding. Every write is one line with AWLEN = 1, AWSIZE = 5 and INCR,
+and AWID is the index of its OWT entry. A dirty victim is written with all
+strobes set, except the bytes of a beat that met a double-bit error on
+readout, which are written with strobes low. A write-around is written with
+the strobes of the original write.
+
+The memory may reorder responses across IDs and return R beats of different
+IDs interleaved. The slice takes RRESP per beat and BRESP per write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Response from memory
+     - Effect
+   * - RRESP SLVERR or DECERR on either beat of a fetch
+     - ``FILL`` error logged; the requester sees SLVERR as listed above; an
+       allocated way is invalidated by an ``OP_FILL_INVAL`` commit
+   * - BRESP SLVERR or DECERR
+     - ``WRITEBACK`` error logged; the OWT entry retires; the data is lost
+
+Two writes of one line are never outstanding together, so their order in
+memory is their commit order. A read of a line is never issued while a write
+of that line is outstanding.
+
+Commit record
+-------------
+
+The testbench monitor binds to two internal signals of ``hs_llc``:
+``commit_valid`` [2] and ``commit_rec`` [2] of type ``hs_commit_t``. Entry b
+belongs to tag bank b. In a cycle where both are valid, bank 0 comes first in
+commit order. Every operation that issues commits exactly once, replays and
+``OP_FILL_INVAL`` included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``op``
+     - ``OP_READ``, ``OP_WRITE``, ``OP_ATOMIC``, ``OP_FILL_INVAL`` or
+       ``OP_MAINT``
+   * - ``replay``
+     - issued by an MSHR
+   * - ``line``, ``set``
+     - the operation's line and set
+   * - ``pc``, ``part``
+     - AxUSER[15:0] and AxUSER[19:16]
+   * - ``outcome``
+     - ``OUT_HIT``, ``OUT_MISS`` (allocates), ``OUT_BYPASS`` or
+       ``OUT_NOALLOC``
+   * - ``way``
+     - hit way, or victim way of a ``MISS``
+   * - ``victim_valid``, ``victim_dirty``, ``victim_line``
+     - the victim's state before the commit
+   * - ``pending``
+     - ways held by an MSHR, as used at decide
+   * - ``policy``
+     - the set's policy
+   * - ``predicted``
+     - a read or atomic, whose ``yout`` fields are valid
+   * - ``yout``
+     - y\ :sub:`out` of every built policy
+   * - ``new_pos``
+     - the line's position after the commit
+   * - ``mshr``
+     - MSHR allocated, or the MSHR of a replay or ``OP_FILL_INVAL``
+   * - ``wbb``
+     - WBB entry allocated for a dirty victim or a write-around
+   * - ``resp``
+     - SLVERR when the operation is answered with an error at commit (an
+       uncorrectable tag), otherwise OKAY
+   * - ``epoch``
+     - configuration epoch the operation ran under
+
+Reset
+-----
+
+``rst_ni`` resets the whole slice, because it has one clock and one reset.
+Every transfer in flight is abandoned, so the requester, the memory model and
+the APB driver must be reset with it. No port accepts a transfer while the
+slice is in reset.
+
+After reset AWREADY and ARREADY stay low until the initialisation walk has
+cleared the tags, replacement state, predictor tables and samplers and has
+placed the leader sets (``STATUS.INIT_DONE`` rises then). APB transfers are
+accepted from the first cycle after reset.
+
+Requests that meet
+------------------
+
+Accesses from any IDs take effect in commit order, and the cases below state
+the outcome wherever requests meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Outcome
+   * - Two accesses to one line, any IDs
+     - They issue in arrival order at the tag bank and take effect in commit
+       order. Which of a read AR and a write AW that arrive together reaches
+       the queue first is free.
+   * - Access to a line with an MSHR
+     - Waits at issue until the MSHR frees, then sees the filled line.
+   * - Access to a line with a write-around WBB entry or an OWT entry
+     - Waits at issue until the write has its B from memory.
+   * - Read miss to a line with a full WBB entry
+     - Fill is forwarded from the newest such entry, not memory.
+   * - Two accesses to one set in one bank
+     - The second issues after the first has committed.
+   * - Both banks commit in one cycle
+     - Bank 0 first, for counters, scores, training and the model.
+   * - Partial writes and scrubs of one row
+     - Each read-modify-write completes before the next access to the row.
+   * - Victim readout, fill and later reads of one way
+     - In that order, through the data bank's in-order queue.
+   * - Forward and the WBB entry's writeback completing
+     - The pinned entry is kept until the forward has read both beats.
+   * - Training write and prediction read of one counter in one cycle
+     - The prediction sees the update only if it is from a commit at least
+       K = 16 predicted commits earlier.
+   * - Two updates of one saturated counter
+     - Both apply, each saturating.
+   * - APB write and drain copy in one cycle
+     - The write goes to the next epoch.
+   * - Error event and W1C of its status bit in one cycle
+     - The bit stays set.
+   * - Commit and counter clear
+     - A commit in the clearing write's access phase or later is counted.
+   * - Several error sources in one cycle
+     - The log keeps the highest source number, the count grows by all.
+
+Registers
+---------
+
+Software reaches the slice through a 4 KB APB4 window with 32-bit registers at
+word-aligned byte offsets. ``sw/hs_llc_regs.h`` holds the same offsets, field
+positions and reset values for C code. Every access completes in one access
+phase (PREADY is always high). PPROT is ignored. PSTRB is honoured on writes,
+so a byte lane whose strobe is low keeps its old value. This also holds for
+the write-one-to-clear registers and for ``CNT_CLEAR``.
+
+An access to an offset that is not in the table below, or whose two low
+address bits are not zero, gets PSLVERR. Its write is ignored and its read
+data is zero. Writes to read-only registers and to read-only fields are
+ignored and answered with OKAY. Reserved bits read as zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x48534C43 (ASCII "HSLC")
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - [31:16] major = 1, [15:0] minor = 0
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - [3:0] built policies, [11:8] log2 of the number of sets, [20:16] ways,
+       [30:24] MSHRs
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - [0] ``FORCE_LRU`` (shadowed)
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - [0] ``INIT_DONE``, [1] ``DRAIN`` (a configuration drain is pending)
+   * - 0x018
+     - ``EPOCH``
+     - RO
+     - configuration epoch, 32 bits
+   * - 0x01C
+     - ``LEADERS_MIN``
+     - RO
+     - minimum leader sets per policy
+   * - 0x020 + 4p
+     - ``LEADERS[p]``
+     - RO
+     - leader sets of policy p at reset, p = 0 to 3
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - one bit per error kind, see below
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits as ``IRQ_STATUS``
+   * - 0x03C
+     - ``CNT_CLEAR``
+     - WO
+     - [0] write 1 to clear every event counter and ``ERR_COUNT``, reads 0
+   * - 0x040
+     - ``ERR_COUNT``
+     - RO
+     - number of error events, saturating at 0xFFFFFFFF
+   * - 0x044
+     - ``ERR_STATUS``
+     - W1C
+     - [0] ``VALID`` (the log holds an event), [1] ``OVERFLOW`` (an event
+       arrived while ``VALID`` was set)
+   * - 0x048
+     - ``ERR_INFO``
+     - RO
+     - [2:0] kind, [5:4] source, [8] beat, [15:12] way, [26:16] set
+   * - 0x04C
+     - ``ERR_ADDR_LO``
+     - RO
+     - byte address of the line, bits 31:0 (bits 5:0 read 0)
+   * - 0x050
+     - ``ERR_ADDR_HI``
+     - RO
+     - [15:0] byte address of the line, bits 47:32
+   * - 0x080 + 4n
+     - ``PART_MASK[n]``
+     - RW
+     - way mask of partition n, n = 0 to 15 (shadowed)
+   * - 0x100 + 8n
+     - ``CNT_LO[n]``
+     - RO
+     - event counter n, bits 31:0, n = 0 to 11
+   * - 0x104 + 8n
+     - ``CNT_HI[n]``
+     - RO
+     - event counter n, bits 63:32
+   * - 0x400 + 0x100p
+     - policy block p
+     - RW
+     - configuration of policy p, p = 0 to 3 (shadowed)
+
+Reset values
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Register
+     - Reset value
+     - Note
+   * - ``ID``
+     - 0x48534C43
+     -
+   * - ``VERSION``
+     - 0x00010000
+     -
+   * - ``BUILD``
+     - 0x40100B01
+     - full build (1 policy, 2048 sets, 16 ways, 64 MSHRs); the 256-set
+       build reads 0x40100801
+   * - ``CTRL``
+     - 0
+     -
+   * - ``STATUS``
+     - 0
+     - ``INIT_DONE`` rises when the initialisation walk ends
+   * - ``EPOCH``
+     - 0
+     -
+   * - ``LEADERS_MIN``
+     - 8
+     -
+   * - ``LEADERS[p]``
+     - 32 for a built policy, 0 otherwise
+     - clamped to the number of sets
+   * - ``IRQ_STATUS``, ``IRQ_ENABLE``
+     - 0
+     -
+   * - ``ERR_*``
+     - 0
+     -
+   * - ``PART_MASK[n]``
+     - all ways set (0xFFFF)
+     -
+   * - counters
+     - 0
+     -
+
+Shadowed registers and the configuration epoch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CTRL.FORCE_LRU``, the partition masks and every register of a built policy
+block are shadowed. A write changes the shadow copy, and a read returns the
+shadow copy, so software reads back what it wrote at once. The units keep
+working with the live copy until a configuration drain copies the shadow
+copies into the live ones. Any write to a shadowed register starts a drain,
+even one that leaves the value unchanged, and ``STATUS.DRAIN`` stays set
+until the copy.
+
+During a drain the tag pipeline issues nothing new, the training updates
+still pending are applied, and when the pipeline is empty and the prediction
+engine is idle the live copies are loaded from the shadow copies and
+``EPOCH`` increments, both in the same cycle. Operations that commit after
+that cycle carry the new epoch in the commit record and use the new values.
+Several writes before the copy are applied together in one epoch. A write
+that lands in the same cycle as the copy is not part of it, and it starts the
+next drain at once.
+
+Policy blocks
+~~~~~~~~~~~~~
+
+Policy p has its block at 0x400 + 0x100p. The layout is the same for all four
+blocks. In this build only policy 0 exists: the blocks of policies 1 to 3 read
+as zero, ignore writes, answer OKAY and start no drain. Offsets in the table
+are from the start of the block. The fields follow the predictor rules in the
+specification.
+
+.. list-table:: Policy block
+   :header-rows: 1
+   :widths: 12 16 40 32
+
+   * - Offset
+     - Name
+     - Fields
+     - Out-of-range values
+   * - 0x00 + 4f
+     - ``FEAT[f]``
+     - descriptor of feature f = 0 to 9: [2:0] ``KIND``, [13:8] ``ASSOC``
+       (A), [19:16] ``SHIFT`` (S), [27:24] ``HIST`` (W), [31] ``XOR`` (X)
+     - ``KIND`` 7 is stored as 5 (bias). ``ASSOC`` above the sampler's ways
+       acts as the number of ways.
+   * - 0x28
+     - ``PC_TABLES``
+     - [0] ``EN``, add the seven per-PC terms
+     -
+   * - 0x2C
+     - ``T_BYPASS``
+     - [12:0] signed
+     - bits 31:13 of a write are ignored
+   * - 0x30
+     - ``T_REVIVE``
+     - [12:0] signed
+     - as ``T_BYPASS``
+   * - 0x34
+     - ``THETA``
+     - [12:0] signed
+     - as ``T_BYPASS``; a negative value turns off the θ clause
+   * - 0x38
+     - ``F_INSERT``
+     - [12:0] signed, the sampler's insertion threshold F
+     - as ``T_BYPASS``
+   * - 0x3C + 4i
+     - ``PI_HIT[i]``
+     - [12:0] signed, π\ :sub:`i` for i = 0 to 3
+     - as ``T_BYPASS``
+   * - 0x4C
+     - ``TAU_HIT``
+     - [4:0] τ\ :sub:`1`, [12:8] τ\ :sub:`2`, [20:16] τ\ :sub:`3`
+     - 16 to 31 act as 15
+   * - 0x50 + 4i
+     - ``PI_INS[i]``
+     - [12:0] signed, π\ :sup:`i`\ :sub:`i` for i = 0 to 2
+     - as ``T_BYPASS``
+   * - 0x5C
+     - ``TAU_INS``
+     - [4:0] τ\ :sup:`i`\ :sub:`1`, [12:8] τ\ :sup:`i`\ :sub:`2`, [20:16]
+       τ\ :sup:`i`\ :sub:`3`
+     - 16 to 31 act as 15
+   * - 0x60
+     - ``SAMPLE_OFFSET``
+     - [10:0] set offset of the policy's sampled sets
+     - bits above the set index width are ignored; the value is used modulo
+       the sampler stride
+
+The signed fields read back sign-extended to 32 bits, so C code can write and
+read them as ``int32_t``. ``SHIFT`` and ``HIST`` are valid over their whole
+range (0 to 15), as are ``ASSOC`` from 0 to the sampler's ways, every
+threshold from -4096 to 4095 and every position from 0 to 15.
+
+The reset values give a working predictor from the first access. The features
+are the current PC, three older PCs with different shifts and reaches, the
+current and previous tag, the block offset, insert, a per-PC bias and
+lastmiss. With all counters at zero every y\ :sub:`out` is 0, which inserts
+and promotes to position 0, sets every reuse bit and bypasses nothing, so a
+cold cache behaves as LRU until training moves the sums. ``F_INSERT`` is the
+lowest value, so every sampler miss inserts.
+
+.. list-table:: Policy reset values
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Register
+     - Reset
+     - Meaning
+   * - ``FEAT[0]``
+     - 0x00001000
+     - pc(A=16, S=0, W=0, X=0)
+   * - ``FEAT[1]``
+     - 0x81020800
+     - pc(A=8, S=2, W=1, X=1)
+   * - ``FEAT[2]``
+     - 0x82000C00
+     - pc(A=12, S=0, W=2, X=1)
+   * - ``FEAT[3]``
+     - 0x84011400
+     - pc(A=20, S=1, W=4, X=1)
+   * - ``FEAT[4]``
+     - 0x80041001
+     - tag(A=16, S=4, W=0, X=1)
+   * - ``FEAT[5]``
+     - 0x01000601
+     - tag(A=6, S=0, W=1, X=0)
+   * - ``FEAT[6]``
+     - 0x80001006
+     - offset(A=16, X=1)
+   * - ``FEAT[7]``
+     - 0x80001402
+     - insert(A=20, X=1)
+   * - ``FEAT[8]``
+     - 0x80001405
+     - bias(A=20, X=1)
+   * - ``FEAT[9]``
+     - 0x00001004
+     - lastmiss(A=16, X=0)
+   * - ``PC_TABLES``
+     - 1
+     -
+   * - ``T_BYPASS``
+     - 96
+     -
+   * - ``T_REVIVE``
+     - 16
+     -
+   * - ``THETA``
+     - 64
+     -
+   * - ``F_INSERT``
+     - -4096 (0xFFFFF000)
+     -
+   * - ``PI_HIT[0..3]``
+     - 96, 64, 32, 16
+     -
+   * - ``TAU_HIT``
+     - 0x0004080C
+     - τ\ :sub:`1` = 12, τ\ :sub:`2` = 8, τ\ :sub:`3` = 4
+   * - ``PI_INS[0..2]``
+     - 64, 32, 8
+     -
+   * - ``TAU_INS``
+     - 0x00080C0F
+     - τ\ :sup:`i`\ :sub:`1` = 15, τ\ :sup:`i`\ :sub:`2` = 12,
+       τ\ :sup:`i`\ :sub:`3` = 8
+   * - ``SAMPLE_OFFSET``
+     - 2p + 1
+     - odd offsets, which no leader set of the reset walk uses
+
+Interrupt and error log
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every error event sets its kind's bit in ``IRQ_STATUS``, and ``irq_o`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table:: Error kinds
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Kind
+     - ``IRQ`` bit
+     - Event
+   * - 1
+     - 0
+     - correctable data error (``DATA_CE``)
+   * - 2
+     - 1
+     - uncorrectable data error (``DATA_UE``)
+   * - 3
+     - 2
+     - correctable tag error (``TAG_CE``)
+   * - 4
+     - 3
+     - uncorrectable tag error (``TAG_UE``)
+   * - 5
+     - 4
+     - fill answered SLVERR or DECERR by memory (``FILL``)
+   * - 6
+     - 5
+     - writeback answered SLVERR or DECERR by memory (``WRITEBACK``)
+
+The error log keeps the most recent event. ``ERR_INFO`` and ``ERR_ADDR_*``
+describe it, ``ERR_STATUS.VALID`` says that they hold an event, and
+``ERR_STATUS.OVERFLOW`` says that an earlier event was overwritten. An event
+sets ``OVERFLOW`` when it arrives while ``VALID`` is set (also in the cycle in
+which software clears ``VALID``) or together with another event. Fields
+that do not apply to an event (the beat of a tag error, the way of a fill)
+hold whatever the reporting unit sent. The sources are the tag pipeline (0),
+the data array (1), the MSHR file (2) and the eviction unit (3). When
+several sources report in one cycle, the log keeps the one with the highest
+source number and ``ERR_COUNT`` grows by the number of events. A new event
+and a write-one-to-clear of the same status bit in one cycle leave the bit
+set.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The counters are 64 bits wide and wrap. A read of ``CNT_LO[n]`` copies bits
+63:32 of that counter into a holding register, and a read of any ``CNT_HI``
+returns the holding register. Software therefore reads ``CNT_LO[n]`` and then
+``CNT_HI[n]`` to get one consistent value.
+
+Every counter except ``CYCLES`` counts entries of the commit record, so each
+grows by at most two per cycle. A commit is counted two cycles after it
+appears in the record. Writing 1 to ``CNT_CLEAR`` clears the counters and
+``ERR_COUNT``. Commits that appear in the record in the cycle of the write's
+access phase or later are counted after the clear, and earlier ones are not.
+
+.. list-table:: Event counters
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - ``CYCLES``
+     - clock cycles
+   * - 1
+     - ``PRED_HIT``
+     - predicted operations (reads and atomics) that hit
+   * - 2
+     - ``PRED_MISS``
+     - predicted operations that missed and allocated a way
+   * - 3
+     - ``PRED_BYPASS``
+     - predicted operations that missed and were bypassed
+   * - 4
+     - ``PRED_NOALLOC``
+     - predicted operations that missed with no candidate way
+   * - 5
+     - ``WRITE_HIT``
+     - writes that hit, partial write misses replayed after their fill
+       included
+   * - 6
+     - ``WRITE_MISS``
+     - writes that missed and allocated a way
+   * - 7
+     - ``WRITE_AROUND``
+     - writes that missed with no candidate way and went to memory
+   * - 8
+     - ``DIRTY_VICTIM``
+     - allocations whose victim was valid and dirty
+   * - 9
+     - ``WRITEBACK``
+     - ``DIRTY_VICTIM`` plus ``WRITE_AROUND``, one per write burst to memory
+   * - 10
+     - ``ERROR_RESP``
+     - operations answered with an error at commit (uncorrectable tag)
+   * - 11
+     - ``FILL_INVAL``
+     - invalidations of a way after a failed fill
+
+A commit record entry with op ``OP_FILL_INVAL`` counts only in ``FILL_INVAL``,
+and one whose ``resp`` is not OKAY counts only in ``ERROR_RESP``. The others
+count by outcome, in the ``PRED_*`` counters when ``predicted`` is set and in
+the ``WRITE_*`` counters when the op is a write, and an allocation also counts
+in ``DIRTY_VICTIM`` when ``victim_valid`` and ``victim_dirty`` are set.
