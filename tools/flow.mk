@@ -1,0 +1,24 @@
+# Tool commands for the simulator, synthesis, layout and equivalence steps.
+# The project Makefile includes this file and calls only the variables below.
+
+POPPY    ?= poppy
+GATESYN  ?= gatesyn
+LAYPNR   ?= laypnr
+EQCHECK  ?= eqcheck
+
+# Simulation: $(call sim_run,FILELIST,TOP,SEED,PLUSARGS,LOG)
+sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 2 \
+  --two-state=random:$(3) --two-state-module hs_llc $(4) > $(5) 2>&1
+
+# Unit testbenches start from random register contents too
+unit_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 2 \
+  -initreg random:$(3) $(4) > $(5) 2>&1
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches \
+  --clock clk_i --reset rst_ni --lists $(3)/ -f $(1) > $(3)/elab.log 2>&1
+
+# Synthesis of a build at the slow corner: $(call synth_run,FILELIST,TOP,DIR,DEFINES)
+synth_run = TMPDIR=/tmp $(GATESYN) --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) \
+  --sdc syn/hs_llc.sdc --same-polarity --threads 8 $(4) -o $(3)/hs_llc.v -f $(1) \
+  > $(3)/synth.log 2>&1
