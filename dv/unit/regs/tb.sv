@@ -629,9 +629,9 @@ module tb;
     check_reset_mid_drain();
 
     if (failures == 0) begin
-      $display("tb: PASS");
+      $display("TEST PASSED");
     end else begin
-      $error("tb: %0d checks failed", failures);
+      $error("TEST FAILED: %0d checks failed", failures);
     end
     $finish;
   end
