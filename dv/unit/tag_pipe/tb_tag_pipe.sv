@@ -1,0 +1,1040 @@
+// Unit testbench of the tag pipeline against models of the tables around it
+
+module tb;
+  import hs_pkg::*;
+
+  localparam int unsigned RUN_CYCLES = 12000;
+  localparam int unsigned DRAIN_EVERY = 1500;
+  localparam int unsigned USED_SETS = 8;
+  localparam int unsigned USED_TAGS = 24;
+  localparam int unsigned SET_SPREAD = 3;
+  localparam int unsigned CODE_W = TAG_CODE_W;
+  localparam int signed T_BYPASS = 28;
+
+  int unsigned errors;
+  int unsigned cycle;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 30) begin
+      $display("MISMATCH cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // DUT ports
+  hs_cfg_t                               cfg;
+  logic                                  init_done;
+  logic                                  drain_req;
+  logic                                  drain_idle;
+  logic             [               1:0] req_valid;
+  hs_req_t          [               1:0] req;
+  logic             [               1:0] req_ready;
+  logic                                  replay_valid;
+  hs_req_t                               replay;
+  logic                                  replay_ready;
+  logic             [     NUM_MSHRS-1:0] mshr_valid;
+  hs_line_t         [     NUM_MSHRS-1:0] mshr_line;
+  logic             [     NUM_MSHRS-1:0] mshr_holds;
+  hs_way_t          [     NUM_MSHRS-1:0] mshr_way;
+  logic             [               1:0] mshr_rsv_valid;
+  hs_mshr_idx_t     [               1:0] mshr_rsv_idx;
+  logic             [               1:0] mshr_take;
+  logic             [               1:0] mshr_alloc_valid;
+  hs_mshr_alloc_t   [               1:0] mshr_alloc;
+  logic             [               1:0] mshr_unrsv_valid;
+  hs_mshr_idx_t     [               1:0] mshr_unrsv;
+  logic             [       NUM_WBB-1:0] wbb_valid;
+  hs_line_t         [       NUM_WBB-1:0] wbb_line;
+  logic             [       NUM_WBB-1:0] wbb_around;
+  logic             [       NUM_WBB-1:0] wbb_newest;
+  logic             [       NUM_OWT-1:0] owt_valid;
+  hs_line_t         [       NUM_OWT-1:0] owt_line;
+  logic             [               1:0] wbb_rsv_valid;
+  hs_wbb_idx_t      [               1:0] wbb_rsv_idx;
+  logic             [               1:0] wbb_take;
+  logic             [               1:0] wbb_alloc_valid;
+  hs_wbb_alloc_t    [               1:0] wbb_alloc;
+  logic             [               1:0] wbb_unrsv_valid;
+  hs_wbb_idx_t      [               1:0] wbb_unrsv;
+  logic             [               1:0] wbb_pin_valid;
+  hs_wbb_idx_t      [               1:0] wbb_pin;
+  logic             [               1:0] wbb_unpin_valid;
+  hs_wbb_idx_t      [               1:0] wbb_unpin;
+  logic             [               1:0] dop_valid;
+  hs_dop_t          [               1:0] dop;
+  logic             [NUM_DATA_BANKS-1:0] dq_pop;
+  logic             [               1:0] bresp_valid;
+  hs_bresp_t        [               1:0] bresp;
+  logic                                  pred_valid;
+  hs_pred_req_t                          pred_req;
+  logic                                  pred_ready;
+  logic                                  pred_idle;
+  hs_pred_partial_t [  NUM_POLICIES-1:0] pred_partial;
+  logic                                  train_valid;
+  hs_train_req_t                         train;
+  logic             [               1:0] owner_rd_valid;
+  hs_set_t          [               1:0] owner_rd_set;
+  hs_owner_t        [               1:0] owner;
+  hs_policy_t                            dominant;
+  logic                                  owner_init_done;
+  logic                                  err_valid;
+  hs_err_evt_t                           err;
+  logic             [               1:0] commit_valid;
+  hs_commit_t       [               1:0] commit;
+
+  hs_tag_pipe dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .init_done_o       (init_done),
+      .cfg_drain_req_i   (drain_req),
+      .cfg_drain_idle_o  (drain_idle),
+      .req_valid_i       (req_valid),
+      .req_i             (req),
+      .req_ready_o       (req_ready),
+      .replay_valid_i    (replay_valid),
+      .replay_i          (replay),
+      .replay_ready_o    (replay_ready),
+      .mshr_valid_i      (mshr_valid),
+      .mshr_line_i       (mshr_line),
+      .mshr_holds_way_i  (mshr_holds),
+      .mshr_way_i        (mshr_way),
+      .mshr_rsv_valid_i  (mshr_rsv_valid),
+      .mshr_rsv_idx_i    (mshr_rsv_idx),
+      .mshr_take_o       (mshr_take),
+      .mshr_alloc_valid_o(mshr_alloc_valid),
+      .mshr_alloc_o      (mshr_alloc),
+      .mshr_unrsv_valid_o(mshr_unrsv_valid),
+      .mshr_unrsv_o      (mshr_unrsv),
+      .wbb_valid_i       (wbb_valid),
+      .wbb_line_i        (wbb_line),
+      .wbb_around_i      (wbb_around),
+      .wbb_newest_i      (wbb_newest),
+      .owt_valid_i       (owt_valid),
+      .owt_line_i        (owt_line),
+      .wbb_rsv_valid_i   (wbb_rsv_valid),
+      .wbb_rsv_idx_i     (wbb_rsv_idx),
+      .wbb_take_o        (wbb_take),
+      .wbb_alloc_valid_o (wbb_alloc_valid),
+      .wbb_alloc_o       (wbb_alloc),
+      .wbb_unrsv_valid_o (wbb_unrsv_valid),
+      .wbb_unrsv_o       (wbb_unrsv),
+      .wbb_pin_valid_o   (wbb_pin_valid),
+      .wbb_pin_o         (wbb_pin),
+      .wbb_unpin_valid_o (wbb_unpin_valid),
+      .wbb_unpin_o       (wbb_unpin),
+      .dop_valid_o       (dop_valid),
+      .dop_o             (dop),
+      .dq_pop_i          (dq_pop),
+      .bresp_valid_o     (bresp_valid),
+      .bresp_o           (bresp),
+      .pred_valid_o      (pred_valid),
+      .pred_req_o        (pred_req),
+      .pred_ready_i      (pred_ready),
+      .pred_idle_i       (pred_idle),
+      .pred_partial_i    (pred_partial),
+      .train_valid_o     (train_valid),
+      .train_o           (train),
+      .owner_rd_valid_o  (owner_rd_valid),
+      .owner_rd_set_o    (owner_rd_set),
+      .owner_i           (owner),
+      .dominant_i        (dominant),
+      .owner_init_done_i (owner_init_done),
+      .err_valid_o       (err_valid),
+      .err_o             (err),
+      .commit_valid_o    (commit_valid),
+      .commit_o          (commit)
+  );
+
+  // Issue probes
+  logic    [1:0] issue;
+  hs_req_t [1:0] issue_req;
+
+  assign issue[0]     = dut.g_bank[0].u_bank.issue;
+  assign issue[1]     = dut.g_bank[1].u_bank.issue;
+  assign issue_req[0] = dut.g_bank[0].u_bank.issue_req;
+  assign issue_req[1] = dut.g_bank[1].u_bank.issue_req;
+
+  // MSHR file model
+  typedef enum int {
+    M_FREE,
+    M_FETCH,
+    M_REPLAY,
+    M_INVAL
+  } mshr_state_e;
+
+  mshr_state_e  m_state      [     NUM_MSHRS];
+  logic         m_rsv        [     NUM_MSHRS];
+  hs_line_t     m_line       [     NUM_MSHRS];
+  logic         m_alloc      [     NUM_MSHRS];
+  hs_way_t      m_way        [     NUM_MSHRS];
+  hs_req_t      m_primary    [     NUM_MSHRS];
+  logic         m_fwd        [     NUM_MSHRS];
+  hs_wbb_idx_t  m_fwd_idx    [     NUM_MSHRS];
+  int unsigned  m_timer      [     NUM_MSHRS];
+  int unsigned  replay_q     [             $];
+  logic         m_offer_valid[             2];
+  hs_mshr_idx_t m_offer      [             2];
+
+  // WBB and OWT model
+  logic         w_valid      [       NUM_WBB];
+  logic         w_rsv        [       NUM_WBB];
+  hs_line_t     w_line       [       NUM_WBB];
+  logic         w_around     [       NUM_WBB];
+  int unsigned  w_seq        [       NUM_WBB];
+  int unsigned  w_timer      [       NUM_WBB];
+  logic         w_sent       [       NUM_WBB];
+  int unsigned  w_pins       [       NUM_WBB];
+  logic         w_offer_valid[             2];
+  hs_wbb_idx_t  w_offer      [             2];
+  int unsigned  wbb_seq;
+  logic         o_valid      [       NUM_OWT];
+  hs_line_t     o_line       [       NUM_OWT];
+  int unsigned  o_timer      [       NUM_OWT];
+
+  // Data queues, engine and requesters
+  int unsigned  dq_count     [NUM_DATA_BANKS];
+  logic         dq_pop_next  [NUM_DATA_BANKS];
+  logic         drain_next;
+  logic         gen_valid    [             2];
+  hs_req_t      gen_req      [             2];
+  int unsigned  next_id;
+  int unsigned  line_order   [     hs_line_t] [$];
+  bit           outstanding  [int unsigned];
+
+  typedef struct packed {
+    logic        replay;
+    logic        full_line;
+    hs_op_e      op;
+    logic [15:0] id;
+    logic        pinned;
+    hs_wbb_idx_t pin;
+  } flight_t;
+
+  flight_t     inflight      [        2] [       $];
+
+  // Shadow tags
+  logic        sh_valid      [ NUM_SETS] [NUM_WAYS];
+  hs_tag_t     sh_tag        [ NUM_SETS] [NUM_WAYS];
+  logic        sh_dirty      [ NUM_SETS] [NUM_WAYS];
+  logic        sh_ue         [ NUM_SETS] [NUM_WAYS];
+
+  // MSHR state as driven in the previous cycle, for the pending-way check
+  logic        prev_valid    [NUM_MSHRS];
+  logic        prev_holds    [NUM_MSHRS];
+  hs_line_t    prev_line     [NUM_MSHRS];
+  hs_way_t     prev_way      [NUM_MSHRS];
+
+  // Statistics
+  int unsigned n_commit;
+  int unsigned n_hit;
+  int unsigned n_miss;
+  int unsigned n_bypass;
+  int unsigned n_noalloc;
+  int unsigned n_replay;
+  int unsigned n_inval;
+  int unsigned n_pin;
+  int unsigned n_ce_injected;
+  int unsigned n_ce_seen;
+  int unsigned n_ue_injected;
+  int unsigned n_ue_seen;
+  int unsigned n_tag_error;
+  int unsigned n_drain;
+
+  function automatic hs_set_t pick_set();
+    return hs_set_t'(($urandom_range(0, USED_SETS - 1)) * SET_SPREAD + 1);
+  endfunction
+
+  function automatic hs_req_t make_req(int unsigned bank, int unsigned id);
+    hs_req_t r;
+    hs_set_t set;
+    int unsigned kind;
+    r            = '0;
+    set          = pick_set();
+    set[0]       = 1'(bank);
+    r.line       = {hs_tag_t'($urandom_range(0, USED_TAGS - 1)), set};
+    kind         = $urandom_range(0, 99);
+    r.op         = (kind < 60) ? OP_READ : OP_WRITE;
+    r.full_line  = (r.op == OP_WRITE) && (kind < 80);
+    r.offset     = hs_offset_t'($urandom);
+    r.beats      = 2'b11;
+    r.rdb_row[0] = hs_rdb_row_t'($urandom);
+    r.rdb_row[1] = hs_rdb_row_t'($urandom);
+    r.wslot      = hs_wslot_t'($urandom);
+    r.pc         = hs_pc_t'(id);
+    kind         = $urandom_range(0, 99);
+    r.part       = (kind < 80) ? 4'd0 : ((kind < 90) ? 4'd1 : 4'd2);
+    return r;
+  endfunction
+
+  function automatic hs_pred_partial_t make_partial();
+    hs_pred_partial_t p;
+    p      = '0;
+    p.base = hs_yout_t'($signed($urandom_range(0, 80)) - 40);
+    return p;
+  endfunction
+
+  function automatic hs_way_mask_t pending_prev(hs_set_t set);
+    hs_way_mask_t mask;
+    mask = '0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (prev_valid[m] && prev_holds[m] && (prev_line[m][SET_W-1:0] == set)) begin
+        mask[prev_way[m]] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Drive the model state onto the DUT inputs for one cycle
+  task automatic drive();
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      prev_valid[m] = mshr_valid[m];
+      prev_holds[m] = mshr_holds[m];
+      prev_line[m]  = mshr_line[m];
+      prev_way[m]   = mshr_way[m];
+      mshr_valid[m] = m_state[m] != M_FREE;
+      mshr_line[m]  = m_line[m];
+      mshr_holds[m] = (m_state[m] != M_FREE) && m_alloc[m];
+      mshr_way[m]   = m_way[m];
+    end
+    for (int b = 0; b < 2; b++) begin
+      mshr_rsv_valid[b] = m_offer_valid[b];
+      mshr_rsv_idx[b]   = m_offer[b];
+      wbb_rsv_valid[b]  = w_offer_valid[b];
+      wbb_rsv_idx[b]    = w_offer[b];
+      req_valid[b]      = gen_valid[b];
+      req[b]            = gen_req[b];
+    end
+    for (int e = 0; e < NUM_WBB; e++) begin
+      wbb_valid[e]  = w_valid[e];
+      wbb_line[e]   = w_line[e];
+      wbb_around[e] = w_around[e];
+      wbb_newest[e] = w_valid[e];
+      for (int f = 0; f < NUM_WBB; f++) begin
+        if (w_valid[f] && (w_line[f] == w_line[e]) && (w_seq[f] > w_seq[e])) begin
+          wbb_newest[e] = 1'b0;
+        end
+      end
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      owt_valid[o] = o_valid[o];
+      owt_line[o]  = o_line[o];
+    end
+    for (int k = 0; k < NUM_DATA_BANKS; k++) begin
+      dq_pop[k] = dq_pop_next[k];
+    end
+    replay_valid = replay_q.size() != 0;
+    replay       = '0;
+    if (replay_valid) begin
+      replay        = m_primary[replay_q[0]];
+      replay.replay = 1'b1;
+      replay.mshr   = hs_mshr_idx_t'(replay_q[0]);
+      if (m_state[replay_q[0]] == M_INVAL) begin
+        replay.op = OP_FILL_INVAL;
+      end
+    end
+    pred_ready = $urandom_range(0, 9) != 0;
+    pred_idle = 1'b1;
+    pred_partial[0] = make_partial();
+    drain_req = drain_next;
+  endtask
+
+  // Checks at issue: hazards are exact as of the tables driven this cycle
+  task automatic check_issue(int b);
+    hs_req_t r;
+    logic    expect_pin;
+    r = issue_req[b];
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (mshr_valid[m] && (mshr_line[m] == r.line) && !(r.replay && (r.mshr == hs_mshr_idx_t'(m)))) begin
+        fail($sformatf("bank %0d issued line %h held by MSHR %0d", b, r.line, m));
+      end
+    end
+    expect_pin = 1'b0;
+    for (int e = 0; e < NUM_WBB; e++) begin
+      if (wbb_valid[e] && (wbb_line[e] == r.line)) begin
+        if (wbb_around[e]) begin
+          fail($sformatf("bank %0d issued line %h with a write-around pending", b, r.line));
+        end else if (wbb_newest[e]) begin
+          expect_pin = 1'b1;
+          if (!wbb_pin_valid[b] || (wbb_pin[b] != hs_wbb_idx_t'(e))) begin
+            fail($sformatf("bank %0d did not pin WBB %0d for line %h", b, e, r.line));
+          end
+        end
+      end
+    end
+    if (wbb_pin_valid[b] && !expect_pin) begin
+      fail($sformatf("bank %0d pinned WBB %0d with no match", b, wbb_pin[b]));
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      if (owt_valid[o] && (owt_line[o] == r.line)) begin
+        fail($sformatf("bank %0d issued line %h with a write outstanding", b, r.line));
+      end
+    end
+    if ((r.op == OP_READ) && (!pred_valid || (pred_req.line != r.line))) begin
+      fail($sformatf("bank %0d read %h issued without its prediction", b, r.line));
+    end
+    if (!r.replay) begin
+      if (!line_order.exists(r.line) || (line_order[r.line].size() == 0)) begin
+        fail($sformatf("bank %0d issued unknown request %0d", b, r.pc));
+      end else if (line_order[r.line][0] != int'(r.pc)) begin
+        fail($sformatf(
+             "bank %0d issued request %0d ahead of %0d on line %h",
+             b,
+             r.pc,
+             line_order[r.line][0],
+             r.line
+             ));
+      end else begin
+        void'(line_order[r.line].pop_front());
+      end
+    end
+    if (wbb_pin_valid[b]) begin
+      n_pin++;
+    end
+    inflight[b].push_back({r.replay, r.full_line, r.op, r.pc, wbb_pin_valid[b], wbb_pin[b]});
+  endtask
+
+  // Checks at commit against the shadow tags
+  task automatic check_commit(int b);
+    hs_commit_t   c;
+    flight_t      f;
+    hs_set_t      set;
+    hs_tag_t      tag;
+    int           hit_way;
+    logic         any_ue;
+    logic         is_write;
+    logic         fetch;
+    hs_way_mask_t cand;
+    hs_way_mask_t pending;
+    c        = commit[b];
+    set      = c.line[SET_W-1:0];
+    tag      = c.line[LINE_W-1:SET_W];
+    is_write = c.op == OP_WRITE;
+    n_commit++;
+
+    if (inflight[b].size() == 0) begin
+      fail($sformatf("bank %0d committed with nothing in flight", b));
+      return;
+    end
+    f = inflight[b].pop_front();
+    if ((f.replay != c.replay) || (f.op != c.op) || (f.id != c.pc)) begin
+      fail($sformatf("bank %0d committed %0d out of issue order (expected %0d)", b, c.pc, f.id));
+    end
+    if (!c.replay) begin
+      outstanding.delete(int'(c.pc));
+    end else begin
+      n_replay++;
+    end
+
+    hit_way = -1;
+    any_ue  = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (sh_ue[set][w]) begin
+        any_ue = 1'b1;
+      end else if (sh_valid[set][w] && (sh_tag[set][w] == tag)) begin
+        hit_way = w;
+      end
+    end
+    pending = pending_prev(set);
+    cand    = cfg.part_mask[c.part] & ~pending;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (sh_ue[set][w]) begin
+        cand[w] = 1'b0;
+      end
+    end
+    if (c.pending != pending) begin
+      fail($sformatf("bank %0d pending %h, expected %h", b, c.pending, pending));
+    end
+
+    if (c.op == OP_FILL_INVAL) begin
+      n_inval++;
+      if (hit_way >= 0) begin
+        if ((c.outcome != OUT_HIT) || (c.way != hs_way_t'(hit_way))) begin
+          fail($sformatf("bank %0d invalidate of %h missed its way", b, c.line));
+        end
+        sh_valid[set][hit_way] = 1'b0;
+        sh_dirty[set][hit_way] = 1'b0;
+      end
+      if (dop_valid[b] || mshr_alloc_valid[b] || wbb_alloc_valid[b]) begin
+        fail($sformatf("bank %0d invalidate moved data", b));
+      end
+      return;
+    end
+
+    if (hit_way >= 0) begin
+      n_hit++;
+      if ((c.outcome != OUT_HIT) || (c.way != hs_way_t'(hit_way))) begin
+        fail($sformatf(
+             "bank %0d line %h should hit way %0d, got outcome %0d way %0d",
+             b,
+             c.line,
+             hit_way,
+             c.outcome,
+             c.way
+             ));
+      end
+      if (!dop_valid[b] || (dop[b].act != (is_write ? DACT_WRITE : DACT_READ)) || dop[b].readout
+          || (dop[b].way != c.way)) begin
+        fail($sformatf("bank %0d hit on %h sent the wrong data operation", b, c.line));
+      end
+      if (mshr_alloc_valid[b] || wbb_alloc_valid[b]) begin
+        fail($sformatf("bank %0d hit on %h allocated", b, c.line));
+      end
+      if (is_write) begin
+        sh_dirty[set][hit_way] = 1'b1;
+      end
+      return;
+    end
+
+    if (any_ue) begin
+      n_tag_error++;
+      if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || mshr_alloc_valid[b]
+          || wbb_alloc_valid[b]) begin
+        fail($sformatf("bank %0d miss of %h beside a bad tag did not fail", b, c.line));
+      end
+      if (is_write && !(bresp_valid[b] && (bresp[b].resp == RESP_SLVERR))) begin
+        fail($sformatf("bank %0d write to %h beside a bad tag got no error response", b, c.line));
+      end
+      if (!is_write && !(dop_valid[b] && (dop[b].act == DACT_ERROR))) begin
+        fail($sformatf("bank %0d read of %h beside a bad tag got no error beats", b, c.line));
+      end
+      return;
+    end
+
+    if (c.replay && is_write) begin
+      fail($sformatf("bank %0d write replay of %h missed", b, c.line));
+    end
+
+    if (c.resp != RESP_OKAY) begin
+      fail($sformatf("bank %0d miss of %h answered an error", b, c.line));
+    end
+
+    case (c.outcome)
+      OUT_MISS: begin
+        n_miss++;
+        if (!cand[c.way]) begin
+          fail($sformatf(
+               "bank %0d victim way %0d of set %h is not a candidate (%h)", b, c.way, set, cand));
+        end
+        if ((c.victim_valid != sh_valid[set][c.way])
+            || (c.victim_dirty != (sh_valid[set][c.way] && sh_dirty[set][c.way]))
+            || (c.victim_valid && (c.victim_line != {sh_tag[set][c.way], set}))) begin
+          fail($sformatf("bank %0d victim of set %h way %0d disagrees", b, set, c.way));
+        end
+        if (c.victim_dirty != (wbb_alloc_valid[b] && !wbb_alloc[b].around
+                               && (wbb_alloc[b].line == c.victim_line))) begin
+          fail($sformatf("bank %0d dirty victim writeback disagrees", b));
+        end
+        if (c.victim_dirty != (dop_valid[b] && dop[b].readout)) begin
+          fail($sformatf("bank %0d victim readout disagrees", b));
+        end
+        sh_valid[set][c.way] = 1'b1;
+        sh_tag[set][c.way]   = tag;
+        sh_dirty[set][c.way] = is_write && f.full_line;
+      end
+      OUT_BYPASS: begin
+        n_bypass++;
+        if (!c.predicted) begin
+          fail($sformatf("bank %0d bypassed an unpredicted operation", b));
+        end
+      end
+      default: begin
+        n_noalloc++;
+        if ((cand != '0) && !(is_write && c.replay)) begin
+          fail($sformatf(
+               "bank %0d access to %h allocated nothing with candidates %h", b, c.line, cand));
+        end
+      end
+    endcase
+
+    fetch = !is_write || ((c.outcome == OUT_MISS) && !f.full_line);
+    if (fetch != mshr_alloc_valid[b]) begin
+      fail($sformatf("bank %0d MSHR allocation %0d, expected %0d", b, mshr_alloc_valid[b], fetch));
+    end else if (fetch) begin
+      if ((mshr_alloc[b].line != c.line) || (mshr_alloc[b].alloc != (c.outcome == OUT_MISS))
+          || (mshr_alloc[b].fwd != f.pinned) || (f.pinned && (mshr_alloc[b].fwd_idx != f.pin))
+          || ((c.outcome == OUT_MISS) && (mshr_alloc[b].way != c.way))) begin
+        fail($sformatf("bank %0d MSHR allocation of %h disagrees", b, c.line));
+      end
+    end
+    if (is_write && (c.outcome != OUT_MISS)) begin
+      if (!(wbb_alloc_valid[b] && wbb_alloc[b].around && (wbb_alloc[b].line == c.line)
+            && dop_valid[b] && (dop[b].act == DACT_AROUND))) begin
+        fail($sformatf("bank %0d write-around of %h missing", b, c.line));
+      end
+    end
+  endtask
+
+  // Advance the models by one cycle of DUT outputs
+  task automatic update();
+    logic aw_sent;
+    // Reservations and allocations
+    for (int b = 0; b < 2; b++) begin
+      if (mshr_take[b]) begin
+        if (!m_offer_valid[b]) begin
+          fail($sformatf("bank %0d took an MSHR that was not offered", b));
+        end
+        m_rsv[m_offer[b]] = 1'b1;
+      end
+      if (mshr_unrsv_valid[b]) begin
+        if (!m_rsv[mshr_unrsv[b]]) begin
+          fail($sformatf("bank %0d returned MSHR %0d it did not hold", b, mshr_unrsv[b]));
+        end
+        m_rsv[mshr_unrsv[b]] = 1'b0;
+      end
+      if (mshr_alloc_valid[b]) begin
+        int unsigned m;
+        m = mshr_alloc[b].idx;
+        if (!m_rsv[m] || (m_state[m] != M_FREE)) begin
+          fail($sformatf("bank %0d allocated MSHR %0d it did not hold", b, m));
+        end
+        m_rsv[m]     = 1'b0;
+        m_state[m]   = M_FETCH;
+        m_line[m]    = mshr_alloc[b].line;
+        m_alloc[m]   = mshr_alloc[b].alloc;
+        m_way[m]     = mshr_alloc[b].way;
+        m_primary[m] = mshr_alloc[b].primary;
+        m_fwd[m]     = mshr_alloc[b].fwd;
+        m_fwd_idx[m] = mshr_alloc[b].fwd_idx;
+        m_timer[m]   = $urandom_range(4, 60);
+      end
+      if (wbb_take[b]) begin
+        if (!w_offer_valid[b]) begin
+          fail($sformatf("bank %0d took a WBB entry that was not offered", b));
+        end
+        w_rsv[w_offer[b]] = 1'b1;
+      end
+      if (wbb_unrsv_valid[b]) begin
+        if (!w_rsv[wbb_unrsv[b]]) begin
+          fail($sformatf("bank %0d returned WBB %0d it did not hold", b, wbb_unrsv[b]));
+        end
+        w_rsv[wbb_unrsv[b]] = 1'b0;
+      end
+      if (wbb_alloc_valid[b]) begin
+        int unsigned e;
+        e = wbb_alloc[b].idx;
+        if (!w_rsv[e] || w_valid[e]) begin
+          fail($sformatf("bank %0d allocated WBB %0d it did not hold", b, e));
+        end
+        w_rsv[e]    = 1'b0;
+        w_valid[e]  = 1'b1;
+        w_line[e]   = wbb_alloc[b].line;
+        w_around[e] = wbb_alloc[b].around;
+        w_seq[e]    = ++wbb_seq;
+        w_sent[e]   = 1'b0;
+        w_timer[e]  = $urandom_range(2, 12);
+      end
+      if (wbb_pin_valid[b]) begin
+        w_pins[wbb_pin[b]]++;
+      end
+      if (wbb_unpin_valid[b]) begin
+        if (w_pins[wbb_unpin[b]] == 0) begin
+          fail($sformatf("bank %0d unpinned WBB %0d that was not pinned", b, wbb_unpin[b]));
+        end else begin
+          w_pins[wbb_unpin[b]]--;
+        end
+      end
+      if (dop_valid[b]) begin
+        int unsigned k;
+        k = dop[b].set[1:0];
+        if (dop[b].set[0] != 1'(b)) begin
+          fail($sformatf("bank %0d sent a data operation to data bank %0d", b, k));
+        end
+        dq_count[k]++;
+        if (dq_count[k] > DATA_QUEUE_DEPTH) begin
+          fail($sformatf("data bank %0d queue overflow", k));
+        end
+      end
+      if (commit_valid[b] && (commit[b].op == OP_FILL_INVAL)) begin
+        if (m_state[commit[b].mshr] != M_INVAL) begin
+          fail($sformatf("invalidate committed for MSHR %0d not waiting for it", commit[b].mshr));
+        end
+        m_state[commit[b].mshr] = M_FREE;
+      end
+    end
+
+    // Replay handshake: a write replay frees its MSHR as it issues
+    if (replay_valid && replay_ready) begin
+      int unsigned m;
+      m = replay_q.pop_front();
+      if (m_state[m] == M_REPLAY) begin
+        m_state[m] = M_FREE;
+      end
+    end
+
+    // Fills
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (m_state[m] == M_FETCH) begin
+        if (m_timer[m] > 0) begin
+          m_timer[m]--;
+        end else begin
+          if (m_fwd[m]) begin
+            if (w_pins[m_fwd_idx[m]] == 0) begin
+              fail($sformatf("forward of MSHR %0d from WBB %0d that was not pinned", m, m_fwd_idx[m]
+                   ));
+            end else begin
+              w_pins[m_fwd_idx[m]]--;
+            end
+          end
+          if (m_alloc[m] && (m_primary[m].op == OP_WRITE)) begin
+            m_state[m] = M_REPLAY;
+            replay_q.push_back(m);
+          end else if (m_alloc[m] && ($urandom_range(0, 19) == 0)) begin
+            m_state[m] = M_INVAL;
+            replay_q.push_back(m);
+          end else begin
+            m_state[m] = M_FREE;
+          end
+        end
+      end
+    end
+
+    // Writebacks: an entry sends its write when no older write of its line
+    // remains, moves it to the OWT and frees two cycles later unless pinned.
+    // One write is sent a cycle.
+    aw_sent = 1'b0;
+    for (int e = 0; e < NUM_WBB; e++) begin
+      if (w_valid[e] && !w_sent[e]) begin
+        if (w_timer[e] > 0) begin
+          w_timer[e]--;
+        end else begin
+          logic blocked;
+          int   free_owt;
+          blocked = 1'b0;
+          for (int f = 0; f < NUM_WBB; f++) begin
+            if (w_valid[f] && (w_line[f] == w_line[e]) && (w_seq[f] < w_seq[e])) begin
+              blocked = 1'b1;
+            end
+          end
+          free_owt = -1;
+          for (int o = NUM_OWT - 1; o >= 0; o--) begin
+            if (o_valid[o] && (o_line[o] == w_line[e])) begin
+              blocked = 1'b1;
+            end
+            if (!o_valid[o]) begin
+              free_owt = o;
+            end
+          end
+          if (!blocked && (free_owt >= 0) && !aw_sent) begin
+            aw_sent           = 1'b1;
+            o_valid[free_owt] = 1'b1;
+            o_line[free_owt]  = w_line[e];
+            o_timer[free_owt] = $urandom_range(3, 40);
+            w_sent[e]         = 1'b1;
+            w_timer[e]        = 2;
+          end
+        end
+      end else if (w_valid[e] && w_sent[e]) begin
+        if (w_timer[e] > 0) begin
+          w_timer[e]--;
+        end else if (w_pins[e] == 0) begin
+          w_valid[e] = 1'b0;
+        end
+      end
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      if (o_valid[o]) begin
+        if (o_timer[o] > 0) begin
+          o_timer[o]--;
+        end else begin
+          o_valid[o] = 1'b0;
+        end
+      end
+    end
+
+    // Data queue pops for the next cycle
+    for (int k = 0; k < NUM_DATA_BANKS; k++) begin
+      if (dq_pop_next[k]) begin
+        dq_count[k]--;
+      end
+      dq_pop_next[k] = (dq_count[k] > 0) && ($urandom_range(0, 2) != 0);
+    end
+
+    // Offers for the next cycle
+    for (int b = 0; b < 2; b++) begin
+      m_offer_valid[b] = 1'b0;
+      w_offer_valid[b] = 1'b0;
+    end
+    for (int b = 0; b < 2; b++) begin
+      if ($urandom_range(0, 9) != 0) begin
+        for (int m = NUM_MSHRS - 1; m >= 0; m--) begin
+          if ((m_state[m] == M_FREE) && !m_rsv[m]
+              && !((b == 1) && m_offer_valid[0] && (m_offer[0] == hs_mshr_idx_t'(m)))) begin
+            m_offer_valid[b] = 1'b1;
+            m_offer[b]       = hs_mshr_idx_t'(m);
+          end
+        end
+      end
+      if ($urandom_range(0, 9) != 0) begin
+        for (int e = NUM_WBB - 1; e >= 0; e--) begin
+          if (!w_valid[e] && !w_rsv[e]
+              && !((b == 1) && w_offer_valid[0] && (w_offer[0] == hs_wbb_idx_t'(e)))) begin
+            w_offer_valid[b] = 1'b1;
+            w_offer[b]       = hs_wbb_idx_t'(e);
+          end
+        end
+      end
+    end
+
+    // Requesters
+    for (int b = 0; b < 2; b++) begin
+      if (req_valid[b] && req_ready[b]) begin
+        gen_valid[b] = 1'b0;
+      end
+      if (!gen_valid[b] && (cycle < RUN_CYCLES) && ($urandom_range(0, 3) != 0)) begin
+        gen_valid[b] = 1'b1;
+        gen_req[b]   = make_req(b, next_id);
+        line_order[gen_req[b].line].push_back(next_id);
+        outstanding[next_id] = 1'b1;
+        next_id++;
+      end
+    end
+  endtask
+
+  // Error injection into a stored tag row, while the pipeline is drained
+  task automatic inject(logic uncorrectable);
+    hs_set_t                           set;
+    int unsigned                       way;
+    int unsigned                       bit0;
+    int unsigned                       bit1;
+    logic        [NUM_WAYS*CODE_W-1:0] row;
+    set = pick_set();
+    way = $urandom_range(0, NUM_WAYS - 1);
+    if (sh_ue[set][way]) begin
+      return;
+    end
+    bit0 = way * CODE_W + $urandom_range(0, CODE_W - 1);
+    bit1 = way * CODE_W + ((bit0 - way * CODE_W + 1 + $urandom_range(0, CODE_W - 3)) % CODE_W);
+    if (set[0]) begin
+      row = dut.g_bank[1].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]];
+    end else begin
+      row = dut.g_bank[0].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]];
+    end
+    row[bit0] = !row[bit0];
+    if (uncorrectable) begin
+      row[bit1] = !row[bit1];
+      sh_ue[set][way] = 1'b1;
+      n_ue_injected++;
+    end else begin
+      n_ce_injected++;
+    end
+    if (set[0]) begin
+      dut.g_bank[1].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]] = row;
+    end else begin
+      dut.g_bank[0].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]] = row;
+    end
+  endtask
+
+  // Main loop
+  initial begin
+    int unsigned drain_cycles;
+    int unsigned idle_wait;
+    errors = 0;
+    cycle = 0;
+    next_id = 1;
+    wbb_seq = 0;
+    n_commit = 0;
+    n_hit = 0;
+    n_miss = 0;
+    n_bypass = 0;
+    n_noalloc = 0;
+    n_replay = 0;
+    n_inval = 0;
+    n_pin = 0;
+    n_ce_injected = 0;
+    n_ce_seen = 0;
+    n_ue_injected = 0;
+    n_ue_seen = 0;
+    n_tag_error = 0;
+    n_drain = 0;
+
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      m_state[m] = M_FREE;
+      m_rsv[m] = 1'b0;
+      m_line[m] = '0;
+      m_alloc[m] = 1'b0;
+      m_way[m] = '0;
+      m_primary[m] = '0;
+      m_fwd[m] = 1'b0;
+      m_fwd_idx[m] = '0;
+      m_timer[m] = 0;
+    end
+    for (int e = 0; e < NUM_WBB; e++) begin
+      w_valid[e] = 1'b0;
+      w_rsv[e] = 1'b0;
+      w_line[e] = '0;
+      w_around[e] = 1'b0;
+      w_seq[e] = 0;
+      w_timer[e] = 0;
+      w_sent[e] = 1'b0;
+      w_pins[e] = 0;
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      o_valid[o] = 1'b0;
+      o_line[o]  = '0;
+      o_timer[o] = 0;
+    end
+    for (int k = 0; k < NUM_DATA_BANKS; k++) begin
+      dq_count[k]    = 0;
+      dq_pop_next[k] = 1'b0;
+    end
+    for (int s = 0; s < NUM_SETS; s++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        sh_valid[s][w] = 1'b0;
+        sh_tag[s][w]   = '0;
+        sh_dirty[s][w] = 1'b0;
+        sh_ue[s][w]    = 1'b0;
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      gen_valid[b]     = 1'b0;
+      gen_req[b]       = '0;
+      m_offer_valid[b] = 1'b0;
+      m_offer[b]       = '0;
+      w_offer_valid[b] = 1'b0;
+      w_offer[b]       = '0;
+    end
+    mshr_valid       = '0;
+    mshr_holds       = '0;
+    mshr_line        = '0;
+    mshr_way         = '0;
+
+    // Configuration: partition 1 uncached, partition 2 in the low half
+    cfg              = '0;
+    cfg.part_mask    = '0;
+    cfg.part_mask[0] = '1;
+    cfg.part_mask[2] = hs_way_mask_t'((1 << (NUM_WAYS / 2)) - 1);
+    for (int p = 3; p < NUM_PARTS; p++) begin
+      cfg.part_mask[p] = '1;
+    end
+    cfg.policy[0].t_bypass   = hs_yout_t'(T_BYPASS);
+    cfg.policy[0].t_revive   = hs_yout_t'(0);
+    cfg.policy[0].pi_hit[0]  = hs_yout_t'(20);
+    cfg.policy[0].pi_hit[1]  = hs_yout_t'(10);
+    cfg.policy[0].pi_hit[2]  = hs_yout_t'(0);
+    cfg.policy[0].pi_hit[3]  = hs_yout_t'(-10);
+    cfg.policy[0].tau_hit[0] = 5'd3;
+    cfg.policy[0].tau_hit[1] = 5'd2;
+    cfg.policy[0].tau_hit[2] = 5'd1;
+    cfg.policy[0].pi_ins[0]  = hs_yout_t'(15);
+    cfg.policy[0].pi_ins[1]  = hs_yout_t'(5);
+    cfg.policy[0].pi_ins[2]  = hs_yout_t'(-5);
+    cfg.policy[0].tau_ins[0] = 5'd15;
+    cfg.policy[0].tau_ins[1] = 5'd20;
+    cfg.policy[0].tau_ins[2] = 5'd8;
+    owner                    = '0;
+    dominant                 = '0;
+    owner_init_done          = 1'b0;
+    drain_next               = 1'b0;
+    rst_n                    = 1'b0;
+    drive();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    drain_cycles = 0;
+    idle_wait    = 0;
+    while ((cycle < RUN_CYCLES) || (outstanding.size() != 0) || (replay_q.size() != 0)
+           || (inflight[0].size() != 0) || (inflight[1].size() != 0)) begin
+      @(negedge clk);
+      cycle++;
+      owner_init_done = cycle > 20;
+      drive();
+      #1;
+
+      for (int b = 0; b < 2; b++) begin
+        if (issue[b]) begin
+          check_issue(b);
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (commit_valid[b]) begin
+          check_commit(b);
+        end
+      end
+      begin
+        logic train_expected;
+        train_expected = 1'b0;
+        for (int b = 0; b < 2; b++) begin
+          train_expected |= commit_valid[b] && commit[b].predicted;
+        end
+        if (train_valid != train_expected) begin
+          fail("training request does not match the predicted commits");
+        end
+      end
+      if (err_valid) begin
+        if (err.kind == ERR_TAG_CE) begin
+          n_ce_seen++;
+        end else if (err.kind == ERR_TAG_UE) begin
+          n_ue_seen++;
+        end else begin
+          fail($sformatf("unexpected error kind %0d", err.kind));
+        end
+      end
+      if (drain_req && (issue != '0)) begin
+        fail("issue during a configuration drain");
+      end
+      update();
+
+      // Drain now and then, and inject tag errors while drained
+      if (init_done && (cycle % DRAIN_EVERY == 0) && (cycle < RUN_CYCLES)) begin
+        drain_next   = 1'b1;
+        drain_cycles = 0;
+      end
+      if (drain_req) begin
+        drain_cycles++;
+        if (drain_idle) begin
+          n_drain++;
+          inject(n_drain == 3);
+          drain_next = 1'b0;
+        end else if (drain_cycles > 50) begin
+          fail("configuration drain did not finish");
+          drain_next = 1'b0;
+        end
+      end
+
+      if (cycle > RUN_CYCLES + 20000) begin
+        fail($sformatf("%0d requests never committed", outstanding.size()));
+        break;
+      end
+    end
+
+    repeat (10) @(negedge clk);
+
+    if (!init_done) begin
+      fail("initialisation walk did not finish");
+    end
+    if ((n_hit == 0) || (n_miss == 0) || (n_bypass == 0) || (n_noalloc == 0) || (n_replay == 0)
+        || (n_inval == 0) || (n_pin == 0)) begin
+      fail("a class of outcome never occurred");
+    end
+    if ((n_ce_injected != 0) && (n_ce_seen == 0)) begin
+      fail("no correctable tag error was reported");
+    end
+    if ((n_ue_injected != 0) && (n_ue_seen == 0)) begin
+      fail("no uncorrectable tag error was reported");
+    end
+
+    $display("commits %0d: hit %0d miss %0d bypass %0d noalloc %0d replay %0d inval %0d pin %0d",
+             n_commit, n_hit, n_miss, n_bypass, n_noalloc, n_replay, n_inval, n_pin);
+    $display("drains %0d, tag errors injected %0d CE %0d UE, reported %0d CE %0d UE, failed %0d",
+             n_drain, n_ce_injected, n_ue_injected, n_ce_seen, n_ue_seen, n_tag_error);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+      $error("tag pipeline unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

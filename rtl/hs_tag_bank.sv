@@ -1,0 +1,545 @@
+// One tag bank: request queue, issue, lookup, check, decide and commit
+//
+// The bank issues an MSHR replay or the oldest eligible queued request, reads
+// the set's tags, replacement state and owner in lookup, corrects and compares
+// the tags in check, decides in decide and applies the result in commit, four
+// cycles after issue. Nothing stalls after issue, which is why every hazard and
+// credit is settled before it. After reset the bank walks its sets once to
+// write invalid tags and identity recency rows.
+
+module hs_tag_bank
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+#(
+    parameter int unsigned BANK = 0
+) (
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  hs_cfg_t cfg_i,
+    output logic    init_done_o,
+    input  logic    open_i,
+    input  logic    issue_en_i,
+    output logic    idle_o,
+
+    // Requests from the ingress
+    input  logic    req_valid_i,
+    input  hs_req_t req_i,
+    output logic    req_ready_o,
+
+    // Replay from the MSHR file, with its WBB and OWT hazards
+    input  logic        replay_valid_i,
+    input  hs_req_t     replay_i,
+    input  logic        replay_hold_i,
+    input  logic        replay_pin_valid_i,
+    input  hs_wbb_idx_t replay_pin_i,
+    output logic        replay_issue_o,
+
+    // Issue candidates and grant from the cross-bank arbiter
+    output logic    any_valid_o,
+    output logic    any_pred_o,
+    output logic    any_replay_o,
+    output logic    np_valid_o,
+    input  logic    grant_any_i,
+    input  logic    grant_np_i,
+    output logic    issue_o,
+    output hs_req_t issue_req_o,
+
+    // Table state
+    input logic     [NUM_MSHRS-1:0] mshr_valid_i,
+    input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
+    input logic     [NUM_MSHRS-1:0] mshr_holds_way_i,
+    input hs_way_t  [NUM_MSHRS-1:0] mshr_way_i,
+    input logic     [  NUM_WBB-1:0] wbb_valid_i,
+    input hs_line_t [  NUM_WBB-1:0] wbb_line_i,
+    input logic     [  NUM_WBB-1:0] wbb_around_i,
+    input logic     [  NUM_WBB-1:0] wbb_newest_i,
+    input logic     [  NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t [  NUM_OWT-1:0] owt_line_i,
+
+    // MSHR reservation and allocation
+    input  logic           mshr_rsv_valid_i,
+    input  hs_mshr_idx_t   mshr_rsv_idx_i,
+    output logic           mshr_take_o,
+    output logic           mshr_alloc_valid_o,
+    output hs_mshr_alloc_t mshr_alloc_o,
+    output logic           mshr_unrsv_valid_o,
+    output hs_mshr_idx_t   mshr_unrsv_o,
+
+    // WBB reservation, allocation and pins
+    input  logic          wbb_rsv_valid_i,
+    input  hs_wbb_idx_t   wbb_rsv_idx_i,
+    output logic          wbb_take_o,
+    output logic          wbb_alloc_valid_o,
+    output hs_wbb_alloc_t wbb_alloc_o,
+    output logic          wbb_unrsv_valid_o,
+    output hs_wbb_idx_t   wbb_unrsv_o,
+    output logic          wbb_pin_valid_o,
+    output hs_wbb_idx_t   wbb_pin_o,
+    output logic          wbb_unpin_valid_o,
+    output hs_wbb_idx_t   wbb_unpin_o,
+
+    // Data array operations and the queue pops of this bank's two data banks
+    output logic                  dop_valid_o,
+    output hs_dop_t               dop_o,
+    input  logic    [BANK_DQ-1:0] dq_pop_i,
+
+    output logic      bresp_valid_o,
+    output hs_bresp_t bresp_o,
+
+    // Prediction and training
+    input  logic                                pred_ready_i,
+    input  hs_pred_partial_t [NUM_POLICIES-1:0] pred_partial_i,
+    output logic                                train_valid_o,
+    output hs_train_req_t                       train_o,
+
+    // Set owner
+    output logic       owner_rd_valid_o,
+    output hs_set_t    owner_rd_set_o,
+    input  hs_owner_t  owner_i,
+    input  hs_policy_t dominant_i,
+
+    output logic        err_valid_o,
+    output hs_err_evt_t err_o,
+    output logic        commit_valid_o,
+    output hs_commit_t  commit_o
+);
+
+  `include "hs_assert.svh"
+
+  // Pipeline registers
+  logic                            valid_l_q;
+  logic                            valid_c_q;
+  logic                            valid_d_q;
+  logic                            valid_m_q;
+  hs_tag_op_t                      op_l_q;
+  hs_tag_op_t                      op_c_q;
+  hs_tag_op_t                      op_d_q;
+  hs_tag_check_t                   check_d_q;
+  logic                            may_write_d_q;
+  hs_tag_row_t                     words_d_q;
+  hs_tag_commit_t                  commit_m_q;
+  hs_tag_row_t                     words_m_q;
+  hs_way_mask_t                    ue_m_q;
+
+  // Initialisation walk
+  logic                            walk_q;
+  logic           [BANK_SET_W-1:0] walk_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q     <= 1'b1;
+      walk_row_q <= '0;
+    end else if (walk_q) begin
+      walk_row_q <= walk_row_q + 1'b1;
+      if (32'(walk_row_q) == BANK_SETS - 1) begin
+        walk_q <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done_o = !walk_q;
+
+  // Sets held from issue
+  logic    [HOLD_STAGES-1:0] busy_valid;
+  hs_set_t [HOLD_STAGES-1:0] busy_set;
+
+  assign busy_valid = {valid_m_q, valid_d_q, valid_c_q, valid_l_q};
+  assign busy_set = {
+    commit_m_q.rec.set,
+    line_set(op_d_q.req.line),
+    line_set(op_c_q.req.line),
+    line_set(op_l_q.req.line)
+  };
+
+  function automatic logic set_held(hs_set_t set, logic [HOLD_STAGES-1:0] valid,
+                                    hs_set_t [HOLD_STAGES-1:0] sets);
+    logic held;
+    held = 1'b0;
+    for (int s = 0; s < HOLD_STAGES; s++) begin
+      held |= valid[s] && (sets[s] == set);
+    end
+    return held;
+  endfunction
+
+  // Data queue credits
+  logic [BANK_DQ-1:0][CREDIT_W-1:0] credit_q;
+  logic [BANK_DQ-1:0]               credit_ok;
+
+  for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_ok
+    assign credit_ok[k] = credit_q[k] != '0;
+  end
+
+  // Request queue
+  logic        q_any_valid;
+  hs_req_t     q_any_req;
+  logic        q_any_pin_valid;
+  hs_wbb_idx_t q_any_pin;
+  logic        q_np_valid;
+  hs_req_t     q_np_req;
+  logic        q_np_pin_valid;
+  hs_wbb_idx_t q_np_pin;
+  logic        pop_any;
+  logic        pop_np;
+
+  hs_tag_queue u_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .open_i            (open_i),
+      .push_valid_i      (req_valid_i),
+      .push_i            (req_i),
+      .push_ready_o      (req_ready_o),
+      .mshr_valid_i      (mshr_valid_i),
+      .mshr_line_i       (mshr_line_i),
+      .wbb_valid_i       (wbb_valid_i),
+      .wbb_line_i        (wbb_line_i),
+      .wbb_around_i      (wbb_around_i),
+      .wbb_newest_i      (wbb_newest_i),
+      .owt_valid_i       (owt_valid_i),
+      .owt_line_i        (owt_line_i),
+      .mshr_alloc_valid_i(mshr_alloc_valid_o),
+      .mshr_alloc_idx_i  (mshr_alloc_o.idx),
+      .mshr_alloc_line_i (mshr_alloc_o.line),
+      .wbb_alloc_valid_i (wbb_alloc_valid_o),
+      .wbb_alloc_idx_i   (wbb_alloc_o.idx),
+      .wbb_alloc_line_i  (wbb_alloc_o.line),
+      .busy_valid_i      (busy_valid),
+      .busy_set_i        (busy_set),
+      .mshr_credit_i     (mshr_rsv_valid_i),
+      .wbb_credit_i      (wbb_rsv_valid_i),
+      .data_credit_i     (credit_ok),
+      .pred_credit_i     (pred_ready_i),
+      .any_valid_o       (q_any_valid),
+      .any_req_o         (q_any_req),
+      .any_pin_valid_o   (q_any_pin_valid),
+      .any_pin_o         (q_any_pin),
+      .np_valid_o        (q_np_valid),
+      .np_req_o          (q_np_req),
+      .np_pin_valid_o    (q_np_pin_valid),
+      .np_pin_o          (q_np_pin),
+      .pop_any_i         (pop_any),
+      .pop_np_i          (pop_np)
+  );
+
+  // Issue candidates. The lookup slot in the commit cycle of an operation
+  // that may write its tag row is left empty, because the tag SRAM has one port.
+  logic gate;
+  logic replay_ok;
+  logic replay_pred;
+  logic replay_any;
+  logic replay_np;
+
+  assign gate = issue_en_i && !(valid_d_q && may_write_d_q);
+
+  assign replay_pred = is_predicted(replay_i.op);
+  assign replay_ok   = replay_valid_i && (replay_i.line[0] == 1'(BANK)) && !replay_hold_i
+                    && !set_held(
+      line_set(replay_i.line), busy_valid, busy_set
+  ) && (!needs_wbb(
+      replay_i.op
+  ) || wbb_rsv_valid_i) && (!needs_data(
+      replay_i.op
+  ) || credit_ok[line_dq(
+      replay_i.line
+  )]);
+  assign replay_any = replay_ok && (!replay_pred || pred_ready_i);
+  assign replay_np = replay_ok && !replay_pred;
+
+  assign any_valid_o = gate && (replay_any || q_any_valid);
+  assign any_pred_o = replay_any ? replay_pred : is_predicted(q_any_req.op);
+  assign any_replay_o = replay_any;
+  assign np_valid_o = gate && (replay_np || q_np_valid);
+
+  // Issue
+  logic        issue;
+  logic        from_replay;
+  hs_req_t     issue_req;
+  logic        issue_pinned;
+  hs_wbb_idx_t issue_pin;
+  hs_tag_op_t  issue_op;
+
+  assign issue       = grant_any_i || grant_np_i;
+  assign from_replay = grant_any_i ? replay_any : replay_np;
+
+  always_comb begin
+    if (from_replay) begin
+      issue_req    = replay_i;
+      issue_pinned = replay_pin_valid_i;
+      issue_pin    = replay_pin_i;
+    end else if (grant_any_i) begin
+      issue_req    = q_any_req;
+      issue_pinned = q_any_pin_valid;
+      issue_pin    = q_any_pin;
+    end else begin
+      issue_req    = q_np_req;
+      issue_pinned = q_np_pin_valid;
+      issue_pin    = q_np_pin;
+    end
+  end
+
+  assign pop_any        = grant_any_i && !replay_any;
+  assign pop_np         = grant_np_i && !replay_np;
+  assign replay_issue_o = issue && from_replay;
+  assign issue_o        = issue;
+  assign issue_req_o    = issue_req;
+
+  always_comb begin
+    issue_op           = '0;
+    issue_op.req       = issue_req;
+    issue_op.predicted = is_predicted(issue_req.op);
+    issue_op.data_took = needs_data(issue_req.op);
+    issue_op.mshr_took = needs_mshr(issue_req.op, issue_req.replay, issue_req.full_line);
+    issue_op.mshr_rsv  = mshr_rsv_idx_i;
+    issue_op.wbb_took  = needs_wbb(issue_req.op);
+    issue_op.wbb_rsv   = wbb_rsv_idx_i;
+    issue_op.pinned    = issue_pinned;
+    issue_op.pin       = issue_pin;
+  end
+
+  assign mshr_take_o     = issue && issue_op.mshr_took;
+  assign wbb_take_o      = issue && issue_op.wbb_took;
+  assign wbb_pin_valid_o = issue && issue_pinned;
+  assign wbb_pin_o       = issue_pin;
+
+  // Lookup: tag row, state row and owner
+  hs_tag_row_t                   tag_words;
+  hs_way_mask_t                  tag_ce;
+  hs_way_mask_t                  tag_ue;
+  logic                          tag_wr_valid;
+  logic         [BANK_SET_W-1:0] tag_wr_row;
+  hs_tag_row_t                   tag_wr_words;
+  hs_way_mask_t                  tag_wr_raw;
+
+  hs_tag_array u_tags (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .rd_valid_i(valid_l_q),
+      .rd_row_i  (line_row(op_l_q.req.line)),
+      .rd_words_o(tag_words),
+      .rd_ce_o   (tag_ce),
+      .rd_ue_o   (tag_ue),
+      .wr_valid_i(tag_wr_valid),
+      .wr_row_i  (tag_wr_row),
+      .wr_words_i(tag_wr_words),
+      .wr_raw_i  (tag_wr_raw)
+  );
+
+  hs_repl_row_t                  state_rdata;
+  logic                          state_we;
+  logic         [BANK_SET_W-1:0] state_wrow;
+  hs_repl_row_t                  state_wdata;
+  hs_repl_row_t                  identity_row;
+
+  always_comb begin
+    identity_row = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      identity_row[w].pos = hs_pos_t'(w);
+    end
+  end
+
+  hs_ram_1r1w #(
+      .DEPTH(BANK_SETS),
+      .WIDTH($bits(hs_repl_row_t))
+  ) u_state (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (valid_l_q),
+      .raddr_i(line_row(op_l_q.req.line)),
+      .rdata_o(state_rdata),
+      .we_i   (state_we),
+      .waddr_i(state_wrow),
+      .wdata_i(state_wdata)
+  );
+
+  assign owner_rd_valid_o = valid_l_q;
+  assign owner_rd_set_o   = line_set(op_l_q.req.line);
+
+  // Check: correct, compare, read the hit way's state
+  hs_tag_entry_t [NUM_WAYS-1:0] entry;
+  hs_way_mask_t                 match;
+  hs_tag_check_t                check;
+  logic                         may_write;
+
+  always_comb begin
+    check = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      entry[w] = tag_words[w][TAG_ENTRY_W-1:0];
+      match[w] = !tag_ue[w] && entry[w].valid && (entry[w].tag == line_tag(op_c_q.req.line));
+      if (match[w]) begin
+        check.hit_way |= hs_way_t'(w);
+      end
+    end
+    check.hit           = match != '0;
+    check.ce            = tag_ce;
+    check.ue            = tag_ue;
+    check.state         = state_rdata;
+    check.bits.insert   = !check.hit;
+    check.bits.burst    = check.hit && (state_rdata[check.hit_way].pos == '0);
+    check.bits.lastmiss = check.hit && state_rdata[check.hit_way].lastmiss;
+    check.policy        = owner_i.leader ? owner_i.owner : dominant_i;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      check.mshr_in_set[m] = mshr_valid_i[m] &&
+          (line_set(mshr_line_i[m]) == line_set(op_c_q.req.line));
+    end
+  end
+
+  // The row will be written on any miss, a first write to a clean line, an
+  // invalidate that finds its line, or a scrub.
+  always_comb begin
+    if (op_c_q.req.op == OP_FILL_INVAL) begin
+      may_write = check.hit || (tag_ce != '0);
+    end else begin
+      may_write = !check.hit || (tag_ce != '0)
+               || ((op_c_q.req.op != OP_READ) && !entry[check.hit_way].dirty);
+    end
+  end
+
+  // Decide
+  hs_tag_commit_t commit_d;
+
+  hs_tag_decide u_decide (
+      .cfg_i           (cfg_i),
+      .op_i            (op_d_q),
+      .check_i         (check_d_q),
+      .words_i         (words_d_q),
+      .mshr_holds_way_i(mshr_holds_way_i),
+      .mshr_way_i      (mshr_way_i),
+      .pred_partial_i  (pred_partial_i),
+      .commit_o        (commit_d)
+  );
+
+  // Stage registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_l_q     <= 1'b0;
+      valid_c_q     <= 1'b0;
+      valid_d_q     <= 1'b0;
+      valid_m_q     <= 1'b0;
+      op_l_q        <= '0;
+      op_c_q        <= '0;
+      op_d_q        <= '0;
+      check_d_q     <= '0;
+      may_write_d_q <= 1'b0;
+      words_d_q     <= '0;
+      commit_m_q    <= '0;
+      words_m_q     <= '0;
+      ue_m_q        <= '0;
+    end else begin
+      valid_l_q <= issue;
+      valid_c_q <= valid_l_q;
+      valid_d_q <= valid_c_q;
+      valid_m_q <= valid_d_q;
+      if (issue) begin
+        op_l_q <= issue_op;
+      end
+      if (valid_l_q) begin
+        op_c_q <= op_l_q;
+      end
+      if (valid_c_q) begin
+        op_d_q    <= op_c_q;
+        check_d_q <= check;
+        may_write_d_q <= may_write;
+        words_d_q <= tag_words;
+      end
+      if (valid_d_q) begin
+        commit_m_q <= commit_d;
+        words_m_q  <= words_d_q;
+        ue_m_q     <= check_d_q.ue;
+      end
+    end
+  end
+
+  // Commit: tag and state rows
+  always_comb begin
+    tag_wr_valid = walk_q || (valid_m_q && commit_m_q.tag_write);
+    tag_wr_row   = walk_q ? walk_row_q : line_row(commit_m_q.rec.line);
+    tag_wr_words = walk_q ? '0 : words_m_q;
+    tag_wr_raw   = walk_q ? '0 : ue_m_q;
+    if (!walk_q && commit_m_q.tag_modify) begin
+      tag_wr_words[commit_m_q.tag_way] = hs_tag_word_t'(commit_m_q.tag_entry);
+      tag_wr_raw[commit_m_q.tag_way]   = 1'b0;
+    end
+  end
+
+  assign state_we           = walk_q || (valid_m_q && commit_m_q.state_write);
+  assign state_wrow         = walk_q ? walk_row_q : line_row(commit_m_q.rec.line);
+  assign state_wdata        = walk_q ? identity_row : commit_m_q.state;
+
+  // Commit: tables, data array, responses, training, record
+  assign mshr_alloc_valid_o = valid_m_q && commit_m_q.mshr_alloc_valid;
+  assign mshr_alloc_o       = commit_m_q.mshr_alloc;
+  assign mshr_unrsv_valid_o = valid_m_q && commit_m_q.mshr_unrsv;
+  assign mshr_unrsv_o       = commit_m_q.rec.mshr;
+  assign wbb_alloc_valid_o  = valid_m_q && commit_m_q.wbb_alloc_valid;
+  assign wbb_alloc_o        = commit_m_q.wbb_alloc;
+  assign wbb_unrsv_valid_o  = valid_m_q && commit_m_q.wbb_unrsv;
+  assign wbb_unrsv_o        = commit_m_q.wbb_alloc.idx;
+  assign wbb_unpin_valid_o  = valid_m_q && commit_m_q.unpin;
+  assign wbb_unpin_o        = commit_m_q.mshr_alloc.fwd_idx;
+  assign dop_valid_o        = valid_m_q && commit_m_q.dop_valid;
+  assign dop_o              = commit_m_q.dop;
+  assign bresp_valid_o      = valid_m_q && commit_m_q.bresp_valid;
+  assign bresp_o            = commit_m_q.bresp;
+  assign train_valid_o      = valid_m_q && commit_m_q.train_valid;
+  assign train_o            = commit_m_q.train;
+  assign err_valid_o        = valid_m_q && commit_m_q.err_valid;
+  assign err_o              = commit_m_q.err;
+  assign commit_valid_o     = valid_m_q;
+  assign commit_o           = commit_m_q.rec;
+
+  // Credit counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= {BANK_DQ{CREDIT_W'(DATA_QUEUE_DEPTH)}};
+    end else begin
+      for (int k = 0; k < BANK_DQ; k++) begin
+        credit_q[k] <= credit_q[k] -
+            CREDIT_W'(issue && issue_op.data_took && (line_dq(issue_req.line) == 1'(k))) + CREDIT_W
+            '(valid_m_q && commit_m_q.data_return && (line_dq(commit_m_q.rec.line) == 1'(k))) +
+            CREDIT_W'(dq_pop_i[k]);
+      end
+    end
+  end
+
+  assign idle_o = !(valid_l_q || valid_c_q || valid_d_q || valid_m_q);
+
+  // Assertions
+  `HS_ASSERT(issue_one_grant, !(grant_any_i && grant_np_i))
+  `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
+  `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
+  `HS_ASSERT(issue_set_free, issue |-> !set_held(line_set(issue_req.line), busy_valid, busy_set))
+  `HS_ASSERT(push_in_bank, req_valid_i |-> (req_i.line[0] == 1'(BANK)))
+  `HS_ASSERT(issue_in_bank, issue |-> (issue_req.line[0] == 1'(BANK)))
+  `HS_ASSERT(issue_after_walk, issue |-> !walk_q)
+  `HS_ASSERT(mshr_take_offered, mshr_take_o |-> mshr_rsv_valid_i)
+  `HS_ASSERT(wbb_take_offered, wbb_take_o |-> wbb_rsv_valid_i)
+  `HS_ASSERT(commit_in_issue_order, valid_m_q == $past(issue, PIPE_STAGES - 1))
+  `HS_ASSERT(tag_port_free, !(valid_l_q && tag_wr_valid))
+  `HS_ASSERT(tag_write_foreseen, (valid_d_q && commit_d.tag_write) |-> may_write_d_q)
+  `HS_ASSERT(one_hit_way, valid_c_q |-> $onehot0(match))
+  `HS_ASSERT(
+      write_replay_hits,
+      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || (check_d_q.ue != '0)))
+
+  for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
+    `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)
+    `HS_ASSERT(credit_taken_when_free,
+               (issue && issue_op.data_took && (line_dq(issue_req.line) == 1'(k))) |-> credit_ok[k])
+  end
+
+`ifndef HS_NO_ASSERT
+  // Every position is held by exactly one way after a state write
+  logic [(1 << POS_W)-1:0] positions_seen;
+
+  always_comb begin
+    positions_seen = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      positions_seen[commit_m_q.state[w].pos] = 1'b1;
+    end
+  end
+
+  `HS_ASSERT(
+      state_permutation,
+      (valid_m_q && commit_m_q.state_write) |-> (32'(positions_seen) == (32'(1) << NUM_WAYS) - 1))
+`endif
+
+endmodule

@@ -1,0 +1,267 @@
+// Decide stage of a tag bank: candidates, prediction, victim and outcome
+//
+// The candidate ways are the request's partition mask less the ways that an
+// MSHR holds and the ways whose tag cannot be corrected. The prediction is
+// finished and the replacement decision taken, and from hit, bypass and victim
+// the stage derives every action of the commit: tag and state writes, MSHR and
+// WBB allocations, the data array operation, responses and the commit record.
+
+module hs_tag_decide
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+(
+    input  hs_cfg_t                             cfg_i,
+    input  hs_tag_op_t                          op_i,
+    input  hs_tag_check_t                       check_i,
+    input  hs_tag_row_t                         words_i,
+    input  logic             [   NUM_MSHRS-1:0] mshr_holds_way_i,
+    input  hs_way_t          [   NUM_MSHRS-1:0] mshr_way_i,
+    input  hs_pred_partial_t [NUM_POLICIES-1:0] pred_partial_i,
+    output hs_tag_commit_t                      commit_o
+);
+
+  hs_req_t req;
+  hs_set_t set;
+
+  assign req = op_i.req;
+  assign set = line_set(req.line);
+
+  // Entries of the row
+  hs_tag_entry_t [NUM_WAYS-1:0] entry;
+  hs_way_mask_t                 valid_ways;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      entry[w]      = words_i[w][TAG_ENTRY_W-1:0];
+      valid_ways[w] = entry[w].valid && !check_i.ue[w];
+    end
+  end
+
+  // Pending ways, from MSHRs of this set as of this cycle
+  hs_way_mask_t pending;
+  hs_way_mask_t cand;
+
+  always_comb begin
+    pending = '0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (check_i.mshr_in_set[m] && mshr_holds_way_i[m]) begin
+        pending[mshr_way_i[m]] = 1'b1;
+      end
+    end
+  end
+
+  assign cand = cfg_i.part_mask[req.part] & ~pending & ~check_i.ue;
+
+  // Prediction and replacement
+  hs_yout_t     [NUM_POLICIES-1:0] yout;
+  logic                            bypass;
+  logic                            victim_valid;
+  hs_way_t                         victim_way;
+  hs_pos_t                         new_pos;
+  hs_repl_row_t                    new_state;
+
+  hs_pred_finish u_finish (
+      .partial_i(pred_partial_i),
+      .bits_i   (check_i.bits),
+      .yout_o   (yout)
+  );
+
+  hs_repl_decide u_repl (
+      .cfg_i         (cfg_i),
+      .row_i         (check_i.state),
+      .valid_i       (valid_ways),
+      .cand_i        (cand),
+      .hit_i         (check_i.hit),
+      .hit_way_i     (check_i.hit_way),
+      .predicted_i   (op_i.predicted),
+      .policy_i      (check_i.policy),
+      .yout_i        (yout),
+      .bypass_o      (bypass),
+      .victim_valid_o(victim_valid),
+      .victim_way_o  (victim_way),
+      .new_pos_o     (new_pos),
+      .row_o         (new_state)
+  );
+
+  // Outcome
+  logic          access;
+  logic          write;
+  logic          inval;
+  logic          hit;
+  logic          tag_error;
+  logic          miss;
+  logic          alloc;
+  logic          fetch;
+  logic          around;
+  logic          dirty_victim;
+  hs_tag_entry_t victim;
+  hs_way_t       way;
+  hs_outcome_e   outcome;
+
+  assign access       = is_access(req.op);
+  assign write        = req.op == OP_WRITE;
+  assign inval        = req.op == OP_FILL_INVAL;
+  assign hit          = check_i.hit;
+  assign tag_error    = access && !hit && (check_i.ue != '0);
+  assign miss         = access && !hit && !tag_error;
+
+  // A write replay found its line gone, which only a tag error elsewhere in
+  // the row can cause. It has no MSHR to fetch with, so it is written around.
+  assign alloc        = miss && victim_valid && !(write && req.replay);
+  assign fetch        = miss && (!write || (alloc && !req.full_line));
+  assign around       = miss && write && !alloc;
+  assign victim       = entry[victim_way];
+  assign dirty_victim = alloc && victim.valid && victim.dirty;
+  assign way          = hit ? check_i.hit_way : victim_way;
+
+  always_comb begin
+    if (hit) begin
+      outcome = OUT_HIT;
+    end else if (miss && bypass) begin
+      outcome = OUT_BYPASS;
+    end else if (alloc) begin
+      outcome = OUT_MISS;
+    end else begin
+      outcome = OUT_NOALLOC;
+    end
+  end
+
+  // Tag row change
+  logic          tag_modify;
+  hs_tag_entry_t tag_entry;
+
+  always_comb begin
+    tag_modify = 1'b0;
+    tag_entry  = entry[way];
+    if (alloc) begin
+      tag_modify      = 1'b1;
+      tag_entry.tag   = line_tag(req.line);
+      tag_entry.valid = 1'b1;
+      tag_entry.dirty = write && req.full_line;
+    end else if (hit && inval) begin
+      tag_modify      = 1'b1;
+      tag_entry.valid = 1'b0;
+      tag_entry.dirty = 1'b0;
+    end else if (hit && (write || (req.op == OP_ATOMIC)) && !entry[way].dirty) begin
+      tag_modify      = 1'b1;
+      tag_entry.dirty = 1'b1;
+    end
+  end
+
+  // Data array operation
+  hs_dop_t dop;
+  logic    dop_valid;
+
+  always_comb begin
+    dop         = '0;
+    dop.set     = set;
+    dop.way     = way;
+    dop.wbb     = op_i.wbb_rsv;
+    dop.beats   = req.beats;
+    dop.rdb_row = req.rdb_row;
+    dop.wslot   = req.wslot;
+    dop.readout = dirty_victim;
+    dop.act     = DACT_NONE;
+    if (hit && (req.op == OP_READ)) begin
+      dop.act = DACT_READ;
+    end else if (hit && access) begin
+      dop.act = DACT_WRITE;
+    end else if (alloc && write && req.full_line) begin
+      dop.act = DACT_WRITE;
+    end else if (around) begin
+      dop.act = DACT_AROUND;
+    end else if (tag_error && !write) begin
+      dop.act = DACT_ERROR;
+    end
+  end
+
+  assign dop_valid = dop.readout || (dop.act != DACT_NONE);
+
+  // Commit
+  hs_mshr_idx_t mshr_idx;
+
+  assign mshr_idx = req.replay ? req.mshr : op_i.mshr_rsv;
+
+  always_comb begin
+    commit_o                    = '0;
+
+    commit_o.tag_write          = tag_modify || (check_i.ce != '0);
+    commit_o.tag_modify         = tag_modify;
+    commit_o.tag_way            = way;
+    commit_o.tag_entry          = tag_entry;
+
+    commit_o.state_write        = access && (alloc || (hit && op_i.predicted));
+    commit_o.state              = new_state;
+
+    commit_o.dop_valid          = dop_valid;
+    commit_o.dop                = dop;
+
+    commit_o.mshr_alloc_valid   = fetch;
+    commit_o.mshr_alloc.idx     = mshr_idx;
+    commit_o.mshr_alloc.line    = req.line;
+    commit_o.mshr_alloc.way     = victim_way;
+    commit_o.mshr_alloc.alloc   = alloc;
+    commit_o.mshr_alloc.fwd     = op_i.pinned;
+    commit_o.mshr_alloc.fwd_idx = op_i.pin;
+    commit_o.mshr_alloc.primary = req;
+    commit_o.mshr_unrsv         = op_i.mshr_took && !fetch;
+
+    commit_o.wbb_alloc_valid    = dirty_victim || around;
+    commit_o.wbb_alloc.idx      = op_i.wbb_rsv;
+    commit_o.wbb_alloc.line     = around ? req.line : {victim.tag, set};
+    commit_o.wbb_alloc.around   = around;
+    commit_o.wbb_unrsv          = op_i.wbb_took && !(dirty_victim || around);
+
+    commit_o.unpin              = op_i.pinned && !fetch;
+    commit_o.data_return        = op_i.data_took && !dop_valid;
+
+    commit_o.bresp_valid        = tag_error && write;
+    commit_o.bresp.slot         = req.wslot;
+    commit_o.bresp.resp         = RESP_SLVERR;
+
+    commit_o.train_valid        = op_i.predicted;
+    commit_o.train.set          = set;
+    commit_o.train.line         = req.line;
+    commit_o.train.bits         = check_i.bits;
+    commit_o.train.yout         = yout;
+
+    // Report the worst error of the row, at its lowest way
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (check_i.ce[w]) begin
+        commit_o.err.kind = ERR_TAG_CE;
+        commit_o.err.way  = hs_way_t'(w);
+      end
+    end
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (check_i.ue[w]) begin
+        commit_o.err.kind = ERR_TAG_UE;
+        commit_o.err.way  = hs_way_t'(w);
+      end
+    end
+    commit_o.err_valid        = (check_i.ce | check_i.ue) != '0;
+    commit_o.err.set          = set;
+    commit_o.err.line         = req.line;
+
+    commit_o.rec.op           = req.op;
+    commit_o.rec.replay       = req.replay;
+    commit_o.rec.line         = req.line;
+    commit_o.rec.set          = set;
+    commit_o.rec.pc           = req.pc;
+    commit_o.rec.part         = req.part;
+    commit_o.rec.outcome      = outcome;
+    commit_o.rec.way          = way;
+    commit_o.rec.victim_valid = alloc && victim.valid;
+    commit_o.rec.victim_dirty = dirty_victim;
+    commit_o.rec.victim_line  = {victim.tag, set};
+    commit_o.rec.pending      = pending;
+    commit_o.rec.policy       = check_i.policy;
+    commit_o.rec.predicted    = op_i.predicted;
+    commit_o.rec.yout         = op_i.predicted ? yout : '0;
+    commit_o.rec.new_pos      = new_pos;
+    commit_o.rec.mshr         = mshr_idx;
+    commit_o.rec.wbb          = op_i.wbb_rsv;
+    commit_o.rec.resp         = tag_error ? RESP_SLVERR : RESP_OKAY;
+    commit_o.rec.epoch        = cfg_i.epoch;
+  end
+
+endmodule

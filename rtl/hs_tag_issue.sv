@@ -1,0 +1,103 @@
+// Replay hazards and the one-prediction-per-cycle rule across the two banks
+//
+// A replay has no registered hazard flags, so its WBB and OWT matches are
+// searched here in full. Each bank offers its best candidate and its best
+// unpredicted one. The bank with priority issues its best, and when that is
+// predicted the other bank may issue only an unpredicted one. A bank offering
+// a predicted replay gets priority; otherwise priority alternates every cycle.
+
+module hs_tag_issue
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  hs_line_t                  replay_line_i,
+    input  logic        [NUM_WBB-1:0] wbb_valid_i,
+    input  hs_line_t    [NUM_WBB-1:0] wbb_line_i,
+    input  logic        [NUM_WBB-1:0] wbb_around_i,
+    input  logic        [NUM_WBB-1:0] wbb_newest_i,
+    input  logic        [NUM_OWT-1:0] owt_valid_i,
+    input  hs_line_t    [NUM_OWT-1:0] owt_line_i,
+    output logic                      replay_hold_o,
+    output logic                      replay_pin_valid_o,
+    output hs_wbb_idx_t               replay_pin_o,
+
+    input  logic [NUM_TAG_BANKS-1:0] any_valid_i,
+    input  logic [NUM_TAG_BANKS-1:0] any_pred_i,
+    input  logic [NUM_TAG_BANKS-1:0] any_replay_i,
+    input  logic [NUM_TAG_BANKS-1:0] np_valid_i,
+    output logic [NUM_TAG_BANKS-1:0] grant_any_o,
+    output logic [NUM_TAG_BANKS-1:0] grant_np_o
+);
+
+  `include "hs_assert.svh"
+
+  // Replay hazards
+  logic [NUM_WBB-1:0] replay_wbb;
+  logic [NUM_WBB-1:0] replay_pin_vec;
+  logic [NUM_OWT-1:0] replay_owt;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WBB; e++) begin
+      replay_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_line_i);
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      replay_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_line_i);
+    end
+    replay_pin_vec = replay_wbb & ~wbb_around_i & wbb_newest_i;
+    replay_pin_o   = '0;
+    for (int e = 0; e < NUM_WBB; e++) begin
+      if (replay_pin_vec[e]) begin
+        replay_pin_o |= hs_wbb_idx_t'(e);
+      end
+    end
+  end
+
+  assign replay_hold_o      = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
+  assign replay_pin_valid_o = replay_pin_vec != '0;
+
+  // Prediction slot
+  logic prio_q;
+  logic first;
+  logic second;
+
+  always_comb begin
+    if (any_replay_i[1] && any_pred_i[1]) begin
+      first = 1'b1;
+    end else if (any_replay_i[0] && any_pred_i[0]) begin
+      first = 1'b0;
+    end else begin
+      first = prio_q;
+    end
+  end
+
+  assign second = !first;
+
+  always_comb begin
+    grant_any_o        = '0;
+    grant_np_o         = '0;
+    grant_any_o[first] = any_valid_i[first];
+    if (any_valid_i[first] && any_pred_i[first]) begin
+      grant_np_o[second] = np_valid_i[second];
+    end else begin
+      grant_any_o[second] = any_valid_i[second];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_q <= 1'b0;
+    end else begin
+      prio_q <= !prio_q;
+    end
+  end
+
+  `HS_ASSERT(one_pin, $onehot0(replay_pin_vec))
+  `HS_ASSERT(one_owt, $onehot0(replay_owt))
+
+  // At most one predicted operation issues in a cycle
+  `HS_ASSERT(one_prediction, !(grant_any_o[0] && any_pred_i[0] && grant_any_o[1] && any_pred_i[1]))
+
+endmodule

@@ -1,0 +1,115 @@
+// Tag pipeline types and request classes
+
+package hs_tag_pkg;
+  import hs_pkg::*;
+
+  localparam int unsigned QUEUE_IDX_W = $clog2(REQ_QUEUE_DEPTH);
+  localparam int unsigned HOLD_STAGES = PIPE_STAGES - 1;
+  localparam int unsigned CREDIT_W = $clog2(DATA_QUEUE_DEPTH + 1);
+  localparam int unsigned BANK_DQ = NUM_DATA_BANKS / NUM_TAG_BANKS;
+
+  typedef struct packed {
+    hs_tag_t tag;
+    logic    valid;
+    logic    dirty;
+  } hs_tag_entry_t;
+
+  // A tag word as it travels from check to commit: the corrected entry in the
+  // low bits, or the raw code of a way with an uncorrectable error.
+  typedef logic [TAG_CODE_W-1:0] hs_tag_word_t;
+  typedef hs_tag_word_t [NUM_WAYS-1:0] hs_tag_row_t;
+
+  // An issued operation and what it took at issue
+  typedef struct packed {
+    hs_req_t      req;
+    logic         predicted;
+    logic         data_took;
+    logic         mshr_took;
+    hs_mshr_idx_t mshr_rsv;
+    logic         wbb_took;
+    hs_wbb_idx_t  wbb_rsv;
+    logic         pinned;
+    hs_wbb_idx_t  pin;
+  } hs_tag_op_t;
+
+  // Results of the check stage
+  typedef struct packed {
+    logic                 hit;
+    hs_way_t              hit_way;
+    hs_way_mask_t         ce;
+    hs_way_mask_t         ue;
+    hs_repl_row_t         state;
+    hs_lookup_bits_t      bits;
+    hs_policy_t           policy;
+    logic [NUM_MSHRS-1:0] mshr_in_set;
+  } hs_tag_check_t;
+
+  // Everything a commit does besides the tag row itself
+  typedef struct packed {
+    hs_commit_t     rec;
+    logic           tag_write;
+    logic           tag_modify;
+    hs_way_t        tag_way;
+    hs_tag_entry_t  tag_entry;
+    logic           state_write;
+    hs_repl_row_t   state;
+    logic           dop_valid;
+    hs_dop_t        dop;
+    logic           mshr_alloc_valid;
+    hs_mshr_alloc_t mshr_alloc;
+    logic           mshr_unrsv;
+    logic           wbb_alloc_valid;
+    hs_wbb_alloc_t  wbb_alloc;
+    logic           wbb_unrsv;
+    logic           unpin;
+    logic           data_return;
+    logic           bresp_valid;
+    hs_bresp_t      bresp;
+    logic           train_valid;
+    hs_train_req_t  train;
+    logic           err_valid;
+    hs_err_evt_t    err;
+  } hs_tag_commit_t;
+
+  // Fields of a line address. Each helper reads only part of its argument.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hs_set_t line_set(hs_line_t line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic hs_tag_t line_tag(hs_line_t line);
+    return line[LINE_W-1:SET_W];
+  endfunction
+
+  function automatic logic [BANK_SET_W-1:0] line_row(hs_line_t line);
+    return line[SET_W-1:1];
+  endfunction
+
+  // Data bank of a line among the two that its tag bank feeds
+  function automatic logic line_dq(hs_line_t line);
+    return line[1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic is_access(hs_op_e op);
+    return (op == OP_READ) || (op == OP_WRITE) || (op == OP_ATOMIC);
+  endfunction
+
+  function automatic logic is_predicted(hs_op_e op);
+    return (op == OP_READ) || (op == OP_ATOMIC);
+  endfunction
+
+  // A replay never takes an MSHR: a read replay that misses re-arms its own.
+  function automatic logic needs_mshr(hs_op_e op, logic replay, logic full_line);
+    return !replay && (is_predicted(op) || ((op == OP_WRITE) && !full_line));
+  endfunction
+
+  function automatic logic needs_wbb(hs_op_e op);
+    return is_access(op);
+  endfunction
+
+  function automatic logic needs_data(hs_op_e op);
+    return is_access(op);
+  endfunction
+
+endpackage

@@ -1,0 +1,355 @@
+// Request queue of one tag bank with registered line hazard flags
+//
+// Entries sit in free slots and an age matrix keeps their order, so the bank
+// can issue the oldest eligible entry while two entries of one line stay in
+// arrival order. Each entry keeps the MSHR, WBB and OWT entries that hold its
+// line. The flags are searched in full once at push and afterwards follow the
+// bank's own allocations and the tables' valid bits, so at issue they are
+// exact up to the previous cycle without a full search on the issue path.
+
+module hs_tag_queue
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic open_i,
+
+    // Push from the ingress
+    input  logic    push_valid_i,
+    input  hs_req_t push_i,
+    output logic    push_ready_o,
+
+    // Table state
+    input logic     [NUM_MSHRS-1:0] mshr_valid_i,
+    input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
+    input logic     [  NUM_WBB-1:0] wbb_valid_i,
+    input hs_line_t [  NUM_WBB-1:0] wbb_line_i,
+    input logic     [  NUM_WBB-1:0] wbb_around_i,
+    input logic     [  NUM_WBB-1:0] wbb_newest_i,
+    input logic     [  NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t [  NUM_OWT-1:0] owt_line_i,
+
+    // This bank's allocations in the current commit
+    input logic         mshr_alloc_valid_i,
+    input hs_mshr_idx_t mshr_alloc_idx_i,
+    input hs_line_t     mshr_alloc_line_i,
+    input logic         wbb_alloc_valid_i,
+    input hs_wbb_idx_t  wbb_alloc_idx_i,
+    input hs_line_t     wbb_alloc_line_i,
+
+    // Sets in lookup, check, decide and commit
+    input logic    [HOLD_STAGES-1:0] busy_valid_i,
+    input hs_set_t [HOLD_STAGES-1:0] busy_set_i,
+
+    // Credits
+    input logic               mshr_credit_i,
+    input logic               wbb_credit_i,
+    input logic [BANK_DQ-1:0] data_credit_i,
+    input logic               pred_credit_i,
+
+    // Oldest eligible entry, and oldest eligible entry that is not predicted
+    output logic        any_valid_o,
+    output hs_req_t     any_req_o,
+    output logic        any_pin_valid_o,
+    output hs_wbb_idx_t any_pin_o,
+    output logic        np_valid_o,
+    output hs_req_t     np_req_o,
+    output logic        np_pin_valid_o,
+    output hs_wbb_idx_t np_pin_o,
+    input  logic        pop_any_i,
+    input  logic        pop_np_i
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned DEPTH = REQ_QUEUE_DEPTH;
+
+  typedef logic [DEPTH-1:0] slot_mask_t;
+
+  // Entries
+  slot_mask_t                                  valid_q;
+  hs_req_t      [      DEPTH-1:0]              req_q;
+  slot_mask_t   [      DEPTH-1:0]              older_q;
+  slot_mask_t   [      DEPTH-1:0]              same_q;
+  logic         [      DEPTH-1:0]              mshr_hit_q;
+  hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_q;
+  logic         [      DEPTH-1:0]              owt_hit_q;
+  hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_q;
+  logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_q;
+  logic         [    NUM_OWT-1:0]              owt_seen_q;
+
+  slot_mask_t                                  valid_d;
+  hs_req_t      [      DEPTH-1:0]              req_d;
+  slot_mask_t   [      DEPTH-1:0]              older_d;
+  slot_mask_t   [      DEPTH-1:0]              same_d;
+  logic         [      DEPTH-1:0]              mshr_hit_d;
+  hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_d;
+  logic         [      DEPTH-1:0]              owt_hit_d;
+  hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_d;
+  logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_d;
+
+  // Free slot
+  logic                                        push;
+  logic         [QUEUE_IDX_W-1:0]              push_slot;
+  logic                                        have_free;
+
+  always_comb begin
+    have_free = 1'b0;
+    push_slot = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        have_free = 1'b1;
+        push_slot = QUEUE_IDX_W'(i);
+      end
+    end
+  end
+
+  assign push_ready_o = open_i && have_free;
+  assign push         = push_valid_i && push_ready_o;
+
+  // Full search at push
+  logic         [NUM_MSHRS-1:0] push_mshr;
+  logic         [  NUM_OWT-1:0] push_owt;
+  logic         [  NUM_WBB-1:0] push_wbb;
+  logic                         push_mshr_alloc;
+  logic                         push_wbb_alloc;
+  hs_mshr_idx_t                 push_mshr_idx;
+  hs_owt_idx_t                  push_owt_idx;
+  slot_mask_t                   push_same;
+
+  always_comb begin
+    push_mshr_idx = '0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      push_mshr[m] = mshr_valid_i[m] && (mshr_line_i[m] == push_i.line);
+      if (push_mshr[m]) begin
+        push_mshr_idx |= hs_mshr_idx_t'(m);
+      end
+    end
+    push_owt_idx = '0;
+    for (int o = 0; o < NUM_OWT; o++) begin
+      push_owt[o] = owt_valid_i[o] && (owt_line_i[o] == push_i.line);
+      if (push_owt[o]) begin
+        push_owt_idx |= hs_owt_idx_t'(o);
+      end
+    end
+    for (int e = 0; e < NUM_WBB; e++) begin
+      push_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == push_i.line);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      push_same[i] = valid_q[i] && (req_q[i].line == push_i.line);
+    end
+  end
+
+  assign push_mshr_alloc = mshr_alloc_valid_i && (mshr_alloc_line_i == push_i.line);
+  assign push_wbb_alloc  = wbb_alloc_valid_i && (wbb_alloc_line_i == push_i.line);
+
+  // An OWT entry that appeared this cycle was allocated by the memory port in
+  // the last one. Its line is compared here on the issue path, because the
+  // registered flags have not seen it yet.
+  logic        [NUM_OWT-1:0] owt_new;
+  hs_owt_idx_t               owt_new_idx;
+  hs_line_t                  owt_new_line;
+
+  assign owt_new = owt_valid_i & ~owt_seen_q;
+
+  always_comb begin
+    owt_new_idx  = '0;
+    owt_new_line = '0;
+    for (int o = 0; o < NUM_OWT; o++) begin
+      if (owt_new[o]) begin
+        owt_new_idx |= hs_owt_idx_t'(o);
+        owt_new_line |= owt_line_i[o];
+      end
+    end
+  end
+
+  // Live hazards of each entry
+  logic [DEPTH-1:0]              mshr_live;
+  logic [DEPTH-1:0]              owt_from_new;
+  logic [DEPTH-1:0]              owt_live;
+  logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
+  logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
+  logic [DEPTH-1:0]              around;
+  logic [DEPTH-1:0]              same_wait;
+  logic [DEPTH-1:0]              set_busy;
+  logic [DEPTH-1:0]              credit_ok;
+  logic [DEPTH-1:0]              predicted;
+  logic [DEPTH-1:0]              mshr_alloc_hit;
+  logic [DEPTH-1:0]              wbb_alloc_hit;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      mshr_live[i]    = mshr_hit_q[i] && mshr_valid_i[mshr_idx_q[i]];
+      owt_from_new[i] = (owt_new != '0) && (owt_new_line == req_q[i].line);
+      owt_live[i]     = (owt_hit_q[i] && owt_valid_i[owt_idx_q[i]]) || owt_from_new[i];
+      wbb_live[i]     = wbb_hit_q[i] & wbb_valid_i;
+      pin_vec[i]      = wbb_live[i] & ~wbb_around_i & wbb_newest_i;
+      around[i]       = (wbb_live[i] & wbb_around_i) != '0;
+      same_wait[i]    = (same_q[i] & valid_q) != '0;
+
+      set_busy[i]     = 1'b0;
+      for (int s = 0; s < HOLD_STAGES; s++) begin
+        if (busy_valid_i[s] && (busy_set_i[s] == line_set(req_q[i].line))) begin
+          set_busy[i] = 1'b1;
+        end
+      end
+
+      credit_ok[i] = (!needs_mshr(req_q[i].op, req_q[i].replay, req_q[i].full_line) ||
+                      mshr_credit_i) && (!needs_wbb(req_q[i].op) || wbb_credit_i) &&
+          (!needs_data(req_q[i].op) || data_credit_i[line_dq(req_q[i].line)]);
+      predicted[i] = is_predicted(req_q[i].op);
+
+      mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
+      wbb_alloc_hit[i] = wbb_alloc_valid_i && (wbb_alloc_line_i == req_q[i].line);
+    end
+  end
+
+  // Oldest eligible entries
+  slot_mask_t base_ready;
+  slot_mask_t any_ready;
+  slot_mask_t np_ready;
+  slot_mask_t any_sel;
+  slot_mask_t np_sel;
+
+  assign base_ready = valid_q & ~same_wait & ~set_busy & ~mshr_live & ~owt_live & ~around & credit_ok;
+  assign any_ready = base_ready & (~predicted | {DEPTH{pred_credit_i}});
+  assign np_ready = base_ready & ~predicted;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      any_sel[i] = any_ready[i] && ((any_ready & older_q[i]) == '0);
+      np_sel[i]  = np_ready[i] && ((np_ready & older_q[i]) == '0);
+    end
+  end
+
+  logic [NUM_WBB-1:0] any_pin_vec;
+  logic [NUM_WBB-1:0] np_pin_vec;
+
+  always_comb begin
+    any_req_o   = '0;
+    np_req_o    = '0;
+    any_pin_vec = '0;
+    np_pin_vec  = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (any_sel[i]) begin
+        any_req_o |= req_q[i];
+        any_pin_vec |= pin_vec[i];
+      end
+      if (np_sel[i]) begin
+        np_req_o |= req_q[i];
+        np_pin_vec |= pin_vec[i];
+      end
+    end
+    any_pin_o = '0;
+    np_pin_o  = '0;
+    for (int e = 0; e < NUM_WBB; e++) begin
+      if (any_pin_vec[e]) begin
+        any_pin_o |= hs_wbb_idx_t'(e);
+      end
+      if (np_pin_vec[e]) begin
+        np_pin_o |= hs_wbb_idx_t'(e);
+      end
+    end
+  end
+
+  assign any_valid_o     = any_ready != '0;
+  assign np_valid_o      = np_ready != '0;
+  assign any_pin_valid_o = any_pin_vec != '0;
+  assign np_pin_valid_o  = np_pin_vec != '0;
+
+  // Next state
+  slot_mask_t pop_vec;
+  slot_mask_t stay;
+
+  assign pop_vec = pop_any_i ? any_sel : (pop_np_i ? np_sel : '0);
+  assign stay    = valid_q & ~pop_vec;
+
+  always_comb begin
+    valid_d    = stay;
+    req_d      = req_q;
+    older_d    = older_q;
+    same_d     = same_q;
+    mshr_hit_d = mshr_hit_q;
+    mshr_idx_d = mshr_idx_q;
+    owt_hit_d  = owt_hit_q;
+    owt_idx_d  = owt_idx_q;
+    wbb_hit_d  = wbb_hit_q;
+
+    // Flags of waiting entries follow allocations and frees
+    for (int i = 0; i < DEPTH; i++) begin
+      mshr_hit_d[i] = mshr_live[i] || mshr_alloc_hit[i];
+      if (mshr_alloc_hit[i]) begin
+        mshr_idx_d[i] = mshr_alloc_idx_i;
+      end
+      owt_hit_d[i] = owt_live[i];
+      if (owt_from_new[i]) begin
+        owt_idx_d[i] = owt_new_idx;
+      end
+      wbb_hit_d[i] = wbb_live[i];
+      if (wbb_alloc_hit[i]) begin
+        wbb_hit_d[i][wbb_alloc_idx_i] = 1'b1;
+      end
+    end
+
+    // A new entry is younger than every waiting one
+    if (push) begin
+      valid_d[push_slot] = 1'b1;
+      req_d[push_slot]   = push_i;
+      for (int i = 0; i < DEPTH; i++) begin
+        older_d[i][push_slot] = 1'b0;
+        same_d[i][push_slot]  = 1'b0;
+      end
+      older_d[push_slot] = stay;
+      same_d[push_slot] = stay & push_same;
+
+      mshr_hit_d[push_slot] = (push_mshr != '0) || push_mshr_alloc;
+      mshr_idx_d[push_slot] = push_mshr_alloc ? mshr_alloc_idx_i : push_mshr_idx;
+      owt_hit_d[push_slot] = push_owt != '0;
+      owt_idx_d[push_slot] = push_owt_idx;
+      wbb_hit_d[push_slot] = push_wbb;
+      if (push_wbb_alloc) begin
+        wbb_hit_d[push_slot][wbb_alloc_idx_i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      req_q      <= '0;
+      older_q    <= '0;
+      same_q     <= '0;
+      mshr_hit_q <= '0;
+      mshr_idx_q <= '0;
+      owt_hit_q  <= '0;
+      owt_idx_q  <= '0;
+      wbb_hit_q  <= '0;
+      owt_seen_q <= '0;
+    end else begin
+      valid_q    <= valid_d;
+      req_q      <= req_d;
+      older_q    <= older_d;
+      same_q     <= same_d;
+      mshr_hit_q <= mshr_hit_d;
+      mshr_idx_q <= mshr_idx_d;
+      owt_hit_q  <= owt_hit_d;
+      owt_idx_q  <= owt_idx_d;
+      wbb_hit_q  <= wbb_hit_d;
+      owt_seen_q <= owt_valid_i;
+    end
+  end
+
+  // Assertions
+  `HS_ASSERT(push_is_access, push_valid_i |-> is_access(push_i.op) && !push_i.replay)
+  `HS_ASSERT(one_mshr_per_line, push_valid_i |-> $onehot0(push_mshr))
+  `HS_ASSERT(one_owt_per_line, push_valid_i |-> $onehot0(push_owt))
+  `HS_ASSERT(one_new_owt, $onehot0(owt_new))
+  `HS_ASSERT(pop_one_kind, !(pop_any_i && pop_np_i))
+  `HS_ASSERT(pop_any_ready, pop_any_i |-> any_valid_o)
+  `HS_ASSERT(pop_np_ready, pop_np_i |-> np_valid_o)
+  `HS_ASSERT(one_pin_any, $onehot0(any_pin_vec))
+  `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
+  `HS_ASSERT_KNOWN(valid_known, valid_q)
+
+endmodule
