@@ -96,7 +96,6 @@ package hs_pkg;
   localparam int unsigned OWT_IDX_W       = $clog2(NUM_OWT);
   localparam int unsigned RDB_ROW_W       = $clog2(NUM_RDB_ROWS);
   localparam int unsigned WSLOT_W         = $clog2(NUM_WSLOTS);
-  localparam int unsigned TARGET_IDX_W    = $clog2(MSHR_TARGETS);
   localparam int unsigned POLICY_W        = (MAX_POLICIES > 1) ? $clog2(MAX_POLICIES) : 1;
 
   // Replacement engine
@@ -134,7 +133,6 @@ package hs_pkg;
   localparam int unsigned LEADERS_MIN     = 8;
 `endif
   localparam int unsigned LEADER_CNT_W    = SET_W + 1;
-  localparam int unsigned SCORE_W         = 64;
 
   // Tag pipeline: issue, lookup, check, decide, commit
   localparam int unsigned PIPE_STAGES     = 5;

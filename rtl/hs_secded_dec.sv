@@ -48,7 +48,7 @@ module hs_secded_dec #(
     end
   end
 
-  assign parity_err = ^code_i;
+  assign parity_err = parity_in ^ (^{check_in, data_in});
 
   // A nonzero syndrome with odd overall parity is one flipped bit; with even
   // parity it is two. A flip of the overall parity bit alone leaves the data.
