@@ -1,0 +1,1083 @@
+// Data array unit testbench
+//
+// A reference array model is updated in each bank's arrival order, dop before
+// fill within one cycle, and every RDB beat, WBB beat, bresp and error event is
+// checked against it. Bits are flipped in the bank SRAMs through hierarchical
+// references while the array is idle.
+
+module tb;
+
+  import hs_pkg::*;
+  import hs_data_pkg::*;
+
+  // Rows used by the test: four sets and four ways in every bank
+  localparam int unsigned POOL_SETS = 4;
+  localparam int unsigned POOL_WAYS = 4;
+  localparam int unsigned QUIET_CYCLES = 12;
+  localparam int unsigned TIMEOUT_CYCLES = 20000;
+
+  // Row error states of the model
+  localparam int unsigned ROW_CLEAN = 0;
+  localparam int unsigned ROW_CE = 1;
+  localparam int unsigned ROW_CE_MAYBE = 2;  // corrected once, scrub may be pending
+  localparam int unsigned ROW_UE = 3;
+
+  // Strobe patterns of a write beat
+  localparam int unsigned STRB_FULL = 0;
+  localparam int unsigned STRB_NONE = 1;
+  localparam int unsigned STRB_RANDOM = 2;
+  localparam int unsigned STRB_WORD = 3;
+  localparam int unsigned STRB_BYTE = 4;
+
+  typedef struct {
+    hs_dact_e      act;
+    hs_set_t       set;
+    hs_way_t       way;
+    bit            readout;
+    hs_beat_mask_t beats;
+    int unsigned   strb_kind[BEATS_PER_LINE];
+  } dop_desc_t;
+
+  typedef struct {
+    hs_set_t           set;
+    hs_way_t           way;
+    logic [BEAT_W-1:0] beat;
+    bit                write;
+    bit                to_rdb;
+    hs_resp_e          resp;
+    int unsigned       delay;
+  } fill_desc_t;
+
+  typedef struct {
+    bit       valid;
+    bit       check_data;
+    hs_resp_e resp;
+    hs_data_t data;
+  } rdb_exp_t;
+
+  typedef struct {
+    bit       valid;
+    bit       check_data;
+    bit       poison;
+    hs_strb_t strb;
+    hs_data_t data;
+  } wbb_exp_t;
+
+  // Clock, reset and the unit
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  logic         [ NUM_TAG_BANKS-1:0] dop_valid = '0;
+  hs_dop_t      [ NUM_TAG_BANKS-1:0] dop = '0;
+  logic         [NUM_DATA_BANKS-1:0] dq_pop;
+  logic                              fill_valid = 1'b0;
+  hs_fill_op_t                       fill_op = '0;
+  logic                              fill_ready;
+  logic                              wdb_rd_valid;
+  hs_wdb_rd_t                        wdb_rd;
+  hs_wdb_data_t                      wdb_rd_data;
+  logic                              bresp_valid;
+  hs_bresp_t                         bresp;
+  logic                              rdb_wr_valid;
+  hs_rdb_wr_t                        rdb_wr;
+  logic                              wbb_wr_valid;
+  hs_wbb_wr_t                        wbb_wr;
+  logic                              err_valid;
+  hs_err_evt_t                       err;
+
+  hs_data_array dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dop_valid_i    (dop_valid),
+      .dop_i          (dop),
+      .dq_pop_o       (dq_pop),
+      .fill_op_valid_i(fill_valid),
+      .fill_op_i      (fill_op),
+      .fill_op_ready_o(fill_ready),
+      .wdb_rd_valid_o (wdb_rd_valid),
+      .wdb_rd_o       (wdb_rd),
+      .wdb_rd_data_i  (wdb_rd_data),
+      .bresp_valid_o  (bresp_valid),
+      .bresp_o        (bresp),
+      .rdb_wr_valid_o (rdb_wr_valid),
+      .rdb_wr_o       (rdb_wr),
+      .wbb_wr_valid_o (wbb_wr_valid),
+      .wbb_wr_o       (wbb_wr),
+      .err_valid_o    (err_valid),
+      .err_o          (err)
+  );
+
+  // Write data buffer of the ingress, read one cycle after the request
+  hs_data_t        wdb_data             [    NUM_WSLOTS] [BEATS_PER_LINE];
+  hs_strb_t        wdb_strb             [    NUM_WSLOTS] [BEATS_PER_LINE];
+  bit              slot_busy            [    NUM_WSLOTS];
+  int              errors = 0;
+
+  bit              trace = 1'b0;
+
+  // Reference model
+  hs_data_t        ref_mem              [int];
+  int unsigned     ref_err              [int];
+  int unsigned     ce_min               [int];
+  int unsigned     ce_max               [int];
+  int unsigned     ce_seen              [int];
+  int unsigned     ue_exp               [int];
+  int unsigned     ue_seen              [int];
+
+  rdb_exp_t        rdb_exp              [  NUM_RDB_ROWS];
+  bit              rdb_busy             [  NUM_RDB_ROWS];
+  wbb_exp_t        wbb_exp              [       NUM_WBB] [BEATS_PER_LINE];
+  bit              wbb_busy             [       NUM_WBB];
+  bit              bresp_exp_valid      [    NUM_WSLOTS];
+  hs_resp_e        bresp_exp            [    NUM_WSLOTS];
+  int unsigned     credits              [NUM_DATA_BANKS];
+
+  // Test control
+  dop_desc_t       dop_script0          [             $];
+  dop_desc_t       dop_script1          [             $];
+  fill_desc_t      fill_script          [             $];
+  bit              random_on = 1'b0;
+  int unsigned     random_dop_pct = 60;
+  int unsigned     random_fill_pct = 40;
+  int unsigned     reset_cycles = 0;
+  int unsigned     fill_wait = 0;
+  longint unsigned cycle = 0;
+  longint unsigned rdb_beats = 0;
+  longint unsigned fills_taken = 0;
+  longint unsigned dops_sent = 0;
+  longint unsigned ce_injected = 0;
+  longint unsigned ue_injected = 0;
+  longint unsigned ce_logged = 0;
+  longint unsigned ue_logged = 0;
+  longint unsigned bresp_slverr = 0;
+
+  function automatic int key_of(int unsigned bank, hs_data_row_t row);
+    return int'(bank * DATA_BANK_ROWS) + int'(row);
+  endfunction
+
+  function automatic hs_set_t pool_set(int unsigned bank, int unsigned high);
+    return hs_set_t'(high * NUM_DATA_BANKS + bank);
+  endfunction
+
+  function automatic int unsigned bank_of(hs_set_t set);
+    return int'(set) % NUM_DATA_BANKS;
+  endfunction
+
+  function automatic hs_data_t random_data();
+    hs_data_t d;
+    for (int i = 0; i < DATA_W / 32; i++) begin
+      d[32*i+:32] = $urandom();
+    end
+    return d;
+  endfunction
+
+  function automatic hs_strb_t make_strb(int unsigned kind);
+    hs_strb_t s;
+    unique case (kind)
+      STRB_FULL: s = '1;
+      STRB_NONE: s = '0;
+      STRB_WORD: begin
+        s = '0;
+        s[8*$urandom_range(WORDS_PER_BEAT-1, 0)+:8] = 8'hff;
+      end
+      STRB_BYTE: begin
+        s = '0;
+        s[$urandom_range(BEAT_BYTES-1, 0)] = 1'b1;
+      end
+      default: begin
+        s = hs_strb_t'($urandom());
+        if ((s == '0) || (s == '1)) begin
+          s[0] = ~s[0];
+        end
+      end
+    endcase
+    return s;
+  endfunction
+
+  function automatic int unsigned random_strb_kind();
+    int unsigned r = $urandom_range(99, 0);
+    if (r < 35) return STRB_FULL;
+    if (r < 50) return STRB_NONE;
+    if (r < 70) return STRB_RANDOM;
+    if (r < 85) return STRB_WORD;
+    return STRB_BYTE;
+  endfunction
+
+  function automatic bit row_known(hs_set_t set, hs_way_t way, int unsigned beat);
+    return ref_mem.exists(key_of(bank_of(set), row_of(set, way, beat[BEAT_W-1:0])));
+  endfunction
+
+  function automatic void init_counts(int k);
+    if (!ce_min.exists(k)) begin
+      ce_min[k]  = 0;
+      ce_max[k]  = 0;
+      ce_seen[k] = 0;
+      ue_exp[k]  = 0;
+      ue_seen[k] = 0;
+    end
+  endfunction
+
+  // Error accounting of one row read
+  function automatic void note_read(int k, bit uses_data, output bit ue);
+    if (!ref_mem.exists(k)) begin
+      $error("tb: read of unknown row key %0d", k);
+    end
+    init_counts(k);
+    ue = (ref_err[k] == ROW_UE);
+    if (!uses_data) begin
+      return;
+    end
+    unique case (ref_err[k])
+      ROW_CE: begin
+        ce_min[k]++;
+        ce_max[k]++;
+        ref_err[k] = ROW_CE_MAYBE;
+      end
+      ROW_CE_MAYBE: ce_max[k]++;
+      ROW_UE: ue_exp[k]++;
+      default: begin
+      end
+    endcase
+  endfunction
+
+  function automatic void expect_rdb(hs_rdb_row_t row, hs_resp_e resp, hs_data_t data,
+                                     bit check_data);
+    if (rdb_exp[row].valid) begin
+      $error("tb: RDB row %0d reused while busy", row);
+      errors++;
+    end
+    rdb_exp[row] = '{valid: 1'b1, check_data: check_data, resp: resp, data: data};
+  endfunction
+
+  // Apply one dop to the model in bank order
+  function automatic void model_dop(hs_dop_t d);
+    int unsigned bank = bank_of(d.set);
+    bit          ue;
+    bit          fail = 1'b0;
+    if (d.readout) begin
+      for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+        int k = key_of(bank, row_of(d.set, d.way, b[BEAT_W-1:0]));
+        note_read(k, 1'b1, ue);
+        wbb_exp[d.wbb][b] = '{
+            valid: 1'b1,
+            check_data: !ue,
+            poison: ue,
+            strb: '1,
+            data: ref_mem[k]
+        };
+      end
+    end
+    for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+      int k = key_of(bank, row_of(d.set, d.way, b[BEAT_W-1:0]));
+      unique case (d.act)
+        DACT_READ: begin
+          if (d.beats[b]) begin
+            note_read(k, 1'b1, ue);
+            expect_rdb(d.rdb_row[b], ue ? RESP_SLVERR : RESP_OKAY, ref_mem[k], !ue);
+          end
+        end
+        DACT_ERROR: begin
+          if (d.beats[b]) begin
+            expect_rdb(d.rdb_row[b], RESP_SLVERR, '0, 1'b0);
+          end
+        end
+        DACT_WRITE: begin
+          hs_strb_t s = wdb_strb[d.wslot][b];
+          hs_data_t n = wdb_data[d.wslot][b];
+          if (s == '1) begin
+            ref_mem[k] = n;
+            ref_err[k] = ROW_CLEAN;
+            init_counts(k);
+          end else if (s != '0) begin
+            note_read(k, 1'b1, ue);
+            if (ue) begin
+              fail = 1'b1;
+            end else begin
+              for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+                if (s[i]) begin
+                  ref_mem[k][8*i+:8] = n[8*i+:8];
+                end
+              end
+              ref_err[k] = ROW_CLEAN;
+            end
+          end
+        end
+        DACT_AROUND: begin
+          wbb_exp[d.wbb][b] = '{
+              valid: 1'b1,
+              check_data: 1'b1,
+              poison: 1'b0,
+              strb: wdb_strb[d.wslot][b],
+              data: wdb_data[d.wslot][b]
+          };
+        end
+        default: begin
+        end
+      endcase
+    end
+    if (d.act inside {DACT_WRITE, DACT_AROUND}) begin
+      bresp_exp_valid[d.wslot] = 1'b1;
+      bresp_exp[d.wslot]       = fail ? RESP_SLVERR : RESP_OKAY;
+    end
+  endfunction
+
+  function automatic void model_fill(hs_fill_op_t f);
+    int k = key_of(bank_of(f.set), row_of(f.set, f.way, f.beat));
+    if (f.write) begin
+      ref_mem[k] = f.data;
+      ref_err[k] = ROW_CLEAN;
+      init_counts(k);
+    end
+    if (f.to_rdb) begin
+      expect_rdb(f.rdb_row, f.resp, f.data, 1'b1);
+    end
+  endfunction
+
+  // Resource allocation for a new dop
+  function automatic int find_free_rdb(int skip);
+    for (int i = 0; i < NUM_RDB_ROWS; i++) begin
+      int r = (i + int'(cycle)) % NUM_RDB_ROWS;
+      if (!rdb_busy[r] && (r != skip)) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_free_wbb();
+    for (int i = 0; i < NUM_WBB; i++) begin
+      int r = (i + int'(cycle)) % NUM_WBB;
+      if (!wbb_busy[r]) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_free_slot();
+    for (int i = 0; i < NUM_WSLOTS; i++) begin
+      int r = (i + int'(cycle)) % NUM_WSLOTS;
+      if (!slot_busy[r]) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Turns a description into a dop with its resources, or fails
+  function automatic bit build_dop(dop_desc_t desc, output hs_dop_t d);
+    int unsigned bank = bank_of(desc.set);
+    int          row0 = -1;
+    int          row1 = -1;
+    int          wbb = -1;
+    int          slot = -1;
+    d = '0;
+    if (credits[bank] == 0) begin
+      return 1'b0;
+    end
+    if (desc.act inside {DACT_READ, DACT_ERROR}) begin
+      row0 = find_free_rdb(-1);
+      row1 = find_free_rdb(row0);
+      if ((row0 < 0) || (row1 < 0)) begin
+        return 1'b0;
+      end
+    end
+    if (desc.readout || (desc.act == DACT_AROUND)) begin
+      wbb = find_free_wbb();
+      if (wbb < 0) begin
+        return 1'b0;
+      end
+    end
+    if (desc.act inside {DACT_WRITE, DACT_AROUND}) begin
+      slot = find_free_slot();
+      if (slot < 0) begin
+        return 1'b0;
+      end
+    end
+
+    d.set     = desc.set;
+    d.way     = desc.way;
+    d.readout = desc.readout;
+    d.act     = desc.act;
+    d.beats   = desc.beats;
+    if (row0 >= 0) begin
+      d.rdb_row[0]   = hs_rdb_row_t'(row0);
+      d.rdb_row[1]   = hs_rdb_row_t'(row1);
+      rdb_busy[row0] = desc.beats[0];
+      rdb_busy[row1] = desc.beats[1];
+    end
+    if (wbb >= 0) begin
+      d.wbb         = hs_wbb_idx_t'(wbb);
+      wbb_busy[wbb] = 1'b1;
+    end
+    if (slot >= 0) begin
+      d.wslot         = hs_wslot_t'(slot);
+      slot_busy[slot] = 1'b1;
+      for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+        wdb_data[slot][b] = random_data();
+        wdb_strb[slot][b] = make_strb(desc.strb_kind[b]);
+      end
+    end
+    credits[bank]--;
+    return 1'b1;
+  endfunction
+
+  function automatic dop_desc_t random_dop(int unsigned tag_bank);
+    dop_desc_t   desc;
+    int unsigned r = $urandom_range(99, 0);
+    int unsigned bank = tag_bank + NUM_TAG_BANKS * $urandom_range(1, 0);
+    desc.set     = pool_set(bank, $urandom_range(POOL_SETS - 1, 0));
+    desc.way     = hs_way_t'($urandom_range(POOL_WAYS - 1, 0));
+    desc.beats   = hs_beat_mask_t'($urandom_range(3, 1));
+    desc.readout = 1'b0;
+    for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+      desc.strb_kind[b] = random_strb_kind();
+    end
+    if (r < 40) begin
+      desc.act = DACT_READ;
+    end else if (r < 65) begin
+      desc.act = DACT_WRITE;
+    end else if (r < 77) begin
+      desc.act     = DACT_NONE;
+      desc.readout = 1'b1;
+    end else if (r < 87) begin
+      desc.act = DACT_AROUND;
+    end else if (r < 95) begin
+      desc.act = DACT_ERROR;
+    end else begin
+      desc.act = DACT_INVAL;
+    end
+    if ((desc.act != DACT_AROUND) && ($urandom_range(99, 0) < 15)) begin
+      desc.readout = 1'b1;
+    end
+    return desc;
+  endfunction
+
+  function automatic bit desc_rows_known(dop_desc_t desc);
+    bit reads_rows = desc.readout || (desc.act inside {DACT_READ, DACT_WRITE});
+    if (!reads_rows) begin
+      return 1'b1;
+    end
+    return row_known(desc.set, desc.way, 0) && row_known(desc.set, desc.way, 1);
+  endfunction
+
+  function automatic fill_desc_t random_fill();
+    fill_desc_t  f;
+    int unsigned bank = $urandom_range(NUM_DATA_BANKS - 1, 0);
+    f.set    = pool_set(bank, $urandom_range(POOL_SETS - 1, 0));
+    f.way    = hs_way_t'($urandom_range(POOL_WAYS - 1, 0));
+    f.beat   = BEAT_W'($urandom_range(1, 0));
+    f.write  = ($urandom_range(99, 0) < 70);
+    f.to_rdb = ($urandom_range(99, 0) < 60);
+    f.resp   = RESP_OKAY;
+    if (!f.write && ($urandom_range(99, 0) < 30)) begin
+      f.resp = RESP_SLVERR;
+    end
+    f.delay = 0;
+    return f;
+  endfunction
+
+  function automatic bit build_fill(fill_desc_t desc, output hs_fill_op_t f);
+    int row = -1;
+    f = '0;
+    if (desc.to_rdb) begin
+      row = find_free_rdb(-1);
+      if (row < 0) begin
+        return 1'b0;
+      end
+      f.rdb_row     = hs_rdb_row_t'(row);
+      rdb_busy[row] = 1'b1;
+    end
+    f.set    = desc.set;
+    f.way    = desc.way;
+    f.beat   = desc.beat;
+    f.write  = desc.write;
+    f.to_rdb = desc.to_rdb;
+    f.resp   = desc.resp;
+    f.data   = random_data();
+    return 1'b1;
+  endfunction
+
+  // Output checks
+  function automatic void check_outputs();
+    if (rdb_wr_valid) begin
+      rdb_beats++;
+      if (!rdb_exp[rdb_wr.row].valid) begin
+        $error("unexpected RDB write to row %0d", rdb_wr.row);
+        errors++;
+      end else begin
+        if (rdb_wr.resp != rdb_exp[rdb_wr.row].resp) begin
+          $error("RDB row %0d resp %0d, expected %0d", rdb_wr.row, rdb_wr.resp,
+                 rdb_exp[rdb_wr.row].resp);
+          errors++;
+        end
+        if (rdb_exp[rdb_wr.row].check_data && (rdb_wr.data !== rdb_exp[rdb_wr.row].data)) begin
+          $error("RDB row %0d data %h, expected %h", rdb_wr.row, rdb_wr.data,
+                 rdb_exp[rdb_wr.row].data);
+          errors++;
+        end
+        rdb_exp[rdb_wr.row].valid = 1'b0;
+        rdb_busy[rdb_wr.row]      = 1'b0;
+      end
+    end
+
+    if (wbb_wr_valid) begin
+      wbb_exp_t e = wbb_exp[wbb_wr.idx][wbb_wr.beat];
+      if (!e.valid) begin
+        $error("unexpected WBB write to entry %0d beat %0d", wbb_wr.idx, wbb_wr.beat);
+        errors++;
+      end else begin
+        if ((wbb_wr.poison != e.poison) || (wbb_wr.strb != e.strb)) begin
+          $error("WBB entry %0d beat %0d poison %0d strb %h, expected %0d %h", wbb_wr.idx,
+                 wbb_wr.beat, wbb_wr.poison, wbb_wr.strb, e.poison, e.strb);
+          errors++;
+        end
+        if (e.check_data && (wbb_wr.data !== e.data)) begin
+          $error("WBB entry %0d beat %0d data %h, expected %h", wbb_wr.idx, wbb_wr.beat,
+                 wbb_wr.data, e.data);
+          errors++;
+        end
+        wbb_exp[wbb_wr.idx][wbb_wr.beat].valid = 1'b0;
+        if (!wbb_exp[wbb_wr.idx][0].valid && !wbb_exp[wbb_wr.idx][1].valid) begin
+          wbb_busy[wbb_wr.idx] = 1'b0;
+        end
+      end
+    end
+
+    if (bresp_valid) begin
+      if (!bresp_exp_valid[bresp.slot]) begin
+        $error("unexpected bresp for slot %0d", bresp.slot);
+        errors++;
+      end else begin
+        if (bresp.resp != bresp_exp[bresp.slot]) begin
+          $error("bresp slot %0d resp %0d, expected %0d", bresp.slot, bresp.resp,
+                 bresp_exp[bresp.slot]);
+          errors++;
+        end
+        if (bresp.resp == RESP_SLVERR) begin
+          bresp_slverr++;
+        end
+        bresp_exp_valid[bresp.slot] = 1'b0;
+        slot_busy[bresp.slot]       = 1'b0;
+      end
+    end
+
+    if (err_valid) begin
+      int k = key_of(bank_of(err.set), row_of(err.set, err.way, err.beat));
+      init_counts(k);
+      if (err.kind == ERR_DATA_CE) begin
+        ce_logged++;
+        ce_seen[k]++;
+        if (ce_seen[k] > ce_max[k]) begin
+          $error("unexpected CE log for set %0d way %0d beat %0d", err.set, err.way, err.beat);
+          errors++;
+        end
+      end else if (err.kind == ERR_DATA_UE) begin
+        ue_logged++;
+        ue_seen[k]++;
+        if (ue_seen[k] > ue_exp[k]) begin
+          $error("unexpected UE log for set %0d way %0d beat %0d", err.set, err.way, err.beat);
+          errors++;
+        end
+      end else begin
+        $error("error event of kind %0d", err.kind);
+        errors++;
+      end
+    end
+
+    for (int unsigned b = 0; b < NUM_DATA_BANKS; b++) begin
+      if (dq_pop[b]) begin
+        credits[b]++;
+        if (credits[b] > DATA_QUEUE_DEPTH) begin
+          $error("bank %0d returned more credits than it took", b);
+          errors++;
+        end
+      end
+    end
+  endfunction
+
+  // Clears the model after a reset; rows are unknown until written again.
+  function automatic void model_reset();
+    ref_mem.delete();
+    ref_err.delete();
+    ce_min.delete();
+    ce_max.delete();
+    ce_seen.delete();
+    ue_exp.delete();
+    ue_seen.delete();
+    for (int i = 0; i < NUM_RDB_ROWS; i++) begin
+      rdb_exp[i].valid = 1'b0;
+      rdb_busy[i]      = 1'b0;
+    end
+    for (int i = 0; i < NUM_WBB; i++) begin
+      wbb_busy[i]         = 1'b0;
+      wbb_exp[i][0].valid = 1'b0;
+      wbb_exp[i][1].valid = 1'b0;
+    end
+    for (int i = 0; i < NUM_WSLOTS; i++) begin
+      slot_busy[i]       = 1'b0;
+      bresp_exp_valid[i] = 1'b0;
+    end
+    for (int i = 0; i < NUM_DATA_BANKS; i++) begin
+      credits[i] = DATA_QUEUE_DEPTH;
+    end
+    dop_script0.delete();
+    dop_script1.delete();
+    fill_script.delete();
+    fill_wait = 0;
+  endfunction
+
+  // WDB read port and the event trace, sampled before anything is freed
+  task automatic serve_wdb();
+    if (trace && !rst_n) begin
+      $display("%0d in reset", cycle);
+    end
+    if (trace && wdb_rd_valid) begin
+      $display("%0d wdb read slot %0d beat %0d", cycle, wdb_rd.slot, wdb_rd.beat);
+    end
+    if (trace && bresp_valid) begin
+      $display("%0d bresp slot %0d", cycle, bresp.slot);
+    end
+    if (trace && (dop_valid != '0)) begin
+      for (int t = 0; t < NUM_TAG_BANKS; t++) begin
+        if (dop_valid[t]) begin
+          $display("%0d dop%0d set %0d way %0d act %0d ro %0d slot %0d", cycle, t, dop[t].set,
+                   dop[t].way, dop[t].act, dop[t].readout, dop[t].wslot);
+        end
+      end
+    end
+    if (wdb_rd_valid) begin
+      if (!slot_busy[wdb_rd.slot]) begin
+        $error("WDB read of free slot %0d", wdb_rd.slot);
+        errors++;
+      end
+      wdb_rd_data <= '{
+          data: wdb_data[wdb_rd.slot][wdb_rd.beat],
+          strb: wdb_strb[wdb_rd.slot][wdb_rd.beat]
+      };
+    end else begin
+      wdb_rd_data <= '{data: {8{32'hdead_beef}}, strb: {8{4'h5}}};
+    end
+  endtask
+
+  // One clock edge: take what the unit accepted, check outputs, drive inputs
+  // The reset acts from the first edge on, so a random start state may show
+  // valid outputs before it.
+  bit in_reset = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    serve_wdb();
+
+    if (rst_n) begin
+      for (int unsigned t = 0; t < NUM_TAG_BANKS; t++) begin
+        if (dop_valid[t]) begin
+          model_dop(dop[t]);
+        end
+      end
+      if (fill_valid && fill_ready) begin
+        fills_taken++;
+        model_fill(fill_op);
+      end
+      check_outputs();
+    end else if (in_reset && (rdb_wr_valid || wbb_wr_valid || bresp_valid || err_valid || (dq_pop != '0))) begin
+      $error("output valid during reset");
+      errors++;
+    end
+
+    in_reset = !rst_n || (reset_cycles != 0);
+    if (reset_cycles != 0) begin
+      reset_cycles--;
+      rst_n      <= 1'b0;
+      dop_valid  <= '0;
+      fill_valid <= 1'b0;
+      model_reset();
+    end else begin
+      rst_n <= 1'b1;
+      drive();
+    end
+  end
+
+  task automatic drive();
+    hs_dop_t     d;
+    hs_fill_op_t f;
+    dop_desc_t   desc;
+    fill_desc_t  fdesc;
+
+    for (int unsigned t = 0; t < NUM_TAG_BANKS; t++) begin
+      bit sent = 1'b0;
+      if ((t == 0) && (dop_script0.size() != 0)) begin
+        if (build_dop(dop_script0[0], d)) begin
+          void'(dop_script0.pop_front());
+          sent = 1'b1;
+        end
+      end else if ((t == 1) && (dop_script1.size() != 0)) begin
+        if (build_dop(dop_script1[0], d)) begin
+          void'(dop_script1.pop_front());
+          sent = 1'b1;
+        end
+      end else if (random_on && ($urandom_range(99, 0) < random_dop_pct)) begin
+        desc = random_dop(t);
+        if (desc_rows_known(desc)) begin
+          sent = build_dop(desc, d);
+        end
+      end
+      dop_valid[t] <= sent;
+      dop[t]       <= sent ? d : hs_dop_t'('0);
+      if (sent) begin
+        dops_sent++;
+      end
+    end
+
+    // A fill stays on the port until it is taken.
+    if (!fill_valid || fill_ready) begin
+      bit sent = 1'b0;
+      if (fill_wait != 0) begin
+        fill_wait--;
+      end else if (fill_script.size() != 0) begin
+        if (fill_script[0].delay != 0) begin
+          fill_wait = fill_script[0].delay;
+          fill_script[0].delay = 0;
+        end else if (build_fill(fill_script[0], f)) begin
+          void'(fill_script.pop_front());
+          sent = 1'b1;
+        end
+      end else if (random_on && ($urandom_range(99, 0) < random_fill_pct)) begin
+        fdesc = random_fill();
+        sent  = build_fill(fdesc, f);
+      end
+      fill_valid <= sent;
+      if (sent) begin
+        fill_op <= f;
+      end
+    end
+  endtask
+
+  // Sequences
+  function automatic bit model_idle();
+    if ((dop_script0.size() != 0) || (dop_script1.size() != 0) || (fill_script.size() != 0))
+      return 1'b0;
+    if (fill_valid || (dop_valid != '0) || (fill_wait != 0)) return 1'b0;
+    for (int i = 0; i < NUM_RDB_ROWS; i++) if (rdb_busy[i]) return 1'b0;
+    for (int i = 0; i < NUM_WBB; i++) if (wbb_busy[i]) return 1'b0;
+    for (int i = 0; i < NUM_WSLOTS; i++) if (bresp_exp_valid[i]) return 1'b0;
+    for (int i = 0; i < NUM_DATA_BANKS; i++) if (credits[i] != DATA_QUEUE_DEPTH) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Waits for all expected outputs and then for pending scrubs and error
+  // events, then closes the error accounting of every row.
+  task automatic wait_idle(string what);
+    int unsigned quiet = 0;
+    int unsigned waited = 0;
+    random_on = 1'b0;
+    while (quiet < QUIET_CYCLES) begin
+      @(negedge clk);
+      waited++;
+      quiet = model_idle() && !err_valid ? quiet + 1 : 0;
+      if (waited > TIMEOUT_CYCLES) begin
+        $error("%s: no progress after %0d cycles", what, waited);
+        errors++;
+        $finish;
+      end
+    end
+    foreach (ref_err[k]) begin
+      if (ce_seen[k] < ce_min[k]) begin
+        $error("%s: row key %0d logged %0d CE, expected at least %0d", what, k, ce_seen[k],
+               ce_min[k]);
+        errors++;
+      end
+      if (ue_seen[k] != ue_exp[k]) begin
+        $error("%s: row key %0d logged %0d UE, expected %0d", what, k, ue_seen[k], ue_exp[k]);
+        errors++;
+      end
+      ce_min[k]  = 0;
+      ce_max[k]  = 0;
+      ce_seen[k] = 0;
+      ue_exp[k]  = 0;
+      ue_seen[k] = 0;
+      if (ref_err[k] == ROW_CE_MAYBE) begin
+        ref_err[k] = ROW_CLEAN;
+      end
+    end
+  endtask
+
+  // Flips one bit (correctable) or two bits of one word (uncorrectable) in a
+  // bank SRAM row. The array must be idle.
+  task automatic inject(hs_set_t set, hs_way_t way, int unsigned beat, bit double);
+    int unsigned                   bank = bank_of(set);
+    hs_data_row_t                  row = row_of(set, way, beat[BEAT_W-1:0]);
+    int                            k = key_of(bank, row);
+    int unsigned                   word = $urandom_range(WORDS_PER_BEAT - 1, 0);
+    int unsigned                   bit0 = $urandom_range(CODE_W - 1, 0);
+    int unsigned                   bit1 = (bit0 + $urandom_range(CODE_W - 1, 1)) % CODE_W;
+    logic         [DATA_ROW_W-1:0] flip = '0;
+    flip[word*CODE_W+bit0] = 1'b1;
+    if (double) begin
+      flip[word*CODE_W+bit1] = 1'b1;
+    end
+    unique case (bank)
+      0: dut.g_bank[0].u_bank.u_ram.mem_q[row] = dut.g_bank[0].u_bank.u_ram.mem_q[row] ^ flip;
+      1: dut.g_bank[1].u_bank.u_ram.mem_q[row] = dut.g_bank[1].u_bank.u_ram.mem_q[row] ^ flip;
+      2: dut.g_bank[2].u_bank.u_ram.mem_q[row] = dut.g_bank[2].u_bank.u_ram.mem_q[row] ^ flip;
+      default: dut.g_bank[3].u_bank.u_ram.mem_q[row] = dut.g_bank[3].u_bank.u_ram.mem_q[row] ^ flip;
+    endcase
+    if (double) begin
+      ref_err[k] = ROW_UE;
+      ue_injected++;
+    end else begin
+      ref_err[k] = ROW_CE;
+      ce_injected++;
+    end
+    init_counts(k);
+  endtask
+
+  function automatic dop_desc_t make_dop(hs_dact_e act, hs_set_t set, hs_way_t way, bit readout,
+                                         hs_beat_mask_t beats, int unsigned strb0,
+                                         int unsigned strb1);
+    dop_desc_t d;
+    d.act          = act;
+    d.set          = set;
+    d.way          = way;
+    d.readout      = readout;
+    d.beats        = beats;
+    d.strb_kind[0] = strb0;
+    d.strb_kind[1] = strb1;
+    return d;
+  endfunction
+
+  function automatic fill_desc_t make_fill(hs_set_t set, hs_way_t way, int unsigned beat, bit write,
+                                           bit to_rdb, int unsigned delay);
+    fill_desc_t f;
+    f.set    = set;
+    f.way    = way;
+    f.beat   = beat[BEAT_W-1:0];
+    f.write  = write;
+    f.to_rdb = to_rdb;
+    f.resp   = RESP_OKAY;
+    f.delay  = delay;
+    return f;
+  endfunction
+
+  function automatic void push_dop(dop_desc_t d);
+    if ((int'(d.set) % NUM_TAG_BANKS) == 0) begin
+      dop_script0.push_back(d);
+    end else begin
+      dop_script1.push_back(d);
+    end
+  endfunction
+
+  task automatic fill_pool();
+    for (int unsigned bank = 0; bank < NUM_DATA_BANKS; bank++) begin
+      for (int unsigned high = 0; high < POOL_SETS; high++) begin
+        for (int unsigned way = 0; way < POOL_WAYS; way++) begin
+          for (int unsigned beat = 0; beat < BEATS_PER_LINE; beat++) begin
+            fill_script.push_back(
+                make_fill(
+                pool_set(bank, high), hs_way_t'(way), beat, 1'b1, ($urandom_range(1, 0) == 1), 0));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic read_pool();
+    for (int unsigned bank = 0; bank < NUM_DATA_BANKS; bank++) begin
+      for (int unsigned high = 0; high < POOL_SETS; high++) begin
+        for (int unsigned way = 0; way < POOL_WAYS; way++) begin
+          push_dop(make_dop(DACT_READ, pool_set(bank, high), hs_way_t'(way), 1'b0, 2'b11, 0, 0));
+        end
+      end
+    end
+  endtask
+
+  // Directed error cases
+  task automatic directed_ecc();
+    hs_set_t s0 = pool_set(0, 1);
+    hs_set_t s1 = pool_set(1, 2);
+    hs_set_t s2 = pool_set(2, 3);
+    hs_set_t s3 = pool_set(3, 0);
+
+    // A scrub clears a correctable error, so the second read logs nothing
+    inject(s3, 1, 0, 1'b0);
+    inject(s2, 0, 1, 1'b0);
+    push_dop(make_dop(DACT_READ, s3, 1, 1'b0, 2'b01, 0, 0));
+    push_dop(make_dop(DACT_NONE, s2, 0, 1'b1, 2'b00, 0, 0));
+    wait_idle("correctable error scrubbed");
+    push_dop(make_dop(DACT_READ, s3, 1, 1'b0, 2'b11, 0, 0));
+    push_dop(make_dop(DACT_READ, s2, 0, 1'b0, 2'b11, 0, 0));
+    wait_idle("read after scrub");
+
+    // Correctable error, then a full write of that row right behind the read
+    // that queues the scrub: the write must survive.
+    inject(s0, 0, 0, 1'b0);
+    push_dop(make_dop(DACT_READ, s0, 0, 1'b0, 2'b01, 0, 0));
+    push_dop(make_dop(DACT_WRITE, s0, 0, 1'b0, 2'b11, STRB_FULL, STRB_NONE));
+    push_dop(make_dop(DACT_READ, s0, 0, 1'b0, 2'b11, 0, 0));
+    // The same with a partial write
+    inject(s1, 1, 1, 1'b0);
+    push_dop(make_dop(DACT_READ, s1, 1, 1'b0, 2'b10, 0, 0));
+    push_dop(make_dop(DACT_WRITE, s1, 1, 1'b0, 2'b11, STRB_NONE, STRB_BYTE));
+    push_dop(make_dop(DACT_READ, s1, 1, 1'b0, 2'b11, 0, 0));
+    // Correctable error, eviction and refill of the way
+    inject(s2, 2, 0, 1'b0);
+    push_dop(make_dop(DACT_READ, s2, 2, 1'b0, 2'b11, 0, 0));
+    push_dop(make_dop(DACT_NONE, s2, 2, 1'b1, 2'b00, 0, 0));
+    fill_script.push_back(make_fill(s2, 2, 0, 1'b1, 1'b1, 6));
+    fill_script.push_back(make_fill(s2, 2, 1, 1'b1, 1'b0, 0));
+    wait_idle("correctable error then write");
+    push_dop(make_dop(DACT_READ, s2, 2, 1'b0, 2'b11, 0, 0));
+    wait_idle("read after refill");
+
+    // Uncorrectable error under a partial write, then a read, a full write
+    // and a read
+    inject(s3, 3, 1, 1'b1);
+    push_dop(make_dop(DACT_WRITE, s3, 3, 1'b0, 2'b11, STRB_FULL, STRB_WORD));
+    push_dop(make_dop(DACT_READ, s3, 3, 1'b0, 2'b11, 0, 0));
+    push_dop(make_dop(DACT_WRITE, s3, 3, 1'b0, 2'b11, STRB_NONE, STRB_FULL));
+    push_dop(make_dop(DACT_READ, s3, 3, 1'b0, 2'b11, 0, 0));
+    // Uncorrectable error in a victim readout poisons the beat
+    inject(s1, 0, 0, 1'b1);
+    push_dop(make_dop(DACT_WRITE, s1, 0, 1'b1, 2'b00, STRB_FULL, STRB_FULL));
+    push_dop(make_dop(DACT_READ, s1, 0, 1'b0, 2'b11, 0, 0));
+    // Correctable error met by a partial write is corrected in place
+    inject(s0, 1, 1, 1'b0);
+    push_dop(make_dop(DACT_WRITE, s0, 1, 1'b0, 2'b11, STRB_RANDOM, STRB_RANDOM));
+    push_dop(make_dop(DACT_READ, s0, 1, 1'b0, 2'b11, 0, 0));
+    wait_idle("uncorrectable errors");
+  endtask
+
+  // Streams read hits over all banks and fills into one bank, and measures
+  // the RDB beats and fills taken per cycle.
+  task automatic throughput();
+    longint unsigned start_cycle;
+    longint unsigned start_beats;
+    longint unsigned start_fills;
+    real             rate;
+    for (int unsigned n = 0; n < 160; n++) begin
+      int unsigned bank = n % NUM_DATA_BANKS;
+      push_dop(make_dop(
+               DACT_READ,
+               pool_set(
+                   bank, (n / 4) % POOL_SETS
+               ),
+               hs_way_t'(n % POOL_WAYS),
+               1'b0,
+               2'b11,
+               0,
+               0
+               ));
+    end
+    repeat (10) @(negedge clk);
+    start_cycle = cycle;
+    start_beats = rdb_beats;
+    repeat (128) @(negedge clk);
+    rate = real'(rdb_beats - start_beats) / real'(cycle - start_cycle);
+    $display("read hits: %0.3f RDB beats per cycle", rate);
+    if (rate < 0.95) begin
+      $error("read hit stream below one beat per cycle");
+      errors++;
+    end
+    wait_idle("read stream");
+
+    for (int unsigned n = 0; n < 256; n++) begin
+      fill_script.push_back(make_fill(
+                            pool_set(
+                                2, n % POOL_SETS
+                            ),
+                            hs_way_t'((n / 8) % POOL_WAYS),
+                            n % BEATS_PER_LINE,
+                            1'b1,
+                            1'b1,
+                            0
+                            ));
+    end
+    repeat (10) @(negedge clk);
+    start_cycle = cycle;
+    start_fills = fills_taken;
+    repeat (200) @(negedge clk);
+    rate = real'(fills_taken - start_fills) / real'(cycle - start_cycle);
+    $display("fills: %0.3f beats per cycle", rate);
+    if (rate < 0.95) begin
+      $error("fill stream below one beat per cycle");
+      errors++;
+    end
+    wait_idle("fill stream");
+  endtask
+
+  task automatic random_phase(int unsigned cycles, bit with_reset);
+    int unsigned reset_at = $urandom_range(cycles - 1, cycles / 4);
+    // Errors in a few idle rows first
+    for (int unsigned i = 0; i < 3; i++) begin
+      int unsigned bank = $urandom_range(NUM_DATA_BANKS - 1, 0);
+      hs_set_t     set = pool_set(bank, $urandom_range(POOL_SETS - 1, 0));
+      hs_way_t     way = hs_way_t'($urandom_range(POOL_WAYS - 1, 0));
+      int unsigned beat = $urandom_range(BEATS_PER_LINE - 1, 0);
+      int          k = key_of(bank, row_of(set, way, beat[BEAT_W-1:0]));
+      if (ref_mem.exists(k) && (!ref_err.exists(k) || (ref_err[k] == ROW_CLEAN))) begin
+        inject(set, way, beat, ($urandom_range(2, 0) == 0));
+      end
+    end
+    random_dop_pct  = $urandom_range(90, 20);
+    random_fill_pct = $urandom_range(80, 10);
+    random_on       = 1'b1;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if (with_reset && (c == reset_at)) begin
+        random_on    = 1'b0;
+        reset_cycles = 3;
+        @(negedge clk);
+        while (reset_cycles != 0) begin
+          @(negedge clk);
+        end
+        // Accesses that need no known row go in the first cycle after reset.
+        push_dop(make_dop(DACT_AROUND, pool_set(0, 0), 0, 1'b0, 2'b00, STRB_RANDOM, STRB_FULL));
+        push_dop(make_dop(DACT_ERROR, pool_set(1, 0), 0, 1'b0, 2'b11, 0, 0));
+        fill_pool();
+        wait_idle("reset in traffic");
+        random_on = 1'b1;
+      end
+    end
+    wait_idle("random traffic");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned phases;
+    seed   = 1;
+    phases = 12;
+    // The simulator's seed holds unless +seed is given.
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    void'($value$plusargs("phases=%d", phases));
+    trace = $test$plusargs("trace");
+    model_reset();
+    reset_cycles = 4;
+    repeat (6) @(negedge clk);
+
+    fill_pool();
+    wait_idle("initial fills");
+    read_pool();
+    wait_idle("read back");
+    directed_ecc();
+    throughput();
+    for (int unsigned p = 0; p < phases; p++) begin
+      random_phase(1500, (p % 4) == 3);
+    end
+
+    $display("cycles %0d, dops %0d, fills %0d, RDB beats %0d", cycle, dops_sent, fills_taken,
+             rdb_beats);
+    $display("injected %0d CE, %0d UE; logged %0d CE, %0d UE; %0d SLVERR bresps", ce_injected,
+             ue_injected, ce_logged, ue_logged, bresp_slverr);
+    if (errors != 0) begin
+      $error("TEST FAILED: %0d errors", errors);
+    end else begin
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

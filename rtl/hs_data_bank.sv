@@ -1,0 +1,476 @@
+// Data array bank: one single-port SRAM with its work queue, SECDED and scrub
+//
+// Row accesses leave the queue in order, a pending scrub first, and only once
+// the shared port that takes their data is granted for the cycle the data
+// comes out. A read is decoded in the cycle after issue, and every write,
+// including the second half of a read-modify-write, reaches the SRAM two
+// cycles after issue. A read of a row waits while an older write to that row
+// is in flight, which keeps read-modify-writes and scrubs indivisible.
+
+module hs_data_bank
+  import hs_pkg::*;
+  import hs_data_pkg::*;
+#(
+    parameter int unsigned BANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic        dop_valid_i,
+    input  hs_dop_t     dop_i,
+    input  logic        fill_valid_i,
+    input  hs_fill_op_t fill_i,
+    output logic        fill_ready_o,
+    output logic        dq_pop_o,
+
+    output logic           req_o,
+    output hs_data_ports_t need_o,
+    input  logic           grant_i,
+    output hs_wdb_rd_t     wdb_rd_o,
+    input  hs_wdb_data_t   wdb_rd_data_i,
+
+    output logic       rdb_wr_valid_o,
+    output hs_rdb_wr_t rdb_wr_o,
+    output logic       wbb_wr_valid_o,
+    output hs_wbb_wr_t wbb_wr_o,
+    output logic       bresp_valid_o,
+    output hs_bresp_t  bresp_o,
+
+    output logic        err_valid_o,
+    output hs_err_evt_t err_o,
+    input  logic        err_pop_i
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned ScrubCountW = $clog2(SCRUB_QUEUE_DEPTH + 1);
+  localparam int unsigned ErrCountW = $clog2(ERR_QUEUE_DEPTH + 1);
+
+  // Work queue
+  logic         head_valid;
+  hs_data_uop_t head;
+  hs_data_t     head_data;
+  logic         queue_issue;
+  logic         dop_done;
+
+  hs_data_queue u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dop_valid_i (dop_valid_i),
+      .dop_i       (dop_i),
+      .fill_valid_i(fill_valid_i),
+      .fill_i      (fill_i),
+      .fill_ready_o(fill_ready_o),
+      .head_valid_o(head_valid),
+      .head_o      (head),
+      .head_data_o (head_data),
+      .issue_i     (queue_issue),
+      .dop_done_o  (dop_done)
+  );
+
+  // Scrub queue
+  logic                           scrub_push;
+  hs_data_row_t                   scrub_push_row;
+  logic                           scrub_pop;
+  hs_data_row_t                   scrub_row;
+  logic                           scrub_empty;
+  logic         [ScrubCountW-1:0] scrub_count;
+
+  hs_data_fifo #(
+      .T    (hs_data_row_t),
+      .DEPTH(SCRUB_QUEUE_DEPTH)
+  ) u_scrub_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (scrub_push),
+      .data_i (scrub_push_row),
+      .pop_i  (scrub_pop),
+      .head_o (scrub_row),
+      .empty_o(scrub_empty),
+      .count_o(scrub_count)
+  );
+
+  // Error queue
+  logic                         err_push;
+  hs_data_err_t                 err_push_evt;
+  hs_data_err_t                 err_head;
+  logic                         err_empty;
+  logic         [ErrCountW-1:0] err_count;
+
+  hs_data_fifo #(
+      .T    (hs_data_err_t),
+      .DEPTH(ERR_QUEUE_DEPTH)
+  ) u_err_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (err_push),
+      .data_i (err_push_evt),
+      .pop_i  (err_pop_i),
+      .head_o (err_head),
+      .empty_o(err_empty),
+      .count_o(err_count)
+  );
+
+  // Pipeline registers
+  logic         s1_valid_q;
+  hs_data_uop_t s1_uop_q;
+  hs_data_t     s1_fill_data_q;
+
+  logic         s2_valid_q;
+  logic         s2_reads_q;
+  logic         s2_is_write_q;
+  logic         s2_to_rdb_q;
+  logic         s2_to_wbb_q;
+  logic         s2_write_q;
+  logic         s2_bresp_q;
+  logic         s2_fail_q;
+  logic         s2_poison_q;
+  logic         s2_scrub_q;
+  hs_resp_e     s2_resp_q;
+  hs_err_kind_e s2_err_q;
+  hs_data_row_t s2_row_q;
+  hs_rdb_row_t  s2_rdb_row_q;
+  hs_wbb_idx_t  s2_wbb_q;
+  hs_wslot_t    s2_wslot_q;
+  hs_data_t     s2_data_q;
+  hs_strb_t     s2_strb_q;
+  logic         wr_fail_q;
+  logic         dq_pop_q;
+
+  // Candidate access
+  hs_data_uop_t cand;
+  logic         cand_valid;
+  logic         cand_reads;
+  logic         s1_writes;
+  logic         s1_reads;
+  logic         s2_reads;
+  logic         port_busy;
+  logic         row_busy;
+  logic         err_room;
+  logic         scrub_room;
+  logic         issue;
+
+  always_comb begin
+    cand = head;
+    if (!scrub_empty) begin
+      cand      = '0;
+      cand.kind = UOP_SCRUB;
+      cand.row  = scrub_row;
+    end
+  end
+
+  assign cand_valid = !scrub_empty || head_valid;
+  assign cand_reads = uop_reads(cand.kind);
+
+  always_comb begin
+    need_o = '0;
+    need_o[PORT_RDB]   = (cand.kind inside {UOP_READ, UOP_ERROR}) ||
+                         ((cand.kind == UOP_FILL) && cand.fill_rdb);
+    need_o[PORT_WBB] = cand.kind inside {UOP_READOUT, UOP_AROUND};
+    need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND};
+    need_o[PORT_BRESP] = (cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last;
+  end
+
+  // Hazards. A read also waits while S1 holds a write to its row, which would
+  // otherwise reach the SRAM after the read and leave it the old contents.
+  assign s1_reads = s1_valid_q && uop_reads(s1_uop_q.kind);
+  assign s1_writes = s1_valid_q && ((s1_uop_q.kind inside {UOP_WRITE, UOP_SCRUB}) ||
+                                    ((s1_uop_q.kind == UOP_FILL) && s1_uop_q.fill_write));
+  assign s2_reads = s2_valid_q && s2_reads_q;
+  assign port_busy = s2_valid_q && s2_write_q;
+  assign row_busy = s1_writes && (s1_uop_q.row == cand.row);
+
+  // Every read may log one error and queue one scrub, so a read goes only
+  // while both queues have room for it and for the reads still in flight.
+  assign err_room = (32'(err_count) + 32'(s1_reads) + 32'(s2_reads)) < ERR_QUEUE_DEPTH;
+  assign scrub_room = (32'(scrub_count) + 32'(s1_reads) + 32'(s2_reads)) < SCRUB_QUEUE_DEPTH;
+
+  assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room));
+  assign issue = req_o && grant_i;
+  assign queue_issue = issue && scrub_empty;
+  assign scrub_pop = issue && !scrub_empty;
+  assign wdb_rd_o = '{slot: cand.wslot, beat: cand.row[BEAT_W-1:0]};
+
+  // SRAM
+  logic                          sram_read;
+  logic                          sram_req;
+  hs_data_row_t                  sram_addr;
+  logic         [DATA_ROW_W-1:0] sram_wdata;
+  logic         [DATA_ROW_W-1:0] sram_rdata;
+
+  assign sram_read = issue && cand_reads;
+  assign sram_req  = sram_read || port_busy;
+  assign sram_addr = port_busy ? s2_row_q : cand.row;
+
+  for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_enc
+    hs_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_enc (
+        .data_i(s2_data_q[w*WORD_W+:WORD_W]),
+        .code_o(sram_wdata[w*CODE_W+:CODE_W])
+    );
+  end
+
+  hs_ram_1p #(
+      .DEPTH(DATA_BANK_ROWS),
+      .WIDTH(DATA_ROW_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (sram_req),
+      .we_i   (port_busy),
+      .addr_i (sram_addr),
+      .wdata_i(sram_wdata),
+      .rdata_o(sram_rdata)
+  );
+
+  // Issue into S1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_uop_q   <= '0;
+    end else begin
+      s1_valid_q <= issue;
+      if (issue) begin
+        s1_uop_q <= cand;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue && (cand.kind == UOP_FILL)) begin
+      s1_fill_data_q <= head_data;
+    end
+  end
+
+  // S1: decode, merge and choose the S2 action
+  hs_data_t                      old_data;
+  logic     [WORDS_PER_BEAT-1:0] word_ce;
+  logic     [WORDS_PER_BEAT-1:0] word_ue;
+
+  for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_dec
+    hs_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .code_i(sram_rdata[w*CODE_W+:CODE_W]),
+        .data_o(old_data[w*WORD_W+:WORD_W]),
+        .ce_o  (word_ce[w]),
+        .ue_o  (word_ue[w])
+    );
+  end
+
+  hs_data_t     merged;
+  logic         any_ce;
+  logic         any_ue;
+  logic         strb_full;
+  logic         strb_none;
+  hs_err_kind_e row_err;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+      merged[8*i+:8] = wdb_rd_data_i.strb[i] ? wdb_rd_data_i.data[8*i+:8] : old_data[8*i+:8];
+    end
+  end
+
+  assign any_ce    = |word_ce;
+  assign any_ue    = |word_ue;
+  assign strb_full = &wdb_rd_data_i.strb;
+  assign strb_none = ~|wdb_rd_data_i.strb;
+  assign row_err   = any_ue ? ERR_DATA_UE : (any_ce ? ERR_DATA_CE : ERR_NONE);
+
+  logic         s2_reads_d;
+  logic         s2_to_rdb_d;
+  logic         s2_to_wbb_d;
+  logic         s2_write_d;
+  logic         s2_bresp_d;
+  logic         s2_fail_d;
+  logic         s2_poison_d;
+  logic         s2_scrub_d;
+  hs_resp_e     s2_resp_d;
+  hs_err_kind_e s2_err_d;
+  hs_data_t     s2_data_d;
+  hs_strb_t     s2_strb_d;
+
+  always_comb begin
+    s2_reads_d  = 1'b0;
+    s2_to_rdb_d = 1'b0;
+    s2_to_wbb_d = 1'b0;
+    s2_write_d  = 1'b0;
+    s2_bresp_d  = 1'b0;
+    s2_fail_d   = 1'b0;
+    s2_poison_d = 1'b0;
+    s2_scrub_d  = 1'b0;
+    s2_resp_d   = RESP_OKAY;
+    s2_err_d    = ERR_NONE;
+    s2_data_d   = old_data;
+    s2_strb_d   = '1;
+
+    unique case (s1_uop_q.kind)
+      UOP_READ: begin
+        s2_reads_d  = 1'b1;
+        s2_to_rdb_d = 1'b1;
+        s2_resp_d   = any_ue ? RESP_SLVERR : RESP_OKAY;
+        s2_err_d    = row_err;
+        s2_scrub_d  = any_ce && !any_ue;
+      end
+      UOP_READOUT: begin
+        s2_reads_d  = 1'b1;
+        s2_to_wbb_d = 1'b1;
+        s2_poison_d = any_ue;
+        s2_err_d    = row_err;
+        s2_scrub_d  = any_ce && !any_ue;
+      end
+      UOP_WRITE: begin
+        // The old row matters only under a partial strobe, so only then can
+        // its errors fail the write or be logged.
+        s2_reads_d = 1'b1;
+        s2_data_d  = merged;
+        s2_bresp_d = s1_uop_q.last;
+        if (strb_full) begin
+          s2_write_d = 1'b1;
+        end else if (!strb_none) begin
+          s2_write_d = !any_ue;
+          s2_fail_d  = any_ue;
+          s2_err_d   = row_err;
+        end
+      end
+      UOP_AROUND: begin
+        s2_to_wbb_d = 1'b1;
+        s2_data_d   = wdb_rd_data_i.data;
+        s2_strb_d   = wdb_rd_data_i.strb;
+        s2_bresp_d  = s1_uop_q.last;
+      end
+      UOP_ERROR: begin
+        s2_to_rdb_d = 1'b1;
+        s2_resp_d   = RESP_SLVERR;
+        s2_data_d   = '0;
+      end
+      UOP_FILL: begin
+        s2_to_rdb_d = s1_uop_q.fill_rdb;
+        s2_write_d  = s1_uop_q.fill_write;
+        s2_resp_d   = s1_uop_q.fill_resp;
+        s2_data_d   = s1_fill_data_q;
+      end
+      UOP_SCRUB: begin
+        // The read that queued the scrub has already logged the error.
+        s2_reads_d = 1'b1;
+        s2_write_d = any_ce && !any_ue;
+        s2_err_d   = any_ue ? ERR_DATA_UE : ERR_NONE;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // S1 into S2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q    <= 1'b0;
+      s2_reads_q    <= 1'b0;
+      s2_is_write_q <= 1'b0;
+      s2_to_rdb_q   <= 1'b0;
+      s2_to_wbb_q   <= 1'b0;
+      s2_write_q    <= 1'b0;
+      s2_bresp_q    <= 1'b0;
+      s2_fail_q     <= 1'b0;
+      s2_poison_q   <= 1'b0;
+      s2_scrub_q    <= 1'b0;
+      s2_resp_q     <= RESP_OKAY;
+      s2_err_q      <= ERR_NONE;
+    end else begin
+      s2_valid_q    <= s1_valid_q;
+      s2_reads_q    <= s1_valid_q && s2_reads_d;
+      s2_is_write_q <= s1_valid_q && (s1_uop_q.kind == UOP_WRITE);
+      s2_to_rdb_q   <= s1_valid_q && s2_to_rdb_d;
+      s2_to_wbb_q   <= s1_valid_q && s2_to_wbb_d;
+      s2_write_q    <= s1_valid_q && s2_write_d;
+      s2_bresp_q    <= s1_valid_q && s2_bresp_d;
+      s2_fail_q     <= s1_valid_q && s2_fail_d;
+      s2_poison_q   <= s1_valid_q && s2_poison_d;
+      s2_scrub_q    <= s1_valid_q && s2_scrub_d;
+      s2_resp_q     <= s2_resp_d;
+      s2_err_q      <= s1_valid_q ? s2_err_d : ERR_NONE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_row_q     <= s1_uop_q.row;
+      s2_rdb_row_q <= s1_uop_q.rdb_row;
+      s2_wbb_q     <= s1_uop_q.wbb;
+      s2_wslot_q   <= s1_uop_q.wslot;
+      s2_data_q    <= s2_data_d;
+      s2_strb_q    <= s2_strb_d;
+    end
+  end
+
+  // S2 outputs
+  assign rdb_wr_valid_o = s2_valid_q && s2_to_rdb_q;
+  assign rdb_wr_o = '{row: s2_rdb_row_q, resp: s2_resp_q, data: s2_data_q};
+
+  assign wbb_wr_valid_o = s2_valid_q && s2_to_wbb_q;
+  assign wbb_wr_o = '{
+          idx: s2_wbb_q,
+          beat: s2_row_q[BEAT_W-1:0],
+          strb: s2_strb_q,
+          poison: s2_poison_q,
+          data: s2_data_q
+      };
+
+  // A failed beat of a write is remembered until its last beat sends the
+  // bresp.
+  assign bresp_valid_o = s2_valid_q && s2_bresp_q;
+  assign bresp_o = '{slot: s2_wslot_q, resp: (s2_fail_q || wr_fail_q) ? RESP_SLVERR : RESP_OKAY};
+
+  assign scrub_push = s2_valid_q && s2_scrub_q;
+  assign scrub_push_row = s2_row_q;
+  assign err_push = s2_valid_q && (s2_err_q != ERR_NONE);
+  assign err_push_evt = '{kind: s2_err_q, row: s2_row_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_fail_q <= 1'b0;
+      dq_pop_q  <= 1'b0;
+    end else begin
+      if (s2_valid_q && s2_is_write_q) begin
+        wr_fail_q <= !s2_bresp_q && (wr_fail_q || s2_fail_q);
+      end
+      dq_pop_q <= dop_done;
+    end
+  end
+
+  assign dq_pop_o = dq_pop_q;
+
+  // Error events. The data array does not know the line, so the event names
+  // the row by set, way and beat and leaves the line zero.
+  assign err_valid_o = !err_empty;
+
+  always_comb begin
+    err_o      = '0;
+    err_o.kind = err_empty ? ERR_NONE : err_head.kind;
+    err_o.set  = set_of(err_head.row, BANK_W'(BANK));
+    err_o.way  = hs_way_t'(err_head.row >> BEAT_W);
+    err_o.beat = err_head.row[BEAT_W-1:0];
+  end
+
+  // Assertions
+  `HS_ASSERT(grant_needs_req, grant_i |-> req_o)
+  `HS_ASSERT(sram_one_access, !(sram_read && port_busy))
+  `HS_ASSERT(
+      rmw_atomic,
+      s1_valid_q && (s1_uop_q.kind inside {UOP_WRITE, UOP_SCRUB}) |-> !(sram_req && (sram_addr == s1_uop_q.row)))
+  `HS_ASSERT(read_after_write, sram_read |-> !(s1_writes && (s1_uop_q.row == cand.row)))
+  `HS_ASSERT(err_pop_valid, err_pop_i |-> !err_empty)
+  `HS_ASSERT(write_planned, s1_valid_q && s2_write_d |-> s1_writes)
+  `HS_ASSERT_KNOWN(req_known, req_o)
+  `HS_ASSERT_KNOWN(issue_known, issue)
+  `HS_ASSERT_KNOWN(sram_req_known, sram_req)
+  `HS_ASSERT_KNOWN(s2_write_known, s2_valid_q && s2_write_q)
+  `HS_ASSERT_KNOWN(outputs_known, {rdb_wr_valid_o, wbb_wr_valid_o, bresp_valid_o, err_valid_o})
+
+  `HS_COVER(cover_row_hazard, cand_valid && cand_reads && row_busy)
+  `HS_COVER(cover_scrub, scrub_pop)
+  `HS_COVER(cover_rmw_fail, s2_valid_q && s2_fail_q)
+  `HS_COVER(cover_err_stall, cand_valid && cand_reads && !err_room)
+
+endmodule

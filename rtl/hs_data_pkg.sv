@@ -1,0 +1,81 @@
+// Data array bank operations and queue sizes
+
+package hs_data_pkg;
+
+  import hs_pkg::*;
+
+  localparam int unsigned BANK_W = $clog2(NUM_DATA_BANKS);
+  localparam int unsigned ROW_ADDR_W = $clog2(DATA_BANK_ROWS);
+  localparam int unsigned CODE_W = WORD_W + WORD_ECC_W;
+
+  // Queues inside one bank
+  localparam int unsigned FILL_QUEUE_DEPTH = 2;
+  localparam int unsigned SCRUB_QUEUE_DEPTH = 4;
+  localparam int unsigned ERR_QUEUE_DEPTH = 4;
+
+  // Shared output ports, one bit each in a port mask
+  localparam int unsigned PORT_RDB = 0;
+  localparam int unsigned PORT_WBB = 1;
+  localparam int unsigned PORT_WDB = 2;
+  localparam int unsigned PORT_BRESP = 3;
+  localparam int unsigned NUM_PORTS = 4;
+
+  typedef logic [NUM_PORTS-1:0] hs_data_ports_t;
+  typedef logic [ROW_ADDR_W-1:0] hs_data_row_t;
+
+  // Steps of one dop: victim readout beats, then action beats
+  typedef enum logic [1:0] {
+    STEP_READOUT0 = 2'd0,
+    STEP_READOUT1 = 2'd1,
+    STEP_BEAT0    = 2'd2,
+    STEP_BEAT1    = 2'd3
+  } hs_data_step_e;
+
+  // One row access of a bank
+  typedef enum logic [2:0] {
+    UOP_NONE    = 3'd0,
+    UOP_READ    = 3'd1,
+    UOP_READOUT = 3'd2,
+    UOP_WRITE   = 3'd3,
+    UOP_AROUND  = 3'd4,
+    UOP_ERROR   = 3'd5,
+    UOP_FILL    = 3'd6,
+    UOP_SCRUB   = 3'd7
+  } hs_uop_kind_e;
+
+  typedef struct packed {
+    hs_uop_kind_e kind;
+    hs_data_row_t row;
+    hs_rdb_row_t  rdb_row;
+    hs_wbb_idx_t  wbb;
+    hs_wslot_t    wslot;
+    logic         last;        // last beat of a write, which sends the bresp
+    logic         fill_write;
+    logic         fill_rdb;
+    hs_resp_e     fill_resp;
+  } hs_data_uop_t;
+
+  typedef struct packed {
+    hs_err_kind_e kind;
+    hs_data_row_t row;
+  } hs_data_err_t;
+
+  // Row {set[SET_W-1:2], way, beat}. The set is widened before the shift
+  // because the formal build has no set bits above the bank.
+  function automatic hs_data_row_t row_of(hs_set_t set, hs_way_t way, logic [BEAT_W-1:0] beat);
+    logic [SET_W+BANK_W-1:0] set_high;
+    set_high = {{BANK_W{1'b0}}, set} >> BANK_W;
+    return hs_data_row_t'({set_high, way, beat});
+  endfunction
+
+  function automatic hs_set_t set_of(hs_data_row_t row, logic [BANK_W-1:0] bank);
+    logic [ROW_ADDR_W+WAY_W+BEAT_W-1:0] row_high;
+    row_high = {{(WAY_W + BEAT_W) {1'b0}}, row} >> (WAY_W + BEAT_W);
+    return hs_set_t'({row_high, bank});
+  endfunction
+
+  function automatic logic uop_reads(hs_uop_kind_e kind);
+    return kind inside {UOP_READ, UOP_READOUT, UOP_WRITE, UOP_SCRUB};
+  endfunction
+
+endpackage
