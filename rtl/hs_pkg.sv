@@ -136,7 +136,9 @@ package hs_pkg;
 
   // Tag pipeline: issue, lookup, check, decide, commit
   localparam int unsigned PIPE_STAGES     = 5;
-  localparam int unsigned REQ_QUEUE_DEPTH = 16;
+  // Deep enough that the second half of each streaming line can wait for its
+  // MSHR while the queue keeps feeding new lines
+  localparam int unsigned REQ_QUEUE_DEPTH = 32;
   localparam int unsigned DATA_QUEUE_DEPTH = 8;
 
   // Error log sources: tag pipeline, data array, MSHR file, eviction
@@ -431,6 +433,7 @@ package hs_pkg;
     hs_op_e                    op;
     logic                      replay;
     hs_line_t                  line;
+    hs_offset_t                offset;
     hs_set_t                   set;
     hs_pc_t                    pc;
     hs_part_t                  part;

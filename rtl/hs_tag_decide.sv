@@ -248,6 +248,7 @@ module hs_tag_decide
     commit_o.rec.set          = set;
     commit_o.rec.pc           = req.pc;
     commit_o.rec.part         = req.part;
+    commit_o.rec.offset       = req.offset;
     commit_o.rec.outcome      = outcome;
     commit_o.rec.way          = way;
     commit_o.rec.victim_valid = alloc && victim.valid;
