@@ -512,7 +512,6 @@ module hs_tag_bank
   `HS_ASSERT(issue_after_walk, issue |-> !walk_q)
   `HS_ASSERT(mshr_take_offered, mshr_take_o |-> mshr_rsv_valid_i)
   `HS_ASSERT(wbb_take_offered, wbb_take_o |-> wbb_rsv_valid_i)
-  `HS_ASSERT(commit_in_issue_order, valid_m_q == $past(issue, PIPE_STAGES - 1))
   `HS_ASSERT(tag_port_free, !(valid_l_q && tag_wr_valid))
   `HS_ASSERT(tag_write_foreseen, (valid_d_q && commit_d.tag_write) |-> may_write_d_q)
   `HS_ASSERT(one_hit_way, valid_c_q |-> $onehot0(match))
@@ -540,6 +539,21 @@ module hs_tag_bank
   `HS_ASSERT(
       state_permutation,
       (valid_m_q && commit_m_q.state_write) |-> (32'(positions_seen) == (32'(1) << NUM_WAYS) - 1))
+
+  // The issue history is only meaningful once the pipeline has run a full
+  // depth since reset, so the order check waits that long.
+  logic [2:0] settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else if (settled_q != 3'(PIPE_STAGES)) begin
+      settled_q <= settled_q + 3'd1;
+    end
+  end
+
+  `HS_ASSERT(commit_in_issue_order, (settled_q == 3'(PIPE_STAGES)) |-> (valid_m_q == $past
+                                    (issue, PIPE_STAGES - 1)))
 `endif
 
 endmodule
