@@ -105,9 +105,15 @@ module hs_data_array
 
   // Port arbitration. Banks are visited from the round-robin pointer, and a
   // bank is granted when none of the ports it needs went to an earlier one.
-  logic [BANK_W-1:0] rr_q;
-  logic [BANK_W-1:0] rr_d;
-  hs_data_ports_t    used;
+  // A bank that wins the RDB port keeps first place for one more cycle, so
+  // both beats of a line reach the RDB back to back. The RDB port and the R
+  // channel run at the same rate under read hits, and beats of two lines
+  // written interleaved would leave R a cycle with no finished read.
+  logic           [BANK_W-1:0] rr_q;
+  logic           [BANK_W-1:0] rr_d;
+  logic                        pair_q;
+  logic                        pair_d;
+  hs_data_ports_t              used;
 
   always_comb begin
     logic [BANK_W-1:0] bank;
@@ -116,6 +122,7 @@ module hs_data_array
     bank_grant = '0;
     granted    = 1'b0;
     rr_d       = rr_q;
+    pair_d     = 1'b0;
     for (int unsigned i = 0; i < NUM_DATA_BANKS; i++) begin
       bank = rr_q + BANK_W'(i);
       if (bank_req[bank] && ((bank_need[bank] & used) == '0)) begin
@@ -123,6 +130,10 @@ module hs_data_array
         used             = used | bank_need[bank];
         if (!granted) begin
           rr_d = bank + BANK_W'(1);
+          if (bank_need[bank][PORT_RDB] && !pair_q) begin
+            rr_d   = bank;
+            pair_d = 1'b1;
+          end
         end
         granted = 1'b1;
       end
@@ -131,9 +142,11 @@ module hs_data_array
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
+      rr_q   <= '0;
+      pair_q <= 1'b0;
     end else begin
-      rr_q <= rr_d;
+      rr_q   <= rr_d;
+      pair_q <= pair_d;
     end
   end
 
