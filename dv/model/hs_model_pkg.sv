@@ -1,0 +1,545 @@
+// Transaction-level reference model of the slice's replacement decisions
+//
+// The model is fed the commit record in commit order and keeps its own tags,
+// dirty bits, recency positions, reuse and lastmiss bits, ownership map,
+// history, predictor tables and samplers. From each record it takes only the
+// order, the request fields, the pending-way mask and the configuration epoch,
+// computes the outcome, victim, every policy's y_out and the new position
+// itself, and reports every field that differs.
+package hs_model_pkg;
+  import hs_pkg::*;
+  import hs_tb_regs_pkg::*;
+
+  localparam int unsigned CTR_MAX = (1 << (CTR_W - 1)) - 1;
+  localparam int CTR_MIN = -(1 << (CTR_W - 1));
+
+  // Counter update waiting for its visibility point
+  typedef struct packed {
+    int unsigned commit;
+    int unsigned policy;
+    bit          per_pc;
+    int unsigned row;
+    int unsigned feature;
+    int unsigned index;
+    int          delta;
+  } hs_update_t;
+
+  // Outcome of one commit as the model sees it
+  typedef struct packed {
+    hs_outcome_e outcome;
+    int          way;
+    bit          victim_valid;
+    bit          victim_dirty;
+    hs_line_t    victim_line;
+    int unsigned new_pos;
+  } hs_result_t;
+
+  class hs_model;
+
+    // Cache state
+    bit valid[NUM_SETS][NUM_WAYS];
+    bit dirty[NUM_SETS][NUM_WAYS];
+    hs_line_t line_of[NUM_SETS][NUM_WAYS];
+    int unsigned pos[NUM_SETS][NUM_WAYS];
+    bit reuse[NUM_SETS][NUM_WAYS][NUM_POLICIES];
+    bit lastmiss[NUM_SETS][NUM_WAYS];
+
+    // Ownership map
+    bit leader[NUM_SETS];
+    int unsigned owner[NUM_SETS];
+    int unsigned live_leaders[NUM_POLICIES];
+    int unsigned dominant;
+
+    // Predictor
+    int hashed[NUM_POLICIES][NUM_HASHED][HASHED_ENTRIES];
+    int pc_table[NUM_POLICIES][PC_TABLES][NUM_PCFEAT][PCFEAT_ENTRIES];
+    bit [15:0] hist_pc[HIST_DEPTH];
+    bit [15:0] hist_tag[HIST_DEPTH];
+    hs_update_t pending_updates[$];
+    int unsigned predicted_commits;
+
+    // Samplers
+    bit smp_valid[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS];
+    bit [SAMPLER_TAG_W-1:0] smp_tag[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS];
+    int unsigned smp_pos[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS];
+    int unsigned smp_row[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS];
+    int smp_y[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS];
+    bit [HASHED_IDX_W-1:0] smp_idx[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS][NUM_HASHED];
+
+    // Configuration: live, and the shadow the register writes go to
+    hs_cfg_t cfg;
+    hs_cfg_t shadow;
+    hs_epoch_t epoch;
+
+    // MSHR ways, for an MSHR's own invalidate
+    int unsigned mshr_way[NUM_MSHRS];
+
+    // Event counters, indexed as the register map's counter numbers
+    longint unsigned counters[CNT_COUNT];
+
+    // Statistics and errors
+    int unsigned commits;
+    int unsigned mismatches;
+    int unsigned max_reports = 20;
+    bit verbose;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      cfg    = cfg_reset();
+      shadow = cfg;
+      epoch  = '0;
+      for (int s = 0; s < NUM_SETS; s++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          valid[s][w]    = 0;
+          dirty[s][w]    = 0;
+          line_of[s][w]  = '0;
+          pos[s][w]      = w;
+          lastmiss[s][w] = 0;
+          for (int p = 0; p < NUM_POLICIES; p++) reuse[s][w][p] = 0;
+        end
+      end
+      for (int p = 0; p < NUM_POLICIES; p++) begin
+        for (int f = 0; f < NUM_HASHED; f++)
+        for (int i = 0; i < HASHED_ENTRIES; i++) hashed[p][f][i] = 0;
+        for (int r = 0; r < PC_TABLES; r++)
+        for (int f = 0; f < NUM_PCFEAT; f++)
+        for (int i = 0; i < PCFEAT_ENTRIES; i++) pc_table[p][r][f][i] = 0;
+        for (int s = 0; s < SAMPLER_SETS; s++)
+        for (int e = 0; e < SAMPLER_MAX_WAYS; e++) begin
+          smp_valid[p][s][e] = 0;
+          smp_tag[p][s][e]   = '0;
+          smp_pos[p][s][e]   = e;
+          smp_row[p][s][e]   = 0;
+          smp_y[p][s][e]     = 0;
+          for (int f = 0; f < NUM_HASHED; f++) smp_idx[p][s][e][f] = '0;
+        end
+      end
+      for (int h = 0; h < HIST_DEPTH; h++) begin
+        hist_pc[h]  = '0;
+        hist_tag[h] = '0;
+      end
+      pending_updates.delete();
+      predicted_commits = 0;
+      for (int m = 0; m < NUM_MSHRS; m++) mshr_way[m] = 0;
+      for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
+      commits = 0;
+      place_leaders();
+    endfunction
+
+    // Register write as seen at the APB port
+    function void reg_write(bit [11:0] addr, bit [31:0] data);
+      cfg_write(shadow, addr, data);
+      if (addr == REG_CTRL && data[CTRL_CNT_CLEAR])
+        for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
+    endfunction
+
+    // Leader placement walk
+    function automatic int unsigned bitrev(int unsigned k);
+      int unsigned r = 0;
+      for (int b = 0; b < SET_W; b++) r[SET_W-1-b] = k[b];
+      return r;
+    endfunction
+
+    function void place_leaders();
+      int unsigned k = 0;
+      for (int s = 0; s < NUM_SETS; s++) begin
+        leader[s] = 0;
+        owner[s]  = 0;
+      end
+      for (int p = 0; p < NUM_POLICIES; p++) begin
+        int unsigned want = cfg.leader_reset[p];
+        if (want < cfg.leader_min) want = cfg.leader_min;
+        live_leaders[p] = 0;
+        for (int i = 0; i < want && k < NUM_SETS; i++) begin
+          leader[bitrev(k)] = 1;
+          owner[bitrev(k)]  = p;
+          live_leaders[p]++;
+          k++;
+        end
+      end
+      dominant = 0;
+      for (int p = 1; p < NUM_POLICIES; p++)
+      if (live_leaders[p] > live_leaders[dominant]) dominant = p;
+    endfunction
+
+    function int unsigned set_policy(int unsigned set);
+      return leader[set] ? owner[set] : dominant;
+    endfunction
+
+    // Hashing
+    function automatic bit [7:0] fold8(bit [15:0] value);
+      return value[7:0] ^ value[15:8];
+    endfunction
+
+    function automatic int unsigned fold5(bit [15:0] pc);
+      bit [4:0] row = pc[4:0] ^ pc[9:5] ^ pc[14:10] ^ {4'b0, pc[15]};
+      return row;
+    endfunction
+
+    function automatic bit [7:0] feature_index(hs_feat_desc_t desc, bit [15:0] pc,
+                                               bit [OFFSET_W-1:0] offset, hs_lookup_bits_t bits);
+      bit [15:0] value;
+      bit [7:0] short_index;
+      bit flag;
+      case (desc.kind)
+        FEAT_PC, FEAT_TAG: begin
+          value = (desc.kind == FEAT_PC) ? hist_pc[desc.hist] : hist_tag[desc.hist];
+          value = value >> desc.shift;
+          if (desc.xor_pc) value ^= pc;
+          return fold8(value);
+        end
+        FEAT_OFFSET: begin
+          short_index = {2'b0, offset};
+          if (desc.xor_pc) short_index ^= fold8(pc);
+          return short_index;
+        end
+        default: begin
+          case (desc.kind)
+            FEAT_INSERT:   flag = bits.insert;
+            FEAT_BURST:    flag = bits.burst;
+            FEAT_LASTMISS: flag = bits.lastmiss;
+            default:       flag = 1'b0;
+          endcase
+          return desc.xor_pc ? {fold8(pc) [7:1], flag} : {7'b0, flag};
+        end
+      endcase
+    endfunction
+
+    function automatic int saturate(int value);
+      if (value > int'(CTR_MAX)) return CTR_MAX;
+      if (value < CTR_MIN) return CTR_MIN;
+      return value;
+    endfunction
+
+    function void apply_update(hs_update_t upd);
+      if (upd.per_pc)
+        pc_table[upd.policy][upd.row][upd.feature][upd.index] = saturate(
+            pc_table[upd.policy][upd.row][upd.feature][upd.index] + upd.delta
+        );
+      else
+        hashed[upd.policy][upd.feature][upd.index] = saturate(
+            hashed[upd.policy][upd.feature][upd.index] + upd.delta
+        );
+    endfunction
+
+    // Updates from commit n are visible from predicted commit n + K on
+    function void apply_visible(int unsigned commit);
+      while (pending_updates.size() > 0 &&
+             pending_updates[0].commit + TRAIN_DELAY_K <= commit) begin
+        apply_update(pending_updates[0]);
+        void'(pending_updates.pop_front());
+      end
+    endfunction
+
+    function void apply_all();
+      while (pending_updates.size() > 0) begin
+        apply_update(pending_updates[0]);
+        void'(pending_updates.pop_front());
+      end
+    endfunction
+
+    function void queue_update(int unsigned p, bit per_pc, int unsigned row, int unsigned f,
+                               int unsigned index, int delta);
+      hs_update_t upd;
+      upd.commit  = predicted_commits;
+      upd.policy  = p;
+      upd.per_pc  = per_pc;
+      upd.row     = row;
+      upd.feature = f;
+      upd.index   = index;
+      upd.delta   = delta;
+      pending_updates.push_back(upd);
+    endfunction
+
+    // Sampler training of policy p at a predicted commit
+    function void train(int unsigned p, int unsigned set, hs_line_t line, bit [15:0] pc,
+                        bit [HASHED_IDX_W-1:0] idx[NUM_HASHED], int y_new);
+      hs_policy_cfg_t pcfg = cfg.policy[p];
+      int unsigned sset = set / SAMPLER_STRIDE;
+      int unsigned ways = sampler_ways(p);
+      bit [SAMPLER_TAG_W-1:0] ptag = SAMPLER_TAG_W'(line >> SET_W);
+      int hit_entry = -1;
+      int entry;
+      int theta = pcfg.theta;
+      int revive = pcfg.t_revive;
+
+      if ((set % SAMPLER_STRIDE) != (pcfg.sample_offset % SAMPLER_STRIDE)) return;
+
+      for (int e = 0; e < ways; e++)
+      if (smp_valid[p][sset][e] && smp_tag[p][sset][e] == ptag) hit_entry = e;
+
+      if (hit_entry >= 0) begin
+        int unsigned q = smp_pos[p][sset][hit_entry];
+        int y_old = smp_y[p][sset][hit_entry];
+        entry = hit_entry;
+        for (int f = 0; f < NUM_HASHED; f++) begin
+          bit dec = q < pcfg.feat[f].assoc;
+          int delta = dec ? -1 : 1;
+          int abs_y = (y_old < 0) ? -y_old : y_old;
+          if (abs_y <= theta || (dec && y_old > revive) || (!dec && y_old < revive))
+            queue_update(p, 0, 0, f, smp_idx[p][sset][entry][f], delta);
+          if (pcfg.pc_tables_en && f < NUM_PCFEAT)
+            queue_update(p, 1, smp_row[p][sset][entry], f,
+                         smp_idx[p][sset][entry][f][PCFEAT_IDX_W-1:0], delta);
+        end
+      end else begin
+        if (y_new <= int'(pcfg.f_insert)) return;
+        entry = 0;
+        for (int e = 0; e < ways; e++) if (smp_pos[p][sset][e] == ways - 1) entry = e;
+        if (smp_valid[p][sset][entry]) begin
+          int y_old = smp_y[p][sset][entry];
+          int abs_y = (y_old < 0) ? -y_old : y_old;
+          for (int f = 0; f < NUM_HASHED; f++) begin
+            if (abs_y <= theta || y_old < revive)
+              queue_update(p, 0, 0, f, smp_idx[p][sset][entry][f], 1);
+            if (pcfg.pc_tables_en && f < NUM_PCFEAT)
+              queue_update(p, 1, smp_row[p][sset][entry], f,
+                           smp_idx[p][sset][entry][f][PCFEAT_IDX_W-1:0], 1);
+          end
+        end
+        smp_valid[p][sset][entry] = 1;
+        smp_tag[p][sset][entry]   = ptag;
+      end
+
+      // Move to MRU and take the new prediction
+      for (int e = 0; e < ways; e++)
+      if (smp_pos[p][sset][e] < smp_pos[p][sset][entry]) smp_pos[p][sset][e]++;
+      smp_pos[p][sset][entry] = 0;
+      smp_y[p][sset][entry]   = y_new;
+      smp_row[p][sset][entry] = fold5(pc);
+      for (int f = 0; f < NUM_HASHED; f++) smp_idx[p][sset][entry][f] = idx[f];
+    endfunction
+
+    // Recency move that keeps the permutation
+    function void move_to(int unsigned set, int unsigned way, int unsigned target);
+      int unsigned from = pos[set][way];
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (w == way) continue;
+        if (target < from && pos[set][w] >= target && pos[set][w] < from) pos[set][w]++;
+        if (target > from && pos[set][w] > from && pos[set][w] <= target) pos[set][w]--;
+      end
+      pos[set][way] = target;
+    endfunction
+
+    function automatic int unsigned clamp_pos(bit [4:0] tau);
+      return (tau > POS_MAX) ? POS_MAX : tau;
+    endfunction
+
+    function int victim_way(int unsigned set, hs_way_mask_t candidates, int unsigned p);
+      int best = -1;
+      if (!cfg.force_lru)
+        for (int w = 0; w < NUM_WAYS; w++)
+        if (candidates[w] && (!valid[set][w] || !reuse[set][w][p]))
+          if (best < 0 || pos[set][w] > pos[set][best]) best = w;
+      if (best < 0)
+        for (int w = 0; w < NUM_WAYS; w++)
+        if (candidates[w]) if (best < 0 || pos[set][w] > pos[set][best]) best = w;
+      return best;
+    endfunction
+
+    function void count(int unsigned n);
+      counters[n]++;
+    endfunction
+
+    function void report(hs_commit_t rec, string what);
+      mismatches++;
+      if (mismatches <= max_reports)
+        $error(
+            "model: commit %0d op %s line %h set %0d: %s",
+            commits,
+            rec.op.name(),
+            rec.line,
+            rec.set,
+            what
+        );
+    endfunction
+
+    // One commit record, in commit order
+    function void commit(hs_commit_t rec, bit [OFFSET_W-1:0] offset);
+      int unsigned set = rec.line[SET_W-1:0];
+      int unsigned p = set_policy(set);
+      bit predicted = (rec.op == OP_READ || rec.op == OP_ATOMIC);
+      int hit_way = -1;
+      int y[NUM_POLICIES];
+      bit [HASHED_IDX_W-1:0] idx[NUM_POLICIES][NUM_HASHED];
+      hs_result_t res;
+      hs_lookup_bits_t bits;
+      hs_way_mask_t candidates;
+
+      // New configuration epoch
+      if (rec.epoch != epoch) begin
+        apply_all();
+        cfg   = shadow;
+        epoch = rec.epoch;
+      end
+
+      commits++;
+      if (rec.set != hs_set_t'(set)) report(rec, $sformatf("set field %0d", rec.set));
+      if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
+
+      // An MSHR's own invalidate after a fill error
+      if (rec.op == OP_FILL_INVAL) begin
+        int unsigned w = mshr_way[rec.mshr];
+        count(CNT_FILL_INVAL);
+        if (valid[set][w] && line_of[set][w] == rec.line) begin
+          valid[set][w] = 0;
+          dirty[set][w] = 0;
+        end
+        return;
+      end
+
+      for (int w = 0; w < NUM_WAYS; w++)
+      if (valid[set][w] && line_of[set][w] == rec.line) hit_way = w;
+
+      if (rec.policy != hs_policy_t'(p))
+        report(rec, $sformatf("policy %0d, model %0d", rec.policy, p));
+      if (rec.predicted != predicted) report(rec, $sformatf("predicted %0d", rec.predicted));
+
+      res.outcome      = OUT_HIT;
+      res.way          = hit_way;
+      res.victim_valid = 0;
+      res.victim_dirty = 0;
+      res.victim_line  = '0;
+      res.new_pos      = (hit_way >= 0) ? pos[set][hit_way] : 0;
+
+      bits.insert      = hit_way < 0;
+      bits.burst       = hit_way >= 0 && pos[set][hit_way] == 0;
+      bits.lastmiss    = hit_way >= 0 && lastmiss[set][hit_way];
+
+      // Prediction with the counters visible to this commit
+      if (predicted) begin
+        hs_tag_t tag = rec.line >> SET_W;
+        apply_visible(predicted_commits);
+        hist_pc[0]  = rec.pc;
+        hist_tag[0] = tag[15:0];
+        for (int q = 0; q < NUM_POLICIES; q++) begin
+          int unsigned row = fold5(rec.pc);
+          y[q] = 0;
+          for (int f = 0; f < NUM_HASHED; f++) begin
+            idx[q][f] = feature_index(cfg.policy[q].feat[f], rec.pc, offset, bits);
+            y[q] += hashed[q][f][idx[q][f]];
+            if (cfg.policy[q].pc_tables_en && f < NUM_PCFEAT)
+              y[q] += pc_table[q][row][f][idx[q][f][PCFEAT_IDX_W-1:0]];
+          end
+          if (rec.yout[q] != hs_yout_t'(y[q]))
+            report(rec, $sformatf("policy %0d y_out %0d, model %0d", q, rec.yout[q], y[q]));
+        end
+        for (int h = HIST_DEPTH - 1; h > 0; h--) begin
+          hist_pc[h]  = hist_pc[h-1];
+          hist_tag[h] = hist_tag[h-1];
+        end
+      end
+
+      // Outcome, victim and placement
+      candidates = cfg.part_mask[rec.part] & ~rec.pending;
+      if (hit_way >= 0) begin
+        if (predicted) begin
+          hs_policy_cfg_t pcfg = cfg.policy[p];
+          int unsigned target;
+          if (cfg.force_lru) target = 0;
+          else if (y[p] >= pcfg.pi_hit[0]) target = pos[set][hit_way];
+          else if (y[p] >= pcfg.pi_hit[1]) target = clamp_pos(pcfg.tau_hit[0]);
+          else if (y[p] >= pcfg.pi_hit[2]) target = clamp_pos(pcfg.tau_hit[1]);
+          else if (y[p] >= pcfg.pi_hit[3]) target = clamp_pos(pcfg.tau_hit[2]);
+          else target = 0;
+          move_to(set, hit_way, target);
+          for (int q = 0; q < NUM_POLICIES; q++)
+          reuse[set][hit_way][q] = y[q] < int'(cfg.policy[q].t_revive);
+          lastmiss[set][hit_way] = 0;
+          if (rec.op == OP_ATOMIC) dirty[set][hit_way] = 1;
+          count(CNT_PRED_HIT);
+        end else begin
+          dirty[set][hit_way] = 1;
+          count(CNT_WRITE_HIT);
+        end
+        res.new_pos = pos[set][hit_way];
+      end else if (predicted && !cfg.force_lru && y[p] > int'(cfg.policy[p].t_bypass)) begin
+        res.outcome = OUT_BYPASS;
+        count(CNT_PRED_BYPASS);
+      end else if (candidates == '0) begin
+        res.outcome = OUT_NOALLOC;
+        count(predicted ? CNT_PRED_NOALLOC : CNT_WRITE_AROUND);
+        if (!predicted) count(CNT_WRITEBACK);
+      end else begin
+        int v = victim_way(set, candidates, p);
+        res.outcome      = OUT_MISS;
+        res.way          = v;
+        res.victim_valid = valid[set][v];
+        res.victim_dirty = valid[set][v] && dirty[set][v];
+        res.victim_line  = line_of[set][v];
+        if (res.victim_dirty) begin
+          count(CNT_DIRTY_VICTIM);
+          count(CNT_WRITEBACK);
+        end
+        valid[set][v]    = 1;
+        line_of[set][v]  = rec.line;
+        lastmiss[set][v] = 1;
+        mshr_way[rec.mshr] = v;
+        if (predicted) begin
+          hs_policy_cfg_t pcfg = cfg.policy[p];
+          int unsigned target;
+          if (cfg.force_lru) target = 0;
+          else if (y[p] > pcfg.pi_ins[0]) target = clamp_pos(pcfg.tau_ins[0]);
+          else if (y[p] > pcfg.pi_ins[1]) target = clamp_pos(pcfg.tau_ins[1]);
+          else if (y[p] > pcfg.pi_ins[2]) target = clamp_pos(pcfg.tau_ins[2]);
+          else target = 0;
+          move_to(set, v, target);
+          for (int q = 0; q < NUM_POLICIES; q++)
+          reuse[set][v][q] = y[q] < int'(cfg.policy[q].t_revive);
+          dirty[set][v] = 0;
+          count(CNT_PRED_MISS);
+        end else begin
+          // A write miss takes the victim's position and is written dirty,
+          // at commit or by its replay.
+          for (int q = 0; q < NUM_POLICIES; q++) reuse[set][v][q] = 0;
+          dirty[set][v] = 1;
+          count(CNT_WRITE_MISS);
+        end
+        res.new_pos = pos[set][v];
+      end
+
+      // Samplers
+      if (predicted) begin
+        for (int q = 0; q < NUM_POLICIES; q++) train(q, set, rec.line, rec.pc, idx[q], y[q]);
+        predicted_commits++;
+      end
+
+      compare(rec, res);
+    endfunction
+
+    function void compare(hs_commit_t rec, hs_result_t res);
+      if (rec.outcome != res.outcome) begin
+        report(rec, $sformatf("outcome %s, model %s", rec.outcome.name(), res.outcome.name()));
+        return;
+      end
+      if (res.outcome == OUT_HIT || res.outcome == OUT_MISS) begin
+        if (rec.way != hs_way_t'(res.way))
+          report(rec, $sformatf("way %0d, model %0d", rec.way, res.way));
+        if (rec.new_pos != hs_pos_t'(res.new_pos))
+          report(rec, $sformatf("new_pos %0d, model %0d", rec.new_pos, res.new_pos));
+      end
+      if (res.outcome == OUT_MISS) begin
+        if (rec.victim_valid != res.victim_valid)
+          report(rec, $sformatf("victim_valid %0d, model %0d", rec.victim_valid, res.victim_valid));
+        if (rec.victim_dirty != res.victim_dirty)
+          report(rec, $sformatf("victim_dirty %0d, model %0d", rec.victim_dirty, res.victim_dirty));
+        if (res.victim_valid && rec.victim_line != res.victim_line)
+          report(rec, $sformatf("victim_line %h, model %h", rec.victim_line, res.victim_line));
+      end
+    endfunction
+
+    // Recency permutation of every set, checked at the end of a test
+    function void check_permutations();
+      for (int s = 0; s < NUM_SETS; s++) begin
+        bit [NUM_WAYS-1:0] seen = '0;
+        for (int w = 0; w < NUM_WAYS; w++) seen[pos[s][w]] = 1;
+        if (seen != '1) $error("model: set %0d positions are not a permutation", s);
+      end
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,10 @@
+-f rtl/hs_llc.f
++incdir+dv/tests
+dv/tb/hs_tb_regs_pkg.sv
+dv/tb/hs_tb_pkg.sv
+dv/model/hs_model_pkg.sv
+dv/tb/hs_tb_requester.sv
+dv/tb/hs_tb_memory.sv
+dv/tb/hs_tb_apb.sv
+dv/tb/hs_tb_protocol.sv
+dv/tb/tb.sv
