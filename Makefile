@@ -1,0 +1,89 @@
+# Halstead-LLC build and test entry points
+
+SHELL := /bin/bash
+ROOT  := $(abspath .)
+BUILD := $(ROOT)/build
+
+include tools/flow.mk
+
+RTL_F      := rtl/hs_llc.f
+TB_F       := dv/tb.f
+TEST_LIST  := dv/tests.list
+UNIT_DIRS  := $(sort $(dir $(wildcard dv/unit/*/files.f)))
+BUILDS     := full pnr formal
+DEFINE_pnr    := -DHS_CFG_PNR
+DEFINE_formal := -DHS_CFG_FORMAL
+DEFINE_full   :=
+
+.PHONY: all ci lint test elab model gen clean
+
+all: ci
+
+ci: lint test elab
+
+# Lint: Verilator -Wall and slang on each shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for b in $(BUILDS); do \
+	  defs=$$( [ $$b = pnr ] && echo -DHS_CFG_PNR; [ $$b = formal ] && echo -DHS_CFG_FORMAL ); \
+	  echo "lint: $$b build"; \
+	  verilator --lint-only -Wall -DHS_NO_ASSERT $$defs rtl/lint.vlt -f $(RTL_F) --top-module hs_llc; \
+	  slang -q $$defs -f $(RTL_F) --top hs_llc; \
+	done
+
+# Elaboration: synthesis reads the whole design
+elab:
+	@mkdir -p $(BUILD)/elab
+	@$(call elab_run,$(RTL_F),hs_llc,$(BUILD)/elab) || { tail -40 $(BUILD)/elab/elab.log; exit 1; }
+	@echo "elab: hs_llc read with no latch, loop, undriven or multiply driven net"
+
+# Register offsets for the testbenches, taken from the software header
+GEN := $(BUILD)/gen
+gen: $(GEN)/hs_llc_regs_hdr.svh
+
+$(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
+	@mkdir -p $(GEN)
+	gcc -O2 -Isw dv/unit/regs/regs_header_dump.c -o $(GEN)/regs_header_dump
+	$(GEN)/regs_header_dump > $@
+
+# Tests: unit testbenches, then the top-level list. Lines of the list are
+# "name seed [known]"; a known-issue test runs and reports but does not fail.
+test: gen
+	@mkdir -p $(BUILD)/test
+	@pass=0; fail=0; known=0; \
+	for d in $(UNIT_DIRS); do \
+	  n=unit_$$(basename $$d); log=$(BUILD)/test/$$n.log; \
+	  if $(call unit_run,$${d}files.f,tb,1,+incdir+$(GEN),$$log) && grep -q "^TEST PASSED" $$log; then \
+	    echo "PASS $$n"; pass=$$((pass+1)); \
+	  else echo "FAIL $$n ($$log)"; fail=$$((fail+1)); fi; \
+	done; \
+	if [ -f $(TEST_LIST) ]; then \
+	  while read -r name seed tag; do \
+	    case "$$name" in ''|\#*) continue;; esac; \
+	    log=$(BUILD)/test/$$name.$$seed.log; \
+	    if $(call sim_run,$(TB_F),tb,$$seed,+incdir+$(GEN) +TEST=$$name,$$log) && grep -q "^TEST PASSED" $$log; then \
+	      echo "PASS $$name seed $$seed"; pass=$$((pass+1)); \
+	    elif [ "$$tag" = known ]; then \
+	      echo "KNOWN-ISSUE $$name seed $$seed ($$log)"; known=$$((known+1)); \
+	    else echo "FAIL $$name seed $$seed ($$log)"; fail=$$((fail+1)); fi; \
+	  done < $(TEST_LIST); \
+	fi; \
+	echo "known issues: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# Protocol models, outside CI: each must finish within five minutes
+MODELS := hs_line_msg
+
+model:
+	@mkdir -p $(BUILD)/model
+	@set -e; for m in $(MODELS); do \
+	  rumur --deadlock-detection stuck model/$$m.m --output $(BUILD)/model/$$m.c; \
+	  gcc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$m --threads 2 > $(BUILD)/model/$$m.log 2>&1 || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
+	  grep -q "No error found" $(BUILD)/model/$$m.log || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
+	  echo "model $$m: $$(grep -A1 'State Space' $(BUILD)/model/$$m.log | tail -1 | sed 's/^[[:space:]]*//')"; \
+	done
+
+clean:
+	rm -rf $(BUILD)
