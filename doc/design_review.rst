@@ -9,8 +9,8 @@ shown with a failing case, and the plan was changed as the fix column says.
 A second review of the revised plan raised six more cases, listed after the
 first table.
 
-"Covered by" names the test or run that covers a finding. Tests named
-``test_*`` are top-level tests, and a unit test is named by its folder under
+"Covered by" names the test or run that covers a finding. A top-level test
+is named as in ``dv/tests.list``, and a unit test by its folder under
 ``dv/unit``. "Planned" marks a test or run that does not exist yet. Naming a
 test here says that it targets the case, not that it passes.
 
@@ -37,7 +37,8 @@ First review
      - The same-set hold covers lookup to commit, and every issue check is
        exact: the registered searches are corrected with the commit stage's
        allocations and the tables' frees.
-     - ``test_same_line``; planned: Murphi model of a bank's pipeline
+     - ``same_line``; ``dv/unit/tag_pipe`` (issue checks against the
+       tables); planned: Murphi model of a bank's pipeline
    * - 2
      - R1 to L is bypassed and R2, R3 merge onto its MSHR. Replaying R2 as a
        new operation either loops onto the same MSHR or allocates a second
@@ -49,7 +50,7 @@ First review
        MSHR. An error fill completes its targets with SLVERR and issues a
        tag-checked invalidate of its own way. Set/way maintenance on a
        pending way waits at issue.
-     - planned: ``test_merge_bypass``, fill-error tests with merged targets,
+     - planned: ``merge_bypass``, fill-error tests with merged targets,
        formal MSHR uniqueness (merging is not built)
    * - 3
      - Dirty V goes to WBB entry 3 (AWID 3), is forwarded back, dirtied and
@@ -59,7 +60,7 @@ First review
      - high
      - An entry sends its AW only when no older write of its line is
        outstanding, and a forward takes the newest matching entry.
-     - ``test_writeback_race``; Murphi message model (``model/``)
+     - ``writeback_race``; message model (``model/hs_line_msg.m``)
    * - 4
      - An atomic hit commits in cycle c and a full-line write to the same
        line in c + 4. The atomic's write-back, after read, ECC and ALU, lands
@@ -69,7 +70,7 @@ First review
      - high
      - Every write smaller than a row, every atomic and every scrub is one
        bank read-modify-write with no other access to the row in between.
-     - ``test_partial_writes``; planned: atomic then write (atomics are not
+     - ``partial_writes``; planned: atomic then write (atomics are not
        built)
    * - 5
      - A read matches WBB entry E as E's B returns. E retires, is reused for
@@ -78,7 +79,7 @@ First review
      - A match at issue pins the entry until the forward has read both
        beats, and a data entry frees only after its W is sent and no forward
        is pending.
-     - ``test_forward_race``
+     - ``forward_race``
    * - 6
      - A correctable data error queues a scrub carrying the corrected row. A
        later write to the row, or a refill of the way, completes first, and
@@ -110,7 +111,7 @@ First review
      - medium
      - The drain also empties the sampler and training queues before the
        write takes effect.
-     - ``test_reprogram``; ``dv/unit/engine`` (drains); ``dv/unit/regs``
+     - ``reprogram``; ``dv/unit/engine`` (drains); ``dv/unit/regs``
        (shadow, drain and epoch)
    * - 9
      - With every hashed feature set to insert, burst or lastmiss, 13 of the
@@ -130,15 +131,17 @@ First review
      - high
      - The data entry frees once W is sent. The line moves to a 64-entry
        OWT, indexed by AWID, until B, and accesses to it wait at issue.
-     - ``test_fig_stream`` (dirty victims)
+     - ``fig_stream_dirty``
    * - 11
      - A line read as two 32-byte requests takes two 64-byte read slots, so
        64 slots carry only 0.27 lines per cycle. A FIFO bank queue held by
        the same-set rule adds a five-cycle period per line.
      - medium
      - The RDB has 128 rows of 32 bytes and a read takes one per line half.
-       The bank arbiter issues the oldest eligible request.
-     - ``test_fig_stream`` (32-byte reads)
+       The bank arbiter issues the oldest eligible request. Until MSHR
+       merging is built, the second half of a line waits in its bank's
+       request queue, so the queues hold 32 requests each.
+     - ``fig_stream32``
    * - 12
      - Hashed tables in flip-flops are 4 x 10 x 256 x 6 = 61,440 flops with
        two 256:1 read ports each, about 200,000 cells, too large for
@@ -170,7 +173,8 @@ Second review
      - A WBB entry sends its AW only when no older write of the same line
        remains in the WBB (sent or not) or in the OWT.
      - built
-     - ``test_writeback_race``; ``test_same_line`` (write-around pattern)
+     - message model with the rule weakened to the OWT alone, which finds
+       this case; planned: a directed test of that sequence
    * - S2
      - An uncorrectable tag error makes a way match the wrong address, so a
        read returns stale data, and its eviction writes a dirty line to the
@@ -181,7 +185,8 @@ Second review
        access to the set that hits no other way gets SLVERR and allocates
        nothing.
      - built
-     - planned: ``test_tag_ue``
+     - ``dv/unit/tag_pipe`` (tag error injection); planned: a top-level
+       test
    * - S3
      - A request merges onto an MSHR after its fill has failed. The targets
        present at the error complete, the MSHR frees at its invalidate, and
@@ -191,7 +196,7 @@ Second review
        replayed as after a fill that allocated nothing, and the MSHR frees
        only if there are none.
      - rule set, merging not built
-     - planned: ``test_merge_fill_error``
+     - planned: ``merge_fill_error``
    * - S4
      - A clean or flush reports completion while an earlier eviction of a
        covered line is still in the WBB or OWT, so software sees the
@@ -200,7 +205,7 @@ Second review
      - A clean or flush completes only when every writeback it covers,
        earlier evictions in the WBB or OWT included, has its B response.
      - rule set, maintenance not built
-     - planned: ``test_flush_pending``
+     - planned: ``flush_pending``
    * - S5
      - A configuration drain waits for pending training, but the K delay
        keeps updates pending until K more predicted commits, which the drain
@@ -210,7 +215,7 @@ Second review
      - A drain applies every pending update in commit order before the new
        epoch's first prediction, overriding K. The model does the same.
      - built
-     - ``test_reprogram``; ``dv/unit/engine`` (drains)
+     - ``reprogram``; ``dv/unit/engine`` (drains)
    * - S6
      - Reads merged onto a bypassed fill each become the primary in turn and
        fetch the same line again, one memory read per target.
@@ -219,4 +224,4 @@ Second review
        first write or atomic are served from that fill's data and committed
        in order. Only the remaining targets re-arm the MSHR.
      - rule set, merging not built
-     - planned: ``test_merge_bypass``
+     - planned: ``merge_bypass``

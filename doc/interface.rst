@@ -83,7 +83,8 @@ Ports
    * - ``wdata``, ``wstrb``, ``wlast``
      - in
      - 256, 32, 1
-     - write data
+     - write data; AWLEN, not WLAST, ends the burst, and an assertion checks
+       that WLAST agrees
    * - ``wvalid``/``wready``
      - in/out
      - 1
@@ -196,13 +197,16 @@ Reads
 A read burst is accepted when every byte it names lies in one 64-byte line:
 INCR of any length and size up to 32 bytes, WRAP of 2, 4, 8 or 16 beats with
 an aligned address and a wrap container of at most 64 bytes, and FIXED of one
-beat. Unaligned INCR start addresses are allowed. Every other burst (one
-that crosses a line, FIXED with more than one beat, WRAP of another length or
-larger than a line, or a size above 32 bytes) is refused: it touches nothing
-and returns all of its beats with RRESP SLVERR.
+beat. Unaligned INCR start addresses are allowed. Every other burst is refused:
+one that crosses a line, FIXED with more than one beat, WRAP with another
+length, an unaligned start or a container larger than 64 bytes, a size above
+32 bytes, and burst type 3. A refused read touches nothing and returns all
+of its beats with RRESP SLVERR and zero data.
 
-R beats follow AXI's beat order for the burst, with the bytes of each beat
-on their byte lanes. RRESP is per beat:
+R beats follow AXI's beat order for the burst. Every beat carries the whole
+32-byte half of the line that it comes from, so for a narrow burst the byte
+lanes outside the beat hold the other bytes of that half rather than zero.
+RRESP is per beat:
 
 .. list-table::
    :header-rows: 1
@@ -216,26 +220,29 @@ on their byte lanes. RRESP is per beat:
      - SLVERR on every beat
    * - double-bit data error in the half that the beat comes from
      - SLVERR on that beat
-   * - fill answered SLVERR or DECERR by memory
-     - SLVERR on every beat
+   * - fill beat answered SLVERR or DECERR by memory
+     - SLVERR on the beats that come from that fill beat or a later one;
+       beats from an earlier fill beat keep OKAY
    * - uncorrectable tag in the set and no hit in another way
+     - SLVERR on every beat, zero data
+   * - forward from a WBB entry whose victim readout met a double-bit error
      - SLVERR on every beat
-   * - forward from a WBB entry whose readout met a double-bit error
-     - SLVERR on the beats of that half
 
-Exclusive reads are normal reads answered OKAY, which tells the requester
-that the exclusive access failed.
+Exclusive reads and writes are normal accesses answered OKAY, which tells the
+requester that the exclusive access failed.
 
 Writes
 ~~~~~~
 
 Write bursts follow the same acceptance rules as reads. A refused write takes
 its W beats, touches nothing and gets BRESP SLVERR. A write whose strobes are
-all low is answered OKAY by the ingress and never reaches the cache. An
-atomic (AWATOP nonzero) takes its W beats, touches nothing and gets BRESP
-SLVERR. AtomicLoad, AtomicSwap and AtomicCompare also get one R beat with
-RLAST set and RRESP SLVERR, whose data is not defined. Reserved AWATOP encodings are treated
-as atomics.
+all low is answered OKAY by the ingress and never reaches the cache.
+
+Atomics are not executed in this build. An atomic (AWATOP nonzero) takes its
+W beats, touches nothing and gets BRESP SLVERR. AtomicLoad, AtomicSwap and
+AtomicCompare also get exactly one R beat with RID = AWID, RLAST set, RRESP
+SLVERR and zero data. A reserved AWATOP encoding (AWATOP[5:4] = 3 with
+AWATOP[3:0] other than 0 and 1) gets BRESP SLVERR and no R beat.
 
 .. list-table::
    :header-rows: 1
@@ -247,8 +254,9 @@ as atomics.
      - OKAY
    * - refused burst or atomic
      - SLVERR
-   * - partial write that meets a double-bit error in its read-modify-write
-     - SLVERR (that beat is not written)
+   * - a line half written with some but not all of its strobes set, whose
+       row has a double-bit error in any of its four words
+     - SLVERR (that half is not written)
    * - partial write miss whose fill is answered SLVERR or DECERR
      - SLVERR
    * - uncorrectable tag in the set and no hit in another way
@@ -263,7 +271,10 @@ Order
 ~~~~~
 
 Responses are in order per ID on R and per ID on B, and in any order across
-IDs. Reads and writes are ordered only through the rules below.
+IDs. The R beat of an atomic takes its place in the read order of its ID
+(RID = AWID) when its last W beat is taken, so it follows every read of that
+ID accepted on AR before then and precedes every later one. Reads and writes
+are ordered only through the rules below.
 
 AxUSER
 ~~~~~~
@@ -281,9 +292,9 @@ Every read is one line, ARLEN = 1 and ARSIZE = 5 with INCR and ARID equal to
 the index of the MSHR that fetches it, so at most one read per ARID is
 outstanding. Every write is one line with AWLEN = 1, AWSIZE = 5 and INCR,
 and AWID is the index of its OWT entry. A dirty victim is written with all
-strobes set, except the bytes of a beat that met a double-bit error on
-readout, which are written with strobes low. A write-around is written with
-the strobes of the original write.
+strobes set. If either beat of its readout met a double-bit error, both beats
+are written with all strobes low instead, so memory keeps its older copy of
+the line. A write-around is written with the strobes of the original write.
 
 The memory may reorder responses across IDs and return R beats of different
 IDs interleaved. The slice takes RRESP per beat and BRESP per write.
@@ -295,8 +306,11 @@ IDs interleaved. The slice takes RRESP per beat and BRESP per write.
    * - Response from memory
      - Effect
    * - RRESP SLVERR or DECERR on either beat of a fetch
-     - ``FILL`` error logged; the requester sees SLVERR as listed above; an
-       allocated way is invalidated by an ``OP_FILL_INVAL`` commit
+     - ``FILL`` error logged; the requester sees SLVERR (never DECERR) as
+       listed above; an allocated way is invalidated by an ``OP_FILL_INVAL``
+       commit
+   * - RRESP or BRESP EXOKAY
+     - taken as OKAY
    * - BRESP SLVERR or DECERR
      - ``WRITEBACK`` error logged; the OWT entry retires; the data is lost
 
@@ -344,7 +358,8 @@ commit order. Every operation that issues commits exactly once, replays and
    * - ``yout``
      - y\ :sub:`out` of every built policy
    * - ``new_pos``
-     - the line's position after the commit
+     - the line's position after the commit (for a write hit, its present
+       position)
    * - ``mshr``
      - MSHR allocated, or the MSHR of a replay or ``OP_FILL_INVAL``
    * - ``wbb``
@@ -774,12 +789,18 @@ describe it, ``ERR_STATUS.VALID`` says that they hold an event, and
 sets ``OVERFLOW`` when it arrives while ``VALID`` is set (also in the cycle in
 which software clears ``VALID``) or together with another event. Fields
 that do not apply to an event (the beat of a tag error, the way of a fill)
-hold whatever the reporting unit sent. The sources are the tag pipeline (0),
-the data array (1), the MSHR file (2) and the eviction unit (3). When
+hold whatever the reporting unit sent. A data array event gives the set, way
+and beat, and its ``ERR_ADDR_*`` read zero. The sources are the tag pipeline
+(0), the data array (1), the MSHR file (2) and the eviction unit (3). When
 several sources report in one cycle, the log keeps the one with the highest
 source number and ``ERR_COUNT`` grows by the number of events. A new event
 and a write-one-to-clear of the same status bit in one cycle leave the bit
 set.
+
+The tag pipeline can drop a tag error event when both of its banks report in
+quick succession (``specification.rst`` gives the rule). A dropped event
+never reaches the log, ``ERR_COUNT`` or ``IRQ_STATUS``, and the log sets
+``OVERFLOW`` whenever one is dropped.
 
 Event counters
 ~~~~~~~~~~~~~~

@@ -124,7 +124,7 @@ Request flow
 ------------
 
 A read is accepted on AR, takes one RDB row for each line half that it
-touches, and waits in its tag bank's request queue. It issues, looks up tags
+touches, and waits in its tag bank's request queue (32 requests, ``REQ_QUEUE_DEPTH``). It issues, looks up tags
 and replacement state, and commits four cycles later. A hit sends a data
 operation to its data bank, and the corrected beats land in its RDB rows. A
 miss allocates an MSHR, which fetches the line from memory and passes the
@@ -139,6 +139,26 @@ sets the dirty bit. A full-line write miss allocates a way and writes the
 line with no fetch. A partial write miss fetches the line like a read and is
 replayed as a write hit when the fill is in. A write is answered on B once
 its data is in the array, in the writeback buffer, or known to have failed.
+
+Ingress
+-------
+
+The ingress has one read tracker per RDB row (``NUM_RDB_ROWS``), and a read
+is numbered after its first row. A read becomes ready for R when all of its
+rows are written, and it is picked only after its same-ID predecessor has
+been picked. Picked reads stream out in pick order, one beat a cycle, so
+everything after the pick is in order and R keeps the order per ID. A row
+frees when the last beat of its burst is read from the RDB. Refused reads,
+and atomics that owe an R beat, also take one row, which holds only their
+SLVERR response.
+
+A write's W beats are merged into its slot on the line's byte lanes. Its B
+is sent once the slot's response is in and its same-ID predecessor has sent
+B, so B keeps the order per ID. Refused bursts, atomics and writes with no
+strobe set are answered by the ingress and never reach the tag pipeline.
+
+A read reaches its bank queue 2 cycles after the AR handshake, and its first
+R beat leaves 3 cycles after its last RDB row is written.
 
 Tag pipeline
 ------------
@@ -188,9 +208,12 @@ cycle before issue.
    stage of that bank.
 #. No MSHR holds its line. A replay is exempt only from its own MSHR.
 #. Its line has no write-around WBB entry and no OWT entry.
-#. The bank holds a reserved MSHR index and WBB index for any operation
-   that might need them (reads and writes), and a data queue credit for the
-   data bank of its set.
+#. The bank holds a reserved WBB index and a data queue credit for the data
+   bank of its set for every read and write, replays included. Reads need
+   the WBB index too, because any miss may evict a dirty victim. A read or a
+   partial write that is not a replay also holds a reserved MSHR index.
+   Replays never take one. A reservation or credit that the commit does not
+   use is returned at commit.
 #. For a predicted operation, the prediction engine is ready.
 #. The lookup slot is free. The tag SRAM has one port, so when the operation
    in check will rewrite its set row at commit, the issue stage leaves empty
@@ -210,10 +233,14 @@ Forwarding pins
 If the line of an issuing operation matches a full (not write-around) WBB
 entry that is the newest entry for that line, the bank pins that entry at
 issue. At commit, if the operation allocated an MSHR, the MSHR takes the
-fill from that entry instead of memory, and the eviction unit unpins the
-entry once it has sent both beats of the forward. Otherwise the bank unpins
-the entry at commit. A pinned entry is never freed, and a forward waits
-until the entry's readout data is complete.
+fill from that entry instead of memory, and the pin is removed when the
+forward's second beat is read from the WBB. Otherwise the bank unpins the
+entry at commit. A pinned entry is never freed, and a forward waits until
+the entry's readout data is complete.
+
+When a WBB entry is allocated for a line, the older entries of that line
+lose the newest flag and never get it back, so a forward only ever reads the
+youngest copy.
 
 Replacement state
 -----------------
@@ -231,6 +258,8 @@ the victim at its position c and then moves the new line to t.
 
 For example, with positions A=0, B=1, C=2, D=3, moving D to 1 gives A=0, D=1,
 B=2, C=3, and moving A to 2 gives B=0, C=1, A=2, D=3.
+
+The state array has no parity in this build.
 
 Set policy
 ~~~~~~~~~~
@@ -263,7 +292,9 @@ the commit record), minus ways with an uncorrectable tag. A candidate is dead
 if it is invalid or its reuse bit for policy p is 0. The victim is the dead
 candidate with the highest position, or if none is dead the candidate with
 the highest position. Under ``force_lru`` the victim is the candidate with the
-highest position.
+highest position. Two ways never share a position, and assertions check the
+permutation. If a row ever repeated a position, the lowest-numbered way would
+win the tie.
 
 A hit may be in any way, whatever the partition mask. An all-zero mask makes
 every miss of that partition a ``NOALLOC``.
@@ -290,7 +321,9 @@ On a ``HIT`` the line moves to:
 * else position 0.
 
 A target may lie below the present position, so a hit can demote a line.
-Under ``force_lru`` every insertion and promotion goes to position 0.
+Under ``force_lru`` every insertion and promotion of a predicted operation
+goes to position 0. The mode does not touch writes, so a write allocation
+keeps the victim's position in this mode too.
 
 At the commit of a predicted ``HIT`` or ``MISS``, every built policy q sets
 the line's reuse bit q to (y\ :sub:`q` < ``t_revive``\ :sub:`q`). The lastmiss
@@ -317,9 +350,10 @@ Victims
 ~~~~~~~
 
 At the commit of a ``MISS`` the new tag is written into the victim way, valid
-and clean (dirty for a full-line write). A valid dirty victim is read out of the data array into a WBB entry that is
-allocated at the same commit, before any later operation can touch that way,
-and becomes one writeback. A clean victim is dropped.
+and clean (dirty for a full-line write). A valid dirty victim is read out of
+the data array into a WBB entry that is allocated at the same commit, before
+any later operation can touch that way, and becomes one writeback. A clean
+victim is dropped.
 
 Prediction engine
 -----------------
@@ -453,6 +487,10 @@ rows for each half it touches. While an allocating MSHR is live it holds its
 way, which is therefore in the pending mask of every commit to that set and
 is never a candidate.
 
+Fetches and replays are picked round-robin over the MSHRs that have one
+ready, not in allocation order. With nothing else waiting, the first AR is
+presented 3 cycles after the allocating commit.
+
 An MSHR frees:
 
 * for a read primary, or when it allocated no way, once the data array has
@@ -462,18 +500,25 @@ An MSHR frees:
 * after a fill error with an allocated way, when its invalidate commits (see
   below).
 
+The replay of a partial write hits, because its way holds the filled line.
+If it missed, which only a tag error can cause, it would be written around.
 In this release a request to a line with a live MSHR waits at issue.
 
 Fill errors
 ~~~~~~~~~~~
 
-A fill beat answered SLVERR or DECERR is logged. The primary read gets SLVERR
-on its beats, and no beat of that fill is written into the array. A write
-primary gets BRESP SLVERR. If the MSHR had allocated a way, it then issues
-``OP_FILL_INVAL`` for its line, which is exempt from its own MSHR hold. That
-operation invalidates the way if it still holds the line (tag checked), and
-the MSHR frees when the commit record shows it. The way stays pending until
-then.
+A fill beat answered SLVERR or DECERR is logged, and EXOKAY counts as OKAY.
+The failing beat and every later beat of that fill skip the array and are
+passed on with SLVERR, so the primary read gets SLVERR on the beats that come
+from them. A beat that arrived before the failure has already been written,
+and copied to its RDB row, as OKAY. When only the second beat fails, the
+read therefore sees its first half with OKAY and its second half with
+SLVERR. A write primary gets BRESP SLVERR. If the MSHR had allocated a way,
+it then issues ``OP_FILL_INVAL`` for its line, which is exempt from its own
+MSHR hold. That operation invalidates the way if it still holds the line
+(tag checked), and the MSHR frees when the commit record shows it. Until
+then the way stays pending and accesses to the line wait on the MSHR, so
+none of them sees the half-written line.
 
 Writeback buffer and memory port
 --------------------------------
@@ -481,8 +526,8 @@ Writeback buffer and memory port
 The WBB has 16 entries, each holding a dirty victim (full) or a write-around
 (partial, with strobes). An entry is allocated at commit. Its AW uses an OWT
 index as AWID, AWLEN = 1, AWSIZE = 5 and INCR, followed by both W beats with
-the entry's strobes. The data entry frees once W has been sent and it is not
-pinned. The OWT entry holds the line until its B response.
+the entry's strobes. The data entry frees one cycle after its last W beat,
+once it has no pins. The OWT entry holds the line until its B response.
 
 An entry sends its AW only when no older write of the same line remains in
 the WBB (sent or not) or in the OWT. Two writes of one line therefore reach
@@ -491,29 +536,49 @@ is logged and the OWT entry is retired.
 
 A fetch becomes AR with ARID = MSHR index, ARLEN = 1, ARSIZE = 5, INCR and
 ARADDR = line << 6. R beats become fill beats in arrival order per ID. A
-forward becomes two fill beats read from the WBB entry, with RESP OKAY, or
-SLVERR for a beat whose readout met an uncorrectable error. A poisoned beat
-is written to memory with all strobes low, so memory keeps its older copy of
-those bytes.
+forward becomes two fill beats read from the WBB entry, with RESP OKAY.
+
+A victim readout beat with a double-bit error poisons the whole WBB entry.
+Its writeback goes out with all strobes low, so memory keeps its older copy
+of the line, and a forward from it answers SLVERR on both beats, which the
+MSHR handles as a failed fill.
 
 Data array
 ----------
 
-Each of the four banks serves one in-order queue, which is what orders a
-victim readout ahead of the fill of the same way and ahead of later reads. A
-row is one beat of one way, four 64-bit words each with 8 check bits. The
-macros have no write mask, so the unit of write is the row. A beat whose
-strobes are not all set is written by a read-modify-write, and so is every
-scrub (and, when built, every atomic). The bank does nothing else to that row
-between the read and the write.
+Each of the four banks serves one in-order queue of data operations from
+the tag pipeline, which is what orders a victim readout ahead of the fill of
+the same way and ahead of later reads. Fills from the MSHR file arrive on a
+port of their own. A fill waits until every data operation that arrived
+before it has left the bank's queue, and when a data operation and a fill
+arrive in the same cycle the data operation goes first. A data operation
+runs its two victim-readout beats, if it has them, and then its action
+beats. The tag pipeline's credit for the operation comes back one cycle
+after it leaves the queue.
+
+A row is one beat of one way, four 64-bit words each with 8 check bits. The
+macros have no write mask, so the unit of write is the row. Each beat of a
+write is handled by its strobes:
+
+* with every strobe set, the new data is written whatever errors the old row
+  holds;
+* with no strobe set, the row is not touched;
+* otherwise the bank reads the row, merges the new bytes and writes it back.
+  A single-bit error in the old row is corrected in the merge and logged. If
+  any of the row's four words has a double-bit error, nothing is written, the
+  write answers SLVERR and the error is logged, so fresh check bits never
+  cover bad data.
+
+The data array sends the write's response with its last beat. Scrubs (and,
+when built, atomics) are read-modify-writes too, and the bank does nothing
+else to a row between the read and the write.
 
 A bank read issues only when its destination (RDB row, WBB entry or, later,
 the ALU) can take the beat. A single-bit error is corrected in the returned
-data and logged, and the bank queues a scrub, which rereads the row's current
-contents, corrects them and writes them back. A double-bit error returns
-SLVERR on that beat and is logged. A read-modify-write that meets a
-double-bit error writes nothing, answers SLVERR and is logged, so fresh check
-bits never cover bad data.
+data and logged, and the bank queues a scrub. The scrub rereads the row and
+writes it back corrected only if it is still correctable, so a row that a
+later write has replaced is left alone. A double-bit error returns SLVERR on
+that beat and is logged.
 
 Tag errors
 ----------
@@ -521,16 +586,23 @@ Tag errors
 A correctable tag error is corrected in flight, logged, and scrubbed by the
 commit's row rewrite.
 
-An uncorrectable tag error is logged once per operation that meets it. That
-way never matches, is never chosen as victim and is never written back, and
-its stored code is kept: the row rewrite writes the old code back unchanged
-for that way. It stays so until maintenance invalidates it (not yet built) or
-reset. An operation to that set that hits another way proceeds normally. One
-that hits no other way gets SLVERR and allocates nothing: a read returns
-SLVERR beats, a write gets BRESP SLVERR. Such a commit has outcome
-``NOALLOC`` and resp SLVERR. A read of this kind is still a predicted
-operation (insert = 1), so it pushes the history and trains the samplers like
-any other.
+An uncorrectable tag error makes its way unusable. That way never matches, is
+never chosen as victim and is never written back, and its stored code is kept:
+the row rewrite writes the old code back unchanged for that way. It stays so
+until maintenance invalidates it (not yet built) or reset. An operation to
+that set that hits another way proceeds normally. One that hits no other way
+gets SLVERR and allocates nothing: a read returns SLVERR beats, a write gets
+BRESP SLVERR. Such a commit has outcome ``NOALLOC`` and resp SLVERR. A read of
+this kind is still a predicted operation (insert = 1), so it pushes the
+history and trains the samplers like any other.
+
+Each commit reports at most one tag error event: the worst kind it met
+(uncorrectable before correctable) at the lowest-numbered way with that kind.
+Each bank buffers one event on its way to the error log, and the two banks
+take turns. An event that a bank raises while its buffer is still full is
+dropped. That can only happen while the other bank's event is being logged,
+and the buffered event follows in the next cycle, so the error log's
+overflow flag covers the loss.
 
 Configuration drain and epoch
 -----------------------------
@@ -562,8 +634,9 @@ leads the sets that are multiples of 64, policy 1 the sets 32 mod 64, policy
 the same counts give 0, 4, 2 and 6 mod 8. The reset sample offsets are odd,
 so no sampled set of the reset configuration is a leader set.
 
-The dominant policy starts as 0. It is the policy with the most leader sets,
-and a tie keeps the current one.
+A follower set is stored in the ownership map with its leader bit clear and
+owner 0. After the walk the dominant policy is the one with the most leader
+sets, and a tie keeps the current one, which is 0 after reset.
 
 Set stealing (not yet built)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -644,6 +717,26 @@ a full flush, are operations of the tag pipeline. Maintenance by set and way
 on a way with a fill pending waits at issue. A clean or flush is reported
 complete only when every writeback it covers has received its B response,
 including earlier evictions of the covered lines still in the WBB or OWT.
+
+Protocol models
+---------------
+
+The line protocol (MSHRs, victim readout, WBB forwarding, write-arounds and
+the writeback order) is model-checked in Murphi outside CI by ``make model``.
+``models.rst`` describes the models and what they leave out.
+
+The message-level model (``model/hs_line_msg.m``) has one set of one way, two
+lines, two requesters issuing three requests between them, two MSHRs, two WBB
+entries, two OWT entries and one fill error, against a memory that serves
+reads and writes in any order. Every commit is one step in commit order. It
+explores 11.7 million states in under two minutes on two threads and finds
+no error.
+
+The model settled the writeback order rule. With the rule weakened to look
+at the OWT only, it finds the second review's case S1: a write of L0, then a
+write of L1 that evicts dirty L0 into the WBB with its readout still pending,
+then a write-around of L0 that reaches memory first and is overwritten by
+the older writeback. The rule therefore checks the WBB as well, sent or not.
 
 Reset and initialisation
 ------------------------
