@@ -11,9 +11,6 @@ TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 UNIT_DIRS  := $(sort $(dir $(wildcard dv/unit/*/files.f)))
 BUILDS     := full pnr formal
-DEFINE_pnr    := -DHS_CFG_PNR
-DEFINE_formal := -DHS_CFG_FORMAL
-DEFINE_full   :=
 
 .PHONY: all ci lint test elab model gen clean
 
@@ -25,7 +22,7 @@ ci: lint test elab
 lint:
 	@mkdir -p $(BUILD)/lint
 	@set -e; for b in $(BUILDS); do \
-	  defs=$$( [ $$b = pnr ] && echo -DHS_CFG_PNR; [ $$b = formal ] && echo -DHS_CFG_FORMAL ); \
+	  case $$b in pnr) defs=-DHS_CFG_PNR;; formal) defs=-DHS_CFG_FORMAL;; *) defs=;; esac; \
 	  echo "lint: $$b build"; \
 	  verilator --lint-only -Wall -DHS_NO_ASSERT $$defs rtl/lint.vlt -f $(RTL_F) --top-module hs_llc; \
 	  slang -q $$defs -f $(RTL_F) --top hs_llc; \
@@ -78,9 +75,9 @@ MODELS := hs_line_msg
 model:
 	@mkdir -p $(BUILD)/model
 	@set -e; for m in $(MODELS); do \
-	  rumur --deadlock-detection stuck model/$$m.m --output $(BUILD)/model/$$m.c; \
+	  rumur --threads 2 --deadlock-detection stuck model/$$m.m --output $(BUILD)/model/$$m.c; \
 	  gcc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$m --threads 2 > $(BUILD)/model/$$m.log 2>&1 || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
+	  timeout 300 $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1 || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
 	  grep -q "No error found" $(BUILD)/model/$$m.log || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
 	  echo "model $$m: $$(grep -A1 'State Space' $(BUILD)/model/$$m.log | tail -1 | sed 's/^[[:space:]]*//')"; \
 	done

@@ -147,13 +147,17 @@ package hs_pkg;
   // Write response sources: tag banks 0 and 1, data array, MSHR file
   localparam int unsigned BRESP_SOURCES   = 4;
 
-  // Sampler ways of each policy
-  function automatic int unsigned sampler_ways(int unsigned policy);
+  // Sampler ways of each policy: the third policy's sampler is the wide one
 `ifdef HS_CFG_FORMAL
-    return 4;
+  localparam int unsigned SAMPLER_WAYS_NARROW = 4;
+  localparam int unsigned SAMPLER_WAYS_WIDE   = 4;
 `else
-    return (policy == 2) ? 32 : 20;
+  localparam int unsigned SAMPLER_WAYS_NARROW = 20;
+  localparam int unsigned SAMPLER_WAYS_WIDE   = 32;
 `endif
+
+  function automatic int unsigned sampler_ways(int unsigned policy);
+    return (policy == 2) ? SAMPLER_WAYS_WIDE : SAMPLER_WAYS_NARROW;
   endfunction
 
   // Scalar types
