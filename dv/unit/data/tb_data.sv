@@ -819,10 +819,10 @@ module tb;
       flip[word*CODE_W+bit1] = 1'b1;
     end
     unique case (bank)
-      0: dut.g_bank[0].u_bank.u_ram.mem_q[row] = dut.g_bank[0].u_bank.u_ram.mem_q[row] ^ flip;
-      1: dut.g_bank[1].u_bank.u_ram.mem_q[row] = dut.g_bank[1].u_bank.u_ram.mem_q[row] ^ flip;
-      2: dut.g_bank[2].u_bank.u_ram.mem_q[row] = dut.g_bank[2].u_bank.u_ram.mem_q[row] ^ flip;
-      default: dut.g_bank[3].u_bank.u_ram.mem_q[row] = dut.g_bank[3].u_bank.u_ram.mem_q[row] ^ flip;
+      0: dut.g_bank[0].u_bank.u_ram.g_flops.mem_q[row] = dut.g_bank[0].u_bank.u_ram.g_flops.mem_q[row] ^ flip;
+      1: dut.g_bank[1].u_bank.u_ram.g_flops.mem_q[row] = dut.g_bank[1].u_bank.u_ram.g_flops.mem_q[row] ^ flip;
+      2: dut.g_bank[2].u_bank.u_ram.g_flops.mem_q[row] = dut.g_bank[2].u_bank.u_ram.g_flops.mem_q[row] ^ flip;
+      default: dut.g_bank[3].u_bank.u_ram.g_flops.mem_q[row] = dut.g_bank[3].u_bank.u_ram.g_flops.mem_q[row] ^ flip;
     endcase
     if (double) begin
       ref_err[k] = ROW_UE;

@@ -815,9 +815,9 @@ module tb;
     bit0 = way * CODE_W + $urandom_range(0, CODE_W - 1);
     bit1 = way * CODE_W + ((bit0 - way * CODE_W + 1 + $urandom_range(0, CODE_W - 3)) % CODE_W);
     if (set[0]) begin
-      row = dut.g_bank[1].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]];
+      row = dut.g_bank[1].u_bank.u_tags.u_ram.g_flops.mem_q[set[SET_W-1:1]];
     end else begin
-      row = dut.g_bank[0].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]];
+      row = dut.g_bank[0].u_bank.u_tags.u_ram.g_flops.mem_q[set[SET_W-1:1]];
     end
     row[bit0] = !row[bit0];
     if (uncorrectable) begin
@@ -828,9 +828,9 @@ module tb;
       n_ce_injected++;
     end
     if (set[0]) begin
-      dut.g_bank[1].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]] = row;
+      dut.g_bank[1].u_bank.u_tags.u_ram.g_flops.mem_q[set[SET_W-1:1]] = row;
     end else begin
-      dut.g_bank[0].u_bank.u_tags.u_ram.mem_q[set[SET_W-1:1]] = row;
+      dut.g_bank[0].u_bank.u_tags.u_ram.g_flops.mem_q[set[SET_W-1:1]] = row;
     end
   endtask
 

@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 fakeram7_256x256 macro (one port, no write mask)
+
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem_q[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
+    end
+  end
+
+  // Output defined only in the cycle after a read
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem_q[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
