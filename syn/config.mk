@@ -1,0 +1,33 @@
+# Layout of the 256-set build (HS_CFG_PNR) in OpenROAD-flow-scripts on ASAP7.
+# The netlist comes from our own synthesis step, with the RAMs already mapped
+# to macros, and is passed in as SYNTH_NETLIST_FILES.
+
+HS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME     = hs_llc
+export DESIGN_NICKNAME = hs_llc
+export PLATFORM        = asap7
+
+export SYNTH_NETLIST_FILES ?= $(HS_ROOT)/build/pnr/synth/hs_llc.v
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(HS_ROOT)/syn/hs_llc.sdc
+
+# Slow corner for timing, fast corner for hold
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros that the RAM wrappers pick at 256 sets
+HS_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
+            fakeram_32x46 fakeram_256x128 fakeregfile_128x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan
+export CORE_UTILIZATION  = 35
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY     = 0.55
+export MACRO_PLACE_HALO  = 2 2
