@@ -18,7 +18,6 @@ unit_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 2 \
 elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches \
   --clock clk_i --reset rst_ni --lists $(3)/ -f $(1) > $(3)/elab.log 2>&1
 
-# Synthesis of a build at the slow corner: $(call synth_run,FILELIST,TOP,DIR,DEFINES)
-synth_run = TMPDIR=/tmp $(GATESYN) --top $(2) $(foreach l,$(SYNTH_LIBS),--lib $(l)) \
-  --sdc syn/hs_llc.sdc --same-polarity --threads 8 $(4) -o $(3)/hs_llc.v -f $(1) \
-  > $(3)/synth.log 2>&1
+# Synthesis at the slow corner: $(call synth_run,FILELIST,TOP,DIR,DEFINES)
+synth_run = mkdir -p $(3) && TMPDIR=/tmp $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) \
+  -threads 2 > $(3)/synth.log 2>&1
