@@ -12,7 +12,7 @@ TEST_LIST  := dv/tests.list
 UNIT_DIRS  := $(sort $(dir $(wildcard dv/unit/*/files.f)))
 BUILDS     := full pnr formal
 
-.PHONY: all ci lint test elab model gen clean
+.PHONY: all ci lint test elab model gen synth synth-unit clean
 
 all: ci
 
@@ -68,6 +68,17 @@ test: gen
 	echo "known issues: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
+# Synthesis of the full slice, or of one module with UNIT=name. A unit run
+# gives its ports a smaller share of the period, because they are inner nets
+# of the slice.
+synth:
+	@$(call synth_run,$(RTL_F),hs_llc,$(BUILD)/synth/full,) || { tail -20 $(BUILD)/synth/full/synth.log; exit 1; }
+	@cat $(BUILD)/synth/full/results.txt
+
+synth-unit:
+	@export HS_PORT_SHARE=0.15; $(call synth_run,$(RTL_F),$(UNIT),$(BUILD)/synth/$(UNIT),) || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
+	@cat $(BUILD)/synth/$(UNIT)/results.txt
 
 # Protocol models, outside CI: each must finish within five minutes
 MODELS := hs_line_msg
