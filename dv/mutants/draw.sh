@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# Draw one-line RTL mutants into mutants.tsv: "draw.sh" once, "draw.sh N" adds N rows
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+count=${1:-30}
+
+# Unit of a file and the test that should catch its faults. The RAM wrappers
+# are left out: their simulation body is a plain array and the macro grid is
+# never simulated.
+unit_of() {
+  case $1 in
+    hs_ingress*) echo "ingress random" ;;
+    hs_tag_*) echo "tag_pipe unit_tag_pipe" ;;
+    hs_mshr_*) echo "mshr unit_mshr" ;;
+    hs_data_* | hs_secded_*) echo "data unit_data" ;;
+    hs_evict*) echo "evict random" ;;
+    hs_repl_* | hs_steal_*) echo "repl unit_repl" ;;
+    hs_pred_* | hs_sampler*) echo "engine unit_engine" ;;
+    hs_regs*) echo "regs unit_regs" ;;
+    hs_llc*) echo "top random" ;;
+  esac
+}
+
+# Reproducible byte stream for shuf
+seeded() {
+  openssl enc -aes-256-ctr -pass pass:"hs-llc-mutants-$1" -nosalt </dev/zero 2>/dev/null
+}
+
+# Candidate lines: unit, test, kind, file, line, operators, text
+candidates() {
+  local f unit test
+  for f in rtl/hs_*.sv; do
+    case $f in *_pkg.sv | rtl/hs_ram_*) continue ;; esac
+    read -r unit test <<<"$(unit_of "$(basename "$f")")"
+    awk -v unit="$unit" -v test="$test" -v file="$f" -f dv/mutants/mutate.awk "$f"
+  done
+}
+
+tmp=$(mktemp -d)
+trap 'rm -rf "$tmp"' EXIT
+candidates >"$tmp/all"
+
+# Later draws skip lines already in the table and continue its numbering
+first=1
+if [ -f "$table" ]; then
+  [ $# -eq 1 ] || { echo "draw.sh: $table exists; give the number of rows to add"; exit 1; }
+  awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $3 }' "$table" >"$tmp/taken"
+  awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($4 "\t" $5) in taken)' "$tmp/taken" "$tmp/all" >"$tmp/free"
+  mv "$tmp/free" "$tmp/all"
+  first=$(($(grep -c '^m[0-9]' "$table") + 1))
+else
+  {
+    echo "# Deliberate test bugs: each row is a one-line fault planted in a copy of the RTL, never in rtl/, to check that the named test catches it. Rows were drawn by dv/mutants/draw.sh; later draws only add rows."
+    printf 'id\tfile\tline\told\tnew\tkind\ttest\tstatus\n'
+  } >"$table"
+fi
+round=$first
+
+# Quotas in proportion to each unit's candidate lines (largest remainder),
+# each split between control and data lines, odd ones alternating
+awk -F'\t' -v n="$count" '
+  { lines[$1]++; total++ }
+  END {
+    for (u in lines) {
+      exact = n * lines[u] / total
+      q[u] = int(exact)
+      frac[u] = exact - q[u]
+      given += q[u]
+    }
+    while (given < n) {
+      best = ""
+      for (u in lines) if (best == "" || frac[u] > frac[best] || (frac[u] == frac[best] && u < best)) best = u
+      q[best]++; frac[best] = -1; given++
+    }
+    for (u in q) print u, q[u]
+  }' "$tmp/all" | sort >"$tmp/quota"
+
+extra=control
+while read -r unit quota; do
+  control=$((quota / 2))
+  data=$((quota / 2))
+  if [ $((quota % 2)) -eq 1 ]; then
+    if [ $extra = control ]; then control=$((control + 1)); extra=data; else data=$((data + 1)); extra=control; fi
+  fi
+  for kind in control data; do
+    want=${!kind}
+    [ "$want" -gt 0 ] || continue
+    awk -F'\t' -v u="$unit" -v k="$kind" '$1 == u && $3 == k' "$tmp/all" |
+      shuf -n "$want" --random-source=<(seeded "$round-$unit-$kind") >>"$tmp/drawn"
+  done
+done <"$tmp/quota"
+
+# One operator for each drawn line, then the rows in file order
+id=$first
+sort -t$'\t' -k4,4 -k5,5n "$tmp/drawn" | while IFS=$'\t' read -r unit test kind file line ops text; do
+  op=$(tr ',' '\n' <<<"$ops" | shuf -n 1 --random-source=<(seeded "$file:$line"))
+  new=$(printf '%s\n' "$text" | awk -v op="$op" -f dv/mutants/mutate.awk -v apply=1)
+  printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\tdrawn\n' "$id" "$file" "$line" "$text" "$new" "$kind" "$test"
+  id=$((id + 1))
+done >>"$table"
+
+echo "draw.sh: $(grep -c '^m[0-9]' "$table") rows in $table"
