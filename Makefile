@@ -12,11 +12,11 @@ TEST_LIST  := dv/tests.list
 UNIT_DIRS  := $(sort $(dir $(wildcard dv/unit/*/files.f)))
 BUILDS     := full pnr formal
 
-.PHONY: all ci lint test elab model gen synth synth-unit clean
+.PHONY: all ci lint test elab mutants model gen synth synth-unit clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
@@ -33,6 +33,11 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@$(call elab_run,$(RTL_F),hs_llc,$(BUILD)/elab) || { tail -40 $(BUILD)/elab/elab.log; exit 1; }
 	@echo "elab: hs_llc read with no latch, loop, undriven or multiply driven net"
+
+# Mutants: every row of dv/mutants/mutants.tsv, each planted in a copy of the
+# RTL and run against its catching test
+mutants:
+	@dv/mutants/run.sh
 
 # Register offsets for the testbenches, taken from the software header
 GEN := $(BUILD)/gen
