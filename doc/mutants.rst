@@ -1,0 +1,192 @@
+Mutation testing
+================
+
+We check our tests by planting deliberate bugs in the RTL and seeing whether the
+tests notice. Each mutant changes exactly one line of one RTL file. It is applied
+to a private copy of the tree under ``build/mutants/``, never to ``rtl/``, and
+the test named for it is run there. A mutant that makes the test fail is
+killed. One that leaves the test passing has found a hole in our verification.
+
+The mutants live in one table, ``dv/mutants/mutants.tsv``. Its rows were drawn
+once by ``dv/mutants/draw.sh`` and the table is committed before any run. A row
+leaves the table only if it does not build or its line is gone, and later draws
+only add rows (``draw.sh N`` appends N new ones).
+
+The table
+---------
+
+=========  ==================================================================
+Column     Meaning
+=========  ==================================================================
+id         ``m01``, ``m02`` and so on, never reused
+file       RTL file, relative to the repository
+line       line number at the time of the draw
+old        the line as drawn, without its indentation
+new        the mutated line
+kind       ``control`` or ``data``
+test       unit test (``unit_repl``) or top-level test (``random``) that
+           should catch it
+status     ``drawn``, the last recorded verdict, ``equivalent`` with the
+           proof, or ``waived`` with its reason
+=========  ==================================================================
+
+How the rows are drawn
+----------------------
+
+``draw.sh`` lists the logic lines of every unit. These are the lines of
+``rtl/hs_*.sv`` that at least one mutation operator can change, leaving out
+packages, the RAM wrappers, comments, declarations, port and parameter lists,
+instance connections, loop headers, reset conditions, lint tie-offs,
+assertions and the checker logic under ``ifndef HS_NO_ASSERT``. The RAM
+wrappers are left out because their simulation body is a plain array and their
+macro grid is never simulated.
+
+A line counts as control when it is a condition or case label, when it assigns
+a condition, or when the signal it assigns is named as a handshake, enable,
+state, pointer or count (``valid``, ``ready``, ``state``, ``ptr``, ``count``
+and similar words). Everything else is data.
+
+The 30 rows are split between units in proportion to their logic lines, and
+each unit's share is split evenly between control and data lines, so the draw
+has 15 of each. ``shuf`` picks the lines with a fixed random source, and the
+draw is reproducible for the same RTL. Each drawn line then gets one operator,
+picked the same way from those that apply to it:
+
+=========  ==============================================================
+Operator   Change
+=========  ==============================================================
+eq, ne     ``==`` and ``!=`` swapped
+and, or    ``&&`` and ``||`` swapped
+lt, le     ``<`` to ``<=``, ``<=`` to ``<``
+gt, ge     ``>`` to ``>=``, ``>=`` to ``>``
+add, sub   ``+`` and ``-`` swapped
+band, bor  ``&`` and ``|`` swapped
+xor        ``^`` to ``~^``
+not        first ``!`` or ``~`` dropped
+inv        condition of an ``if``, or select of a ``?:``, inverted
+const      ``1'b1`` and ``1'b0`` swapped
+drop       one simple term of an OR dropped
+index      constant index off by one (``[0]`` to ``[1]``, ``[n]`` to ``[n-1]``)
+=========  ==============================================================
+
+Each operator acts on the expression only, never on the assignment, so a
+nonblocking ``<=`` is never changed.
+
+Running
+-------
+
+``dv/mutants/run.sh`` runs every row, or the rows of the units, tests or ids
+given as arguments (``run.sh repl regs`` runs the rows whose test is
+``unit_repl`` or ``unit_regs``). ``make mutants`` runs the rows of the units
+listed in the Makefile's ``MUTANT_UNITS``. For each row the script:
+
+1. finds the old text on the drawn line, or else on the only line of the file
+   that still holds it (the row is stale if there is none);
+2. copies the tree to ``build/mutants/<id>/`` and changes that one line;
+3. runs the row's test there through the Makefile's own ``test`` target, with
+   the seed that ``dv/tests.list`` gives a top-level test.
+
+Every test is first run once without a mutant, and the rows of a test that
+fails on its own are not run. At most four rows run at once
+(``MUTANT_JOBS``), and each has a wall-clock limit of 300 seconds
+(``MUTANT_TIMEOUT``).
+
+=========  ==============================================================
+Result     When
+=========  ==============================================================
+killed     the test failed on a check, an assertion or its cycle watchdog
+survived   the test passed
+not-run    build error, time-out, no verdict in the log, no such test, or
+           the test fails without the mutant
+stale      the old text is no longer in the file
+=========  ==============================================================
+
+A build error or a time-out is never a kill. The script prints one line per
+row and the summary ``N killed, N survived, N not run`` (stale rows are
+counted as not run), and it writes ``build/mutants/results.tsv``. It fails
+unless every row it ran was killed or has an ``equivalent`` or ``waived``
+status. ``run.sh --record`` copies the verdicts into the status column and
+leaves proofs and waivers alone.
+
+Survivors
+---------
+
+A survivor gets a new test, or is proved equivalent to the RTL. For a
+combinational change, ``dv/mutants/prove.sh ID`` builds the mutated copy and
+runs eqy on the file's module, leaving the net that the line assigns unmatched.
+At most two rows may be waived, each with its reason in the status column.
+
+Results
+-------
+
+This is a run of all 30 rows, one at a time, which took 44 seconds. There were
+23 kills, 4 survivors and 3 rows not run. The data array changed after the
+draw, so rows m01 and m02 were found at lines 130 and 165 instead of the drawn
+123 and 152.
+
+====  ===========================  ====  =======  =============  ========
+id    file                         line  kind     test           result
+====  ===========================  ====  =======  =============  ========
+m01   rtl/hs_data_array.sv         123   data     unit_data      killed
+m02   rtl/hs_data_array.sv         152   control  unit_data      killed
+m03   rtl/hs_data_bank.sv          384   control  unit_data      killed
+m04   rtl/hs_data_fifo.sv          38    control  unit_data      killed
+m05   rtl/hs_data_queue.sv         131   data     unit_data      killed
+m06   rtl/hs_evict.sv              372   control  random         survived
+m07   rtl/hs_evict_wbb.sv          222   data     random         survived
+m08   rtl/hs_evict_wbb.sv          241   control  random         killed
+m09   rtl/hs_ingress_rd.sv         210   data     random         killed
+m10   rtl/hs_ingress_rd.sv         264   data     random         killed
+m11   rtl/hs_ingress_rd.sv         334   data     random         killed
+m12   rtl/hs_ingress_rd.sv         387   control  random         killed
+m13   rtl/hs_ingress_wr.sv         355   control  random         killed
+m14   rtl/hs_mshr_file.sv          182   data     unit_mshr      not-run
+m15   rtl/hs_mshr_file.sv          275   control  unit_mshr      not-run
+m16   rtl/hs_mshr_rsv.sv           93    control  unit_mshr      not-run
+m17   rtl/hs_regs.sv               211   data     unit_regs      killed
+m18   rtl/hs_regs.sv               281   control  unit_regs      killed
+m19   rtl/hs_regs.sv               590   data     unit_regs      killed
+m20   rtl/hs_repl_decide.sv        223   control  unit_repl      survived
+m21   rtl/hs_sampler.sv            137   control  unit_engine    killed
+m22   rtl/hs_sampler.sv            160   data     unit_engine    killed
+m23   rtl/hs_sampler.sv            191   data     unit_engine    survived
+m24   rtl/hs_steal_ctrl.sv         138   data     unit_repl      killed
+m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe  killed
+m26   rtl/hs_tag_bank.sv           248   data     unit_tag_pipe  killed
+m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe  killed
+m28   rtl/hs_tag_decide.sv         211   control  unit_tag_pipe  killed
+m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe  killed
+m30   rtl/hs_tag_queue.sv          198   control  unit_tag_pipe  killed
+====  ===========================  ====  =======  =============  ========
+
+The kill of m11 came from the testbench's cycle watchdog, which counts as a
+kill. The three MSHR rows did not run because the
+MSHR file has no unit testbench yet.
+
+The survivors:
+
+* m06 changes ``if (!r_empty && fwd_beat_valid)`` to its inverse in the fill
+  arbiter of ``hs_evict``. The round-robin bit then toggles only when one
+  source is waiting, so when memory read beats and forwarded beats wait
+  together the same source always wins. Data stays correct, which is why
+  ``random`` passes. It needs a test or assertion that bounds how long a
+  waiting fill source can be passed over.
+* m07 stops a waiting writeback in ``hs_evict_wbb`` from moving its wait from
+  the older WBB entry to that entry's OWT index when the older one sends its
+  AW, so it is never released. The line matters only when a second dirty
+  victim of one line enters the WBB before the first has sent its AW. Neither
+  ``random`` nor ``writeback_race`` (seed 1) produces that case with the
+  present testbench, and both pass with the mutant. It needs a test that holds
+  AWREADY low while the same line is evicted twice.
+* m20 changes ``target > access_pos`` to ``target >= access_pos`` in
+  ``hs_repl_decide``. When the target equals the current position the range
+  of lines that move is empty, so nothing changes. ``prove.sh m20`` proved the
+  mutated module equivalent to the RTL with eqy at the full size (16 ways, 450
+  partitions).
+* m23 changes the reset value of ``train_q`` in ``hs_sampler`` from 0 to 1.
+  The register loads ``payload_rd`` on the first clock edge after reset, so
+  the sampler's update outputs differ only before that edge. The prediction
+  engine, the sampler's only user, takes those outputs only when its own
+  ``sample_train_q`` is set, and that register is reset. The change is
+  therefore invisible at the engine's ports. This has not been proved with a
+  tool.
