@@ -9,6 +9,7 @@ include tools/flow.mk
 RTL_F      := rtl/hs_llc.f
 TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
+TEST_LIST_PNR := dv/tests_pnr.list
 UNIT_DIRS  := $(sort $(dir $(wildcard dv/unit/*/files.f)))
 BUILDS     := full pnr formal
 
@@ -48,8 +49,9 @@ $(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
 	gcc -O2 -Isw dv/unit/regs/regs_header_dump.c -o $(GEN)/regs_header_dump
 	$(GEN)/regs_header_dump > $@
 
-# Tests: unit testbenches, then the top-level list. Lines of the list are
-# "name seed [known]"; a known-issue test runs and reports but does not fail.
+# Tests: unit testbenches, then the top-level lists of the full and the
+# 256-set builds. Lines of a list are "name seed [known]"; a known-issue test
+# runs and reports but does not fail.
 test: gen
 	@mkdir -p $(BUILD)/test
 	@pass=0; fail=0; known=0; \
@@ -59,17 +61,19 @@ test: gen
 	    echo "PASS $$n"; pass=$$((pass+1)); \
 	  else echo "FAIL $$n ($$log)"; fail=$$((fail+1)); fi; \
 	done; \
-	if [ -f $(TEST_LIST) ]; then \
+	for spec in "$(TEST_LIST):full:" "$(TEST_LIST_PNR):pnr:+define+HS_CFG_PNR"; do \
+	  list=$${spec%%:*}; rest=$${spec#*:}; build=$${rest%%:*}; defs=$${rest#*:}; \
+	  [ -f "$$list" ] || continue; \
 	  while read -r name seed tag; do \
 	    case "$$name" in ''|\#*) continue;; esac; \
-	    log=$(BUILD)/test/$$name.$$seed.log; \
-	    if $(call sim_run,$(TB_F),tb,$$seed,+incdir+$(GEN) +TEST=$$name,$$log) && grep -q "^TEST PASSED" $$log; then \
-	      echo "PASS $$name seed $$seed"; pass=$$((pass+1)); \
+	    log=$(BUILD)/test/$$build.$$name.$$seed.log; \
+	    if $(call sim_run,$(TB_F),tb,$$seed,+incdir+$(GEN) $$defs +TEST=$$name,$$log) && grep -q "^TEST PASSED" $$log; then \
+	      echo "PASS $$name seed $$seed ($$build build)"; pass=$$((pass+1)); \
 	    elif [ "$$tag" = known ]; then \
-	      echo "KNOWN-ISSUE $$name seed $$seed ($$log)"; known=$$((known+1)); \
-	    else echo "FAIL $$name seed $$seed ($$log)"; fail=$$((fail+1)); fi; \
-	  done < $(TEST_LIST); \
-	fi; \
+	      echo "KNOWN-ISSUE $$name seed $$seed ($$build build, $$log)"; known=$$((known+1)); \
+	    else echo "FAIL $$name seed $$seed ($$build build, $$log)"; fail=$$((fail+1)); fi; \
+	  done < $$list; \
+	done; \
 	echo "known issues: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
