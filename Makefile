@@ -89,18 +89,35 @@ synth-unit:
 	@export HS_PORT_SHARE=0.15; $(call synth_run,$(RTL_F),$(UNIT),$(BUILD)/synth/$(UNIT),) || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
 	@cat $(BUILD)/synth/$(UNIT)/results.txt
 
-# Protocol models, outside CI: each must finish within five minutes
-MODELS := hs_line_msg
+# Murphi models of the line protocol, outside CI. Rumur fixes the verifier's
+# thread count when it generates the C, so --threads goes to rumur. A model
+# that runs past five minutes fails.
+MODEL_BUILD := $(BUILD)/model
+MODEL_RUN   := timeout 300
 
+# model_check(name, source, deadlock mode)
+define model_check
+	rumur --threads 2 --deadlock-detection $(3) --output $(MODEL_BUILD)/$(1).c $(2) > /dev/null
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
+	@$(MODEL_RUN) $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1 || { tail -40 $(MODEL_BUILD)/$(1).log; exit 1; }
+	@grep -q "No error found" $(MODEL_BUILD)/$(1).log
+	@echo "model: $(1) passed, $$(grep -o '[0-9]* states, [0-9]* rules fired in [0-9]*s' $(MODEL_BUILD)/$(1).log)"
+endef
+
+# The pipeline model with its search bypass removed must still find the
+# stale issue of the design review's first case.
 model:
-	@mkdir -p $(BUILD)/model
-	@set -e; for m in $(MODELS); do \
-	  rumur --threads 2 --deadlock-detection stuck model/$$m.m --output $(BUILD)/model/$$m.c; \
-	  gcc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1 || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
-	  grep -q "No error found" $(BUILD)/model/$$m.log || { tail -30 $(BUILD)/model/$$m.log; exit 1; }; \
-	  echo "model $$m: $$(grep -A1 'State Space' $(BUILD)/model/$$m.log | tail -1 | sed 's/^[[:space:]]*//')"; \
-	done
+	@mkdir -p $(MODEL_BUILD)
+	$(call model_check,hs_line_msg,model/hs_line_msg.m,stuck)
+	$(call model_check,hs_line_pipe,model/hs_line_pipe.m,stuttering)
+	@sed -E -e 's/^(  SEARCH_BYPASS +: )1;/\10;/' -e 's/^(  AW_BYPASS +: )1;/\10;/' \
+	  model/hs_line_pipe.m > $(MODEL_BUILD)/hs_line_pipe_nobypass.m
+	@grep -q "^  SEARCH_BYPASS : 0;" $(MODEL_BUILD)/hs_line_pipe_nobypass.m
+	rumur --threads 2 --output $(MODEL_BUILD)/hs_line_pipe_nobypass.c $(MODEL_BUILD)/hs_line_pipe_nobypass.m > /dev/null
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/hs_line_pipe_nobypass $(MODEL_BUILD)/hs_line_pipe_nobypass.c -lpthread
+	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_nobypass > $(MODEL_BUILD)/hs_line_pipe_nobypass.log 2>&1
+	@grep -q "request issued while an MSHR holds its line" $(MODEL_BUILD)/hs_line_pipe_nobypass.log
+	@echo "model: hs_line_pipe without the search bypass finds the stale issue"
 
 clean:
 	rm -rf $(BUILD)

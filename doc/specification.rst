@@ -738,6 +738,16 @@ write of L1 that evicts dirty L0 into the WBB with its readout still pending,
 then a write-around of L0 that reaches memory first and is overwritten by
 the older writeback. The rule therefore checks the WBB as well, sent or not.
 
+The pipeline model (``model/hs_line_pipe.m``) runs one tag bank cycle by
+cycle with its queue, the MSHR, WBB and OWT tables, the registered search and
+its bypass. Without the bypass it finds the design review's first case. It
+also settled two rules that the plan does not name. An OWT entry allocated
+when the memory port sends an AW reaches the registered search one cycle
+late, so the bypass corrects for new OWT entries as well as for the commit
+stage's allocations and the tables' frees. A pin taken at issue wins over the
+free of its WBB entry in the same cycle, so a forward never reads a freed
+entry.
+
 Reset and initialisation
 ------------------------
 
