@@ -483,19 +483,23 @@ module hs_ingress_rd
     end
   end
 
+  // The beat's ID, response and last flag are reset too, so R's control
+  // outputs are known from reset on even while RVALID is low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_valid_q <= 1'b0;
       hold_valid_q <= 1'b0;
+      data_meta_q  <= '0;
+      hold_meta_q  <= '0;
     end else begin
       data_valid_q <= data_valid_d;
       hold_valid_q <= hold_valid_d;
+      data_meta_q  <= data_meta_d;
+      hold_meta_q  <= hold_meta_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    data_meta_q <= data_meta_d;
-    hold_meta_q <= hold_meta_d;
     hold_data_q <= hold_data_d;
   end
 
