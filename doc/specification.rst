@@ -99,15 +99,14 @@ Parameters
    * - Leader sets per policy at reset, minimum
      - 32, 8
      - 32, 8
-     - 32, 8
+     - 2, 1
      - ``LEADERS_RESET``, ``LEADERS_MIN``
 
 Sampler ways are 20 for policies 0, 1 and 3 and 32 for policy 2 (4 in the
 proof build). The sampler stride is ``NUM_SETS / SAMPLER_SETS`` (64 in the
 full build, 8 in the layout build). Counters are 6 bits signed, y\ :sub:`out`
-is 13 bits signed, recency positions are 4 bits. In the proof build the
-leader counts exceed its four sets, so the leader walk clamps them (policy 0
-takes every set).
+is 13 bits signed, recency positions are 4 bits. In the proof build the two
+policies lead two of the four sets each.
 
 Geometry
 --------
