@@ -2,10 +2,12 @@
 //
 // Row accesses leave the queue in order, a pending scrub first, and only once
 // the shared port that takes their data is granted for the cycle the data
-// comes out. A read is decoded in the cycle after issue, and every write,
-// including the second half of a read-modify-write, reaches the SRAM two
-// cycles after issue. A read of a row waits while an older write to that row
-// is in flight, which keeps read-modify-writes and scrubs indivisible.
+// comes out. Every SRAM access is registered before it reaches the macros, so
+// a read reaches the SRAM in S0, the cycle after issue, and is decoded in S1.
+// Every write, including the second half of a read-modify-write, is registered
+// in S2 and reaches the SRAM four cycles after issue. A read of a row waits
+// while an older write to that row is in flight, which keeps read-modify-writes
+// and scrubs indivisible.
 
 module hs_data_bank
   import hs_pkg::*;
@@ -112,9 +114,14 @@ module hs_data_bank
   );
 
   // Pipeline registers
+  logic         s0_valid_q;
+  hs_data_uop_t s0_uop_q;
+  hs_data_t     s0_fill_data_q;
+
   logic         s1_valid_q;
   hs_data_uop_t s1_uop_q;
   hs_data_t     s1_fill_data_q;
+  hs_wdb_data_t s1_wdb_q;
 
   logic         s2_valid_q;
   logic         s2_reads_q;
@@ -141,6 +148,8 @@ module hs_data_bank
   hs_data_uop_t cand;
   logic         cand_valid;
   logic         cand_reads;
+  logic         s0_writes;
+  logic         s0_reads;
   logic         s1_writes;
   logic         s1_reads;
   logic         s2_reads;
@@ -171,19 +180,28 @@ module hs_data_bank
     need_o[PORT_BRESP] = (cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last;
   end
 
-  // Hazards. A read also waits while S1 holds a write to its row, which would
-  // otherwise reach the SRAM after the read and leave it the old contents.
+  // Hazards. A read also waits while S0 or S1 holds a write to its row, which
+  // would otherwise reach the SRAM after the read and leave it the old
+  // contents. A write in S2 takes the SRAM request slot of this cycle.
+  function automatic logic uop_writes(hs_uop_kind_e kind, logic fill_write);
+    return (kind inside {UOP_WRITE, UOP_SCRUB}) || ((kind == UOP_FILL) && fill_write);
+  endfunction
+
+  assign s0_reads = s0_valid_q && uop_reads(s0_uop_q.kind);
+  assign s0_writes = s0_valid_q && uop_writes(s0_uop_q.kind, s0_uop_q.fill_write);
   assign s1_reads = s1_valid_q && uop_reads(s1_uop_q.kind);
-  assign s1_writes = s1_valid_q && ((s1_uop_q.kind inside {UOP_WRITE, UOP_SCRUB}) ||
-                                    ((s1_uop_q.kind == UOP_FILL) && s1_uop_q.fill_write));
+  assign s1_writes = s1_valid_q && uop_writes(s1_uop_q.kind, s1_uop_q.fill_write);
   assign s2_reads = s2_valid_q && s2_reads_q;
   assign port_busy = s2_valid_q && s2_write_q;
-  assign row_busy = s1_writes && (s1_uop_q.row == cand.row);
+  assign row_busy  = (s0_writes && (s0_uop_q.row == cand.row))
+                  || (s1_writes && (s1_uop_q.row == cand.row));
 
   // Every read may log one error and queue one scrub, so a read goes only
   // while both queues have room for it and for the reads still in flight.
-  assign err_room = (32'(err_count) + 32'(s1_reads) + 32'(s2_reads)) < ERR_QUEUE_DEPTH;
-  assign scrub_room = (32'(scrub_count) + 32'(s1_reads) + 32'(s2_reads)) < SCRUB_QUEUE_DEPTH;
+  assign err_room = (32'(err_count) + 32'(s0_reads) + 32'(s1_reads) + 32'(s2_reads))
+                  < ERR_QUEUE_DEPTH;
+  assign scrub_room = (32'(scrub_count) + 32'(s0_reads) + 32'(s1_reads) + 32'(s2_reads))
+                    < SCRUB_QUEUE_DEPTH;
 
   assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room));
   assign issue = req_o && grant_i;
@@ -191,11 +209,16 @@ module hs_data_bank
   assign scrub_pop = issue && !scrub_empty;
   assign wdb_rd_o = '{slot: cand.wslot, beat: cand.row[BEAT_W-1:0]};
 
-  // SRAM
+  // SRAM request, registered in front of the macros. The address and data of
+  // a bank fan out to every macro of its grid, so no logic sits on those nets.
   logic                          sram_read;
   logic                          sram_req;
   hs_data_row_t                  sram_addr;
   logic         [DATA_ROW_W-1:0] sram_wdata;
+  logic                          ram_req_q;
+  logic                          ram_we_q;
+  hs_data_row_t                  ram_addr_q;
+  logic         [DATA_ROW_W-1:0] ram_wdata_q;
   logic         [DATA_ROW_W-1:0] sram_rdata;
 
   assign sram_read = issue && cand_reads;
@@ -211,35 +234,67 @@ module hs_data_bank
     );
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_req_q <= 1'b0;
+      ram_we_q  <= 1'b0;
+    end else begin
+      ram_req_q <= sram_req;
+      ram_we_q  <= port_busy;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sram_req) begin
+      ram_addr_q <= sram_addr;
+    end
+    if (port_busy) begin
+      ram_wdata_q <= sram_wdata;
+    end
+  end
+
   hs_ram_1p #(
       .DEPTH(DATA_BANK_ROWS),
       .WIDTH(DATA_ROW_W)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (sram_req),
-      .we_i   (port_busy),
-      .addr_i (sram_addr),
-      .wdata_i(sram_wdata),
+      .req_i  (ram_req_q),
+      .we_i   (ram_we_q),
+      .addr_i (ram_addr_q),
+      .wdata_i(ram_wdata_q),
       .rdata_o(sram_rdata)
   );
 
-  // Issue into S1
+  // Issue into S0, S0 into S1. The WDB answers in S0, a cycle before S1
+  // merges, so its data is held here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      s0_uop_q   <= '0;
       s1_valid_q <= 1'b0;
       s1_uop_q   <= '0;
     end else begin
-      s1_valid_q <= issue;
+      s0_valid_q <= issue;
       if (issue) begin
-        s1_uop_q <= cand;
+        s0_uop_q <= cand;
+      end
+      s1_valid_q <= s0_valid_q;
+      if (s0_valid_q) begin
+        s1_uop_q <= s0_uop_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue && (cand.kind == UOP_FILL)) begin
-      s1_fill_data_q <= head_data;
+      s0_fill_data_q <= head_data;
+    end
+    if (s0_valid_q && (s0_uop_q.kind == UOP_FILL)) begin
+      s1_fill_data_q <= s0_fill_data_q;
+    end
+    if (s0_valid_q) begin
+      s1_wdb_q <= wdb_rd_data_i;
     end
   end
 
@@ -268,14 +323,14 @@ module hs_data_bank
 
   always_comb begin
     for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
-      merged[8*i+:8] = wdb_rd_data_i.strb[i] ? wdb_rd_data_i.data[8*i+:8] : old_data[8*i+:8];
+      merged[8*i+:8] = s1_wdb_q.strb[i] ? s1_wdb_q.data[8*i+:8] : old_data[8*i+:8];
     end
   end
 
   assign any_ce    = |word_ce;
   assign any_ue    = |word_ue;
-  assign strb_full = &wdb_rd_data_i.strb;
-  assign strb_none = ~|wdb_rd_data_i.strb;
+  assign strb_full = &s1_wdb_q.strb;
+  assign strb_none = ~|s1_wdb_q.strb;
   assign row_err   = any_ue ? ERR_DATA_UE : (any_ce ? ERR_DATA_CE : ERR_NONE);
 
   logic         s2_reads_d;
@@ -336,8 +391,8 @@ module hs_data_bank
       end
       UOP_AROUND: begin
         s2_to_wbb_d = 1'b1;
-        s2_data_d   = wdb_rd_data_i.data;
-        s2_strb_d   = wdb_rd_data_i.strb;
+        s2_data_d   = s1_wdb_q.data;
+        s2_strb_d   = s1_wdb_q.strb;
         s2_bresp_d  = s1_uop_q.last;
       end
       UOP_ERROR: begin
@@ -457,9 +512,14 @@ module hs_data_bank
   `HS_ASSERT(grant_needs_req, grant_i |-> req_o)
   `HS_ASSERT(sram_one_access, !(sram_read && port_busy))
   `HS_ASSERT(
-      rmw_atomic,
+      rmw_atomic_s0,
+      s0_valid_q && (s0_uop_q.kind inside {UOP_WRITE, UOP_SCRUB}) |-> !(sram_req && (sram_addr == s0_uop_q.row)))
+  `HS_ASSERT(
+      rmw_atomic_s1,
       s1_valid_q && (s1_uop_q.kind inside {UOP_WRITE, UOP_SCRUB}) |-> !(sram_req && (sram_addr == s1_uop_q.row)))
-  `HS_ASSERT(read_after_write, sram_read |-> !(s1_writes && (s1_uop_q.row == cand.row)))
+  `HS_ASSERT(
+      read_after_write,
+      sram_read |-> !(s0_writes && (s0_uop_q.row == cand.row)) && !(s1_writes && (s1_uop_q.row == cand.row)))
   `HS_ASSERT(err_pop_valid, err_pop_i |-> !err_empty)
   `HS_ASSERT(write_planned, s1_valid_q && s2_write_d |-> s1_writes)
   `HS_ASSERT_KNOWN(req_known, req_o)
