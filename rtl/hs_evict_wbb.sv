@@ -178,13 +178,67 @@ module hs_evict_wbb
     end
   end
 
+  // Pin counts. The pins taken at issue arrive late in the cycle, so the
+  // count without them is tested for each number of arrivals beforehand and
+  // the arrivals only pick the result.
+  logic [NUM_WBB-1:0][PIN_W-1:0] pins_left;
+  logic [NUM_WBB-1:0][      1:0] pins_new;
+  logic [NUM_WBB-1:0][      2:0] left_is;
+  logic [NUM_WBB-1:0]            unpinned;
+  logic [NUM_WBB-1:0]            release_now;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      pins_left[e] = pins_q[e];
+      pins_new[e]  = '0;
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (unpin_valid_i[b] && (unpin_i[b] == WBB_IDX_W'(e))) begin
+          pins_left[e] = pins_left[e] - 1'b1;
+        end
+        if (pin_valid_i[b] && (pin_i[b] == WBB_IDX_W'(e))) begin
+          pins_new[e] = pins_new[e] + 1'b1;
+        end
+      end
+      if (fwd_done_i && (fwd_done_idx_i == WBB_IDX_W'(e))) begin
+        pins_left[e] = pins_left[e] - 1'b1;
+      end
+
+      // Zero once 0, 1 or 2 pins are added
+      left_is[e][0] = pins_left[e] == '0;
+      left_is[e][1] = pins_left[e] == '1;
+      left_is[e][2] = pins_left[e] == PIN_W'(-2);
+      unpinned[e]   = left_is[e][pins_new[e]];
+    end
+  end
+
+  assign release_now = valid_q & w_done_q & unpinned;
+
+  // Newest flags. An allocation takes the flag from the older entries of its
+  // line, bank 1 after bank 0. A release clears it too, and because it waits
+  // for this cycle's pins it is applied last.
+  logic [NUM_WBB-1:0] newest_set;
+  logic [NUM_WBB-1:0] newest_keep;
+
+  always_comb begin
+    newest_set  = '0;
+    newest_keep = '1;
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (alloc_valid_i[b]) begin
+        newest_set                  = newest_set & ~same_line[b];
+        newest_keep                 = newest_keep & ~same_line[b];
+        newest_set[alloc_i[b].idx]  = 1'b1;
+        newest_keep[alloc_i[b].idx] = 1'b0;
+      end
+    end
+    newest_d = newest_set | (newest_q & newest_keep & ~release_now);
+  end
+
   // Entry updates
   always_comb begin
     valid_d     = valid_q;
     reserved_d  = reserved_q;
     line_d      = line_q;
     around_d    = around_q;
-    newest_d    = newest_q;
     written_d   = written_q;
     poison_d    = poison_q;
     aw_sent_d   = aw_sent_q;
@@ -195,18 +249,7 @@ module hs_evict_wbb
 
     // Pins
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
-      pins_d[e] = pins_q[e];
-      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-        if (pin_valid_i[b] && (pin_i[b] == WBB_IDX_W'(e))) begin
-          pins_d[e] = pins_d[e] + 1'b1;
-        end
-        if (unpin_valid_i[b] && (unpin_i[b] == WBB_IDX_W'(e))) begin
-          pins_d[e] = pins_d[e] - 1'b1;
-        end
-      end
-      if (fwd_done_i && (fwd_done_idx_i == WBB_IDX_W'(e))) begin
-        pins_d[e] = pins_d[e] - 1'b1;
-      end
+      pins_d[e] = pins_left[e] + PIN_W'(pins_new[e]);
     end
 
     // Readout beats
@@ -238,9 +281,8 @@ module hs_evict_wbb
     // Release once the burst is out and no pin is left, counting pins that
     // arrive this cycle
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
-      if (valid_q[e] && w_done_q[e] && (pins_d[e] == '0)) begin
+      if (release_now[e]) begin
         valid_d[e]   = 1'b0;
-        newest_d[e]  = 1'b0;
         written_d[e] = '0;
         poison_d[e]  = 1'b0;
         aw_sent_d[e] = 1'b0;
@@ -257,12 +299,10 @@ module hs_evict_wbb
         reserved_d[unrsv_i[b]] = 1'b0;
       end
       if (alloc_valid_i[b]) begin
-        newest_d                    = newest_d & ~same_line[b];
         reserved_d[alloc_i[b].idx]  = 1'b0;
         valid_d[alloc_i[b].idx]     = 1'b1;
         line_d[alloc_i[b].idx]      = alloc_i[b].line;
         around_d[alloc_i[b].idx]    = alloc_i[b].around;
-        newest_d[alloc_i[b].idx]    = 1'b1;
         aw_sent_d[alloc_i[b].idx]   = 1'b0;
         w_done_d[alloc_i[b].idx]    = 1'b0;
         dep_valid_d[alloc_i[b].idx] = alloc_dep_valid[b];
