@@ -44,6 +44,9 @@ package hs_model_pkg;
     bit reuse[NUM_SETS][NUM_WAYS][NUM_POLICIES];
     bit lastmiss[NUM_SETS][NUM_WAYS];
 
+    // Ways whose stored tag has an uncorrectable error
+    bit tag_ue[NUM_SETS][NUM_WAYS];
+
     // Ownership map
     bit leader[NUM_SETS];
     int unsigned owner[NUM_SETS];
@@ -98,6 +101,7 @@ package hs_model_pkg;
           line_of[s][w]  = '0;
           pos[s][w]      = w;
           lastmiss[s][w] = 0;
+          tag_ue[s][w]   = 0;
           for (int p = 0; p < NUM_POLICIES; p++) reuse[s][w][p] = 0;
         end
       end
@@ -132,7 +136,7 @@ package hs_model_pkg;
     // Register write as seen at the APB port
     function void reg_write(bit [11:0] addr, bit [31:0] data);
       cfg_write(shadow, addr, data);
-      if (addr == REG_CTRL && data[CTRL_CNT_CLEAR])
+      if (addr == REG_CNT_CLEAR && (data & CNT_CLEAR_ALL) != 0)
         for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
     endfunction
 
@@ -163,6 +167,30 @@ package hs_model_pkg;
       dominant = 0;
       for (int p = 1; p < NUM_POLICIES; p++)
       if (live_leaders[p] > live_leaders[dominant]) dominant = p;
+    endfunction
+
+    // A test damaged the stored tag of a way beyond correction. The way never
+    // matches and is never a victim until reset.
+    function void inject_tag_ue(int unsigned set, int unsigned way);
+      tag_ue[set][way] = 1;
+    endfunction
+
+    function bit set_has_tag_ue(int unsigned set);
+      for (int w = 0; w < NUM_WAYS; w++) if (tag_ue[set][w]) return 1;
+      return 0;
+    endfunction
+
+    // Way that holds a line, or -1
+    function int find_way(hs_line_t line);
+      int unsigned set = line[SET_W-1:0];
+      for (int w = 0; w < NUM_WAYS; w++)
+      if (valid[set][w] && !tag_ue[set][w] && line_of[set][w] == line) return w;
+      return -1;
+    endfunction
+
+    function bit is_dirty(hs_line_t line);
+      int w = find_way(line);
+      return w >= 0 && dirty[line[SET_W-1:0]][w];
     endfunction
 
     function int unsigned set_policy(int unsigned set);
@@ -358,7 +386,8 @@ package hs_model_pkg;
     endfunction
 
     // One commit record, in commit order
-    function void commit(hs_commit_t rec, bit [OFFSET_W-1:0] offset);
+    function void commit(hs_commit_t rec);
+      bit [OFFSET_W-1:0] offset = rec.offset;
       int unsigned set = rec.line[SET_W-1:0];
       int unsigned p = set_policy(set);
       bit predicted = (rec.op == OP_READ || rec.op == OP_ATOMIC);
@@ -368,6 +397,7 @@ package hs_model_pkg;
       hs_result_t res;
       hs_lookup_bits_t bits;
       hs_way_mask_t candidates;
+      hs_resp_e resp = RESP_OKAY;
 
       // New configuration epoch
       if (rec.epoch != epoch) begin
@@ -378,21 +408,20 @@ package hs_model_pkg;
 
       commits++;
       if (rec.set != hs_set_t'(set)) report(rec, $sformatf("set field %0d", rec.set));
-      if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
 
       // An MSHR's own invalidate after a fill error
       if (rec.op == OP_FILL_INVAL) begin
         int unsigned w = mshr_way[rec.mshr];
         count(CNT_FILL_INVAL);
-        if (valid[set][w] && line_of[set][w] == rec.line) begin
+        if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
+        if (valid[set][w] && !tag_ue[set][w] && line_of[set][w] == rec.line) begin
           valid[set][w] = 0;
           dirty[set][w] = 0;
         end
         return;
       end
 
-      for (int w = 0; w < NUM_WAYS; w++)
-      if (valid[set][w] && line_of[set][w] == rec.line) hit_way = w;
+      hit_way = find_way(rec.line);
 
       if (rec.policy != hs_policy_t'(p))
         report(rec, $sformatf("policy %0d, model %0d", rec.policy, p));
@@ -435,7 +464,14 @@ package hs_model_pkg;
 
       // Outcome, victim and placement
       candidates = cfg.part_mask[rec.part] & ~rec.pending;
-      if (hit_way >= 0) begin
+      for (int w = 0; w < NUM_WAYS; w++) if (tag_ue[set][w]) candidates[w] = 1'b0;
+      if (hit_way < 0 && set_has_tag_ue(set)) begin
+        // An uncorrectable tag in the set and no hit elsewhere: the operation
+        // is answered SLVERR and allocates nothing, ahead of any bypass.
+        res.outcome = OUT_NOALLOC;
+        resp = RESP_SLVERR;
+        count(CNT_ERROR_RESP);
+      end else if (hit_way >= 0) begin
         if (predicted) begin
           hs_policy_cfg_t pcfg = cfg.policy[p];
           int unsigned target;
@@ -507,6 +543,8 @@ package hs_model_pkg;
         predicted_commits++;
       end
 
+      if (rec.resp != resp)
+        report(rec, $sformatf("resp %s, model %s", rec.resp.name(), resp.name()));
       compare(rec, res);
     endfunction
 

@@ -38,17 +38,24 @@ module hs_tb_memory
 );
 
   // Knobs: latencies in cycles, rates in percent
-  int unsigned read_latency = 20;
-  int unsigned write_latency = 10;
-  int unsigned jitter = 0;
-  bit          reorder = 0;
-  int unsigned arready_pct = 100;
-  int unsigned awready_pct = 100;
-  int unsigned wready_pct = 100;
-  int unsigned rgap_pct = 0;
-  int unsigned bgap_pct = 0;
-  int unsigned read_error_pct = 0;
-  int unsigned write_error_pct = 0;
+  int unsigned                      read_latency = 20;
+  int unsigned                      write_latency = 10;
+  int unsigned                      jitter = 0;
+  bit                               reorder = 0;
+  int unsigned                      arready_pct = 100;
+  int unsigned                      awready_pct = 100;
+  int unsigned                      wready_pct = 100;
+  int unsigned                      rgap_pct = 0;
+  int unsigned                      bgap_pct = 0;
+  int unsigned                      read_error_pct = 0;
+  int unsigned                      write_error_pct = 0;
+
+  // Directed faults: the next fetch of a line fails on the given beats, and
+  // the next few writes complete late
+  bit          [BEATS_PER_LINE-1:0] fail_next_read          [hs_line_t];
+  hs_resp_e                         fail_resp = RESP_SLVERR;
+  int unsigned                      slow_writes = 0;
+  int unsigned                      slow_write_latency = 0;
 
   typedef struct {
     int unsigned id;
@@ -80,6 +87,15 @@ module hs_tb_memory
   int unsigned  reads_accepted;
   int unsigned  read_beats;
   int unsigned  writes_accepted;
+
+  // Address and response cycles of every write, for order checks
+  typedef struct {
+    hs_line_t line;
+    longint   aw_cycle;
+    longint   b_cycle;
+  } write_event_t;
+  write_event_t write_log      [$];
+  int           write_log_index[int unsigned];
 
   function automatic bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
@@ -159,7 +175,13 @@ module hs_tb_memory
         rd.data = mem.read(rd.line);
         rd.beat = 0;
         for (int b = 0; b < BEATS_PER_LINE; b++) rd.resp[b] = RESP_OKAY;
-        if (chance(read_error_pct)) begin
+        if (fail_next_read.exists(rd.line)) begin
+          automatic bit [BEATS_PER_LINE-1:0] halves = fail_next_read[rd.line];
+          fail_next_read.delete(rd.line);
+          for (int b = 0; b < BEATS_PER_LINE; b++) if (halves[b]) rd.resp[b] = fail_resp;
+          if (halves[0]) halves = '1;
+          sb.fill_error(rd.id, rd.line, halves);
+        end else if (chance(read_error_pct)) begin
           automatic int unsigned half = $urandom_range(BEATS_PER_LINE - 1);
           automatic bit [BEATS_PER_LINE-1:0] halves = chance(30) ? '1 : BEATS_PER_LINE'(1 << half);
           for (int b = 0; b < BEATS_PER_LINE; b++)
@@ -214,6 +236,8 @@ module hs_tb_memory
         wr.beats = 0;
         wr.resp  = chance(write_error_pct) ? RESP_SLVERR : RESP_OKAY;
         writes.push_back(wr);
+        write_log_index[wr.id] = write_log.size();
+        write_log.push_back('{wr.line, cycle, -1});
         writes_accepted++;
       end
 
@@ -240,6 +264,10 @@ module hs_tb_memory
             sb.mem_write(done.line, done.data, done.strb);
             if (done.resp != RESP_OKAY) sb.writeback_lost(done.line);
             done.due = due_time(write_latency);
+            if (slow_writes > 0) begin
+              done.due = cycle + slow_write_latency;
+              slow_writes--;
+            end
             responses.push_back(done);
           end
         end
@@ -252,6 +280,7 @@ module hs_tb_memory
       end
 
       if (bvalid_o && bready_i) begin
+        write_log[write_log_index[responses[b_sel].id]].b_cycle = cycle;
         responses.delete(b_sel);
         bvalid_o <= 1'b0;
         b_sel = -1;

@@ -162,30 +162,34 @@ package hs_tb_pkg;
   typedef struct {
     line_data_t data;
     line_strb_t strb;
+    bit         poisoned;
   } hs_wb_t;
 
   // Data scoreboard. The image is the architectural memory, updated at each
   // write's commit; reads take a snapshot of it at their commit.
   class hs_scoreboard;
-    hs_mem_store mem;
-    line_data_t  image              [hs_line_t];
-    bit          unknown            [hs_line_t];
-    hs_txn       read_line_q        [hs_line_t] [$];
-    hs_txn       write_line_q       [hs_line_t] [$];
-    hs_txn       read_id_q          [    sid_t] [$];
-    hs_txn       write_id_q         [    sid_t] [$];
-    hs_txn       held_write[int];
-    hs_txn       fetch_owner[int];
-    hs_line_t    fetch_line[int];
-    hs_wb_t      wb_q               [hs_line_t] [$];
+    hs_mem_store                      mem;
+    line_data_t                       image              [hs_line_t];
+    bit                               unknown            [hs_line_t];
+    hs_txn                            read_line_q        [hs_line_t] [$];
+    hs_txn                            write_line_q       [hs_line_t] [$];
+    hs_txn                            read_id_q          [    sid_t] [$];
+    hs_txn                            write_id_q         [    sid_t] [$];
+    hs_txn                            held_write[int];
+    hs_txn                            fetch_owner[int];
+    hs_line_t                         fetch_line[int];
+    hs_wb_t                           wb_q               [hs_line_t] [$];
 
-    int unsigned errors;
-    int unsigned max_reports                         = 20;
-    int unsigned reads_done;
-    longint      read_done_cycle;
-    int unsigned writes_done;
-    int unsigned beats_checked;
-    int unsigned writebacks_checked;
+    // Line halves of a cached copy that hold an uncorrectable data error
+    bit          [BEATS_PER_LINE-1:0] poison             [hs_line_t];
+
+    int unsigned                      errors;
+    int unsigned                      max_reports                         = 20;
+    int unsigned                      reads_done;
+    longint                           read_done_cycle;
+    int unsigned                      writes_done;
+    int unsigned                      beats_checked;
+    int unsigned                      writebacks_checked;
 
     function new(hs_mem_store store);
       mem = store;
@@ -207,6 +211,7 @@ package hs_tb_pkg;
       fetch_owner.delete();
       fetch_line.delete();
       wb_q.delete();
+      poison.delete();
     endfunction
 
     function line_data_t get_image(hs_line_t line);
@@ -235,37 +240,97 @@ package hs_tb_pkg;
       if (t.legal && !t.no_bytes) write_line_q[t.line].push_back(t);
     endfunction
 
-    function void push_writeback(hs_line_t line, line_data_t data, line_strb_t strb);
+    function void push_writeback(hs_line_t line, line_data_t data, line_strb_t strb,
+                                 bit poisoned = 0);
       hs_wb_t wb;
-      wb.data = data;
-      wb.strb = strb;
+      wb.data     = data;
+      wb.strb     = strb;
+      wb.poisoned = poisoned;
       wb_q[line].push_back(wb);
     endfunction
 
-    // Commit record; returns the request's first-byte offset where known
-    function bit [OFFSET_W-1:0] commit(hs_commit_t rec);
-      hs_txn t;
-      bit [OFFSET_W-1:0] offset = '0;
+    // Memory contents of a line once every writeback still on its way is in
+    function line_data_t memory_after_writebacks(hs_line_t line);
+      line_data_t data = mem.read(line);
+      if (wb_q.exists(line))
+        foreach (wb_q[line][k])
+        for (int j = 0; j < LINE_BYTES; j++)
+        if (wb_q[line][k].strb[j]) data[j*8+:8] = wb_q[line][k].data[j*8+:8];
+      return data;
+    endfunction
 
-      if (rec.outcome == OUT_MISS && rec.victim_valid && rec.victim_dirty)
-        push_writeback(rec.victim_line, get_image(rec.victim_line), '1);
+    // A dirty victim whose readout meets a double-bit error is written with
+    // no strobes, so the line falls back to what memory will hold.
+    function void evict(hs_commit_t rec);
+      if (rec.outcome != OUT_MISS || !rec.victim_valid) return;
+      if (poison.exists(rec.victim_line) && poison[rec.victim_line] != '0) begin
+        poison.delete(rec.victim_line);
+        if (rec.victim_dirty) begin
+          push_writeback(rec.victim_line, '0, '0, 1);
+          image[rec.victim_line] = memory_after_writebacks(rec.victim_line);
+        end
+        return;
+      end
+      if (rec.victim_dirty) push_writeback(rec.victim_line, get_image(rec.victim_line), '1);
+    endfunction
+
+    // Write hit on a line with poisoned halves: a half written with every
+    // strobe replaces the row, a half written in part is refused.
+    function void apply_hit(hs_txn t);
+      bit [BEATS_PER_LINE-1:0] bad;
+      hs_txn part;
+      if (!poison.exists(t.line) || poison[t.line] == '0) begin
+        apply(t);
+        return;
+      end
+      bad            = poison[t.line];
+      part           = new();
+      part.line      = t.line;
+      part.line_data = t.line_data;
+      part.line_strb = t.line_strb;
+      for (int h = 0; h < BEATS_PER_LINE; h++) begin
+        line_strb_t half = line_strb_t'({BEAT_BYTES{1'b1}}) << (h * BEAT_BYTES);
+        if (!bad[h] || (t.line_strb & half) == '0) continue;
+        if ((t.line_strb & half) == half) bad[h] = 0;
+        else begin
+          part.line_strb &= ~half;
+          t.expect_error = 1;
+        end
+      end
+      poison[t.line] = bad;
+      apply(part);
+    endfunction
+
+    // Commit record
+    function void commit(hs_commit_t rec);
+      hs_txn t;
+
+      evict(rec);
 
       case (rec.op)
         OP_READ: begin
-          if (rec.replay) return offset;
+          if (rec.replay) return;
           if (!read_line_q.exists(rec.line) || read_line_q[rec.line].size() == 0) begin
             fail($sformatf("read commit of line %h with no read waiting", rec.line));
-            return offset;
+            return;
           end
           t           = read_line_q[rec.line].pop_front();
           t.committed = 1;
           t.snapshot  = get_image(rec.line);
           t.unknown   = unknown.exists(rec.line);
-          offset      = t.addr[OFFSET_W-1:0];
+          check_offset(rec, t);
           if (rec.resp != RESP_OKAY) t.expect_error = 1;
+          if (rec.outcome == OUT_HIT && poison.exists(rec.line)) t.error_half |= poison[rec.line];
           if (rec.outcome != OUT_HIT) begin
             fetch_owner[rec.mshr] = t;
             fetch_line[rec.mshr]  = rec.line;
+            // The newest writeback of the line has not reached memory, so the
+            // fill is forwarded from its WBB entry, which is poisoned.
+            if (wb_q.exists(
+                    rec.line
+                ) && wb_q[rec.line].size() > 0 && wb_q[rec.line][$].poisoned &&
+                    rec.resp == RESP_OKAY)
+              t.error_half = '1;
           end
         end
         OP_WRITE: begin
@@ -273,28 +338,28 @@ package hs_tb_pkg;
             if (!held_write.exists(rec.mshr)) begin
               fail($sformatf(
                    "write replay of line %h from MSHR %0d with no write held", rec.line, rec.mshr));
-              return offset;
+              return;
             end
             t = held_write[rec.mshr];
             held_write.delete(rec.mshr);
             if (t.line != rec.line)
               fail($sformatf("write replay of line %h holds line %h", rec.line, t.line));
             apply(t);
-            return offset;
+            return;
           end
           if (!write_line_q.exists(rec.line) || write_line_q[rec.line].size() == 0) begin
             fail($sformatf("write commit of line %h with no write waiting", rec.line));
-            return offset;
+            return;
           end
           t           = write_line_q[rec.line].pop_front();
           t.committed = 1;
-          offset      = t.addr[OFFSET_W-1:0];
+          check_offset(rec, t);
           if (rec.resp != RESP_OKAY) begin
             t.expect_error = 1;
-            return offset;
+            return;
           end
           case (rec.outcome)
-            OUT_HIT: apply(t);
+            OUT_HIT: apply_hit(t);
             OUT_MISS: begin
               if (t.full_line) apply(t);
               else begin
@@ -315,7 +380,12 @@ package hs_tb_pkg;
         end
         default: ;
       endcase
-      return offset;
+    endfunction
+
+    // The record carries the request's first byte for the offset feature
+    function void check_offset(hs_commit_t rec, hs_txn t);
+      if (rec.offset != t.addr[OFFSET_W-1:0])
+        fail($sformatf("commit of %s has offset %0d", t.describe(), rec.offset));
     endfunction
 
     // The memory model injected an error into the fetch of an MSHR. A read

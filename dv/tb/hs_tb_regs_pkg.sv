@@ -1,62 +1,79 @@
-// Register offsets and reset values, copied by hand from sw/hs_llc_regs.h
+// Register offsets and reset values of the testbench
 package hs_tb_regs_pkg;
   import hs_pkg::*;
 
+  // Offsets and fields generated from the software header
+  `include "hs_llc_regs_hdr.svh"
+
   // Identification and control
-  localparam bit [11:0] REG_ID = 12'h000;
-  localparam bit [31:0] REG_ID_RESET = 32'h4853_4c43;
-  localparam bit [11:0] REG_VERSION = 12'h004;
-  localparam bit [31:0] REG_VERSION_RESET = 32'h0001_0000;
-  localparam bit [11:0] REG_BUILD = 12'h008;
-  localparam bit [11:0] REG_CTRL = 12'h010;
-  localparam int unsigned CTRL_FORCE_LRU = 0;
-  localparam int unsigned CTRL_CNT_CLEAR = 8;
-  localparam bit [11:0] REG_STATUS = 12'h014;
-  localparam int unsigned STATUS_INIT_DONE = 0;
-  localparam int unsigned STATUS_DRAIN = 1;
-  localparam bit [11:0] REG_EPOCH = 12'h018;
-  localparam bit [11:0] REG_LEADERS_MIN = 12'h01c;
-  localparam bit [11:0] REG_LEADERS_BASE = 12'h020;
-  localparam bit [11:0] REG_IRQ_STATUS = 12'h030;
-  localparam bit [11:0] REG_IRQ_ENABLE = 12'h034;
-  localparam bit [11:0] REG_ERR_COUNT = 12'h040;
-  localparam bit [11:0] REG_ERR_STATUS = 12'h044;
-  localparam bit [11:0] REG_ERR_INFO = 12'h048;
-  localparam bit [11:0] REG_ERR_ADDR_LO = 12'h04c;
-  localparam bit [11:0] REG_ERR_ADDR_HI = 12'h050;
-  localparam bit [11:0] REG_PART_BASE = 12'h080;
-  localparam bit [31:0] PART_MASK_RESET = 32'h0000_ffff;
+  localparam bit [11:0] REG_ID = 12'(H_ID);
+  localparam bit [31:0] REG_ID_RESET = H_ID_RESET;
+  localparam bit [11:0] REG_VERSION = 12'(H_VERSION);
+  localparam bit [31:0] REG_VERSION_RESET = H_VERSION_RESET;
+  localparam bit [11:0] REG_BUILD = 12'(H_BUILD);
+  localparam bit [11:0] REG_CTRL = 12'(H_CTRL);
+  localparam int unsigned CTRL_FORCE_LRU = $clog2(H_CTRL_FORCE_LRU);
+  localparam bit [11:0] REG_STATUS = 12'(H_STATUS);
+  localparam int unsigned STATUS_INIT_DONE = $clog2(H_STATUS_INIT_DONE);
+  localparam int unsigned STATUS_DRAIN = $clog2(H_STATUS_DRAIN);
+  localparam bit [11:0] REG_EPOCH = 12'(H_EPOCH);
+  localparam bit [11:0] REG_LEADERS_MIN = 12'(H_LEADERS_MIN);
+  localparam bit [11:0] REG_LEADERS_BASE = 12'(H_LEADERS_0);
+  localparam bit [11:0] REG_IRQ_STATUS = 12'(H_IRQ_STATUS);
+  localparam bit [11:0] REG_IRQ_ENABLE = 12'(H_IRQ_ENABLE);
+  localparam bit [11:0] REG_CNT_CLEAR = 12'(H_CNT_CLEAR);
+  localparam bit [31:0] CNT_CLEAR_ALL = H_CNT_CLEAR_ALL;
+  localparam bit [11:0] REG_ERR_COUNT = 12'(H_ERR_COUNT);
+  localparam bit [11:0] REG_ERR_STATUS = 12'(H_ERR_STATUS);
+  localparam bit [31:0] ERR_STATUS_VALID = H_ERR_STATUS_VALID;
+  localparam bit [31:0] ERR_STATUS_OVERFLOW = H_ERR_STATUS_OVERFLOW;
+  localparam bit [11:0] REG_ERR_INFO = 12'(H_ERR_INFO);
+  localparam int unsigned ERR_INFO_KIND = H_ERR_INFO_KIND_SHIFT;
+  localparam int unsigned ERR_INFO_SOURCE = H_ERR_INFO_SOURCE_SHIFT;
+  localparam int unsigned ERR_INFO_BEAT = H_ERR_INFO_BEAT_SHIFT;
+  localparam int unsigned ERR_INFO_WAY = H_ERR_INFO_WAY_SHIFT;
+  localparam int unsigned ERR_INFO_SET = H_ERR_INFO_SET_SHIFT;
+  localparam bit [11:0] REG_ERR_ADDR_LO = 12'(H_ERR_ADDR_LO);
+  localparam bit [11:0] REG_ERR_ADDR_HI = 12'(H_ERR_ADDR_HI);
+  localparam bit [11:0] REG_PART_BASE = 12'(H_PART_MASK_0);
+  localparam bit [31:0] PART_MASK_RESET = H_PART_MASK_RESET;
+
+  // Error sources of the log
+  localparam int unsigned ERR_SRC_TAG = 0;
+  localparam int unsigned ERR_SRC_DATA = 1;
+  localparam int unsigned ERR_SRC_MSHR = 2;
+  localparam int unsigned ERR_SRC_EVICT = 3;
 
   // Event counters
-  localparam bit [11:0] REG_CNT_BASE = 12'h100;
-  localparam int unsigned CNT_CYCLES = 0;
-  localparam int unsigned CNT_PRED_HIT = 1;
-  localparam int unsigned CNT_PRED_MISS = 2;
-  localparam int unsigned CNT_PRED_BYPASS = 3;
-  localparam int unsigned CNT_PRED_NOALLOC = 4;
-  localparam int unsigned CNT_WRITE_HIT = 5;
-  localparam int unsigned CNT_WRITE_MISS = 6;
-  localparam int unsigned CNT_WRITE_AROUND = 7;
-  localparam int unsigned CNT_DIRTY_VICTIM = 8;
-  localparam int unsigned CNT_WRITEBACK = 9;
-  localparam int unsigned CNT_ERROR_RESP = 10;
-  localparam int unsigned CNT_FILL_INVAL = 11;
-  localparam int unsigned CNT_COUNT = 12;
+  localparam bit [11:0] REG_CNT_BASE = 12'(H_CNT_LO_0);
+  localparam int unsigned CNT_CYCLES = H_CNT_CYCLES;
+  localparam int unsigned CNT_PRED_HIT = H_CNT_PRED_HIT;
+  localparam int unsigned CNT_PRED_MISS = H_CNT_PRED_MISS;
+  localparam int unsigned CNT_PRED_BYPASS = H_CNT_PRED_BYPASS;
+  localparam int unsigned CNT_PRED_NOALLOC = H_CNT_PRED_NOALLOC;
+  localparam int unsigned CNT_WRITE_HIT = H_CNT_WRITE_HIT;
+  localparam int unsigned CNT_WRITE_MISS = H_CNT_WRITE_MISS;
+  localparam int unsigned CNT_WRITE_AROUND = H_CNT_WRITE_AROUND;
+  localparam int unsigned CNT_DIRTY_VICTIM = H_CNT_DIRTY_VICTIM;
+  localparam int unsigned CNT_WRITEBACK = H_CNT_WRITEBACK;
+  localparam int unsigned CNT_ERROR_RESP = H_CNT_ERROR_RESP;
+  localparam int unsigned CNT_FILL_INVAL = H_CNT_FILL_INVAL;
+  localparam int unsigned CNT_COUNT = H_CNT_COUNT;
 
-  // Policy blocks
-  localparam bit [11:0] REG_POLICY_BASE = 12'h400;
-  localparam bit [11:0] POLICY_STRIDE = 12'h100;
-  localparam bit [11:0] POL_FEAT = 12'h000;
-  localparam bit [11:0] POL_PC_TABLES = 12'h028;
-  localparam bit [11:0] POL_T_BYPASS = 12'h02c;
-  localparam bit [11:0] POL_T_REVIVE = 12'h030;
-  localparam bit [11:0] POL_THETA = 12'h034;
-  localparam bit [11:0] POL_F_INSERT = 12'h038;
-  localparam bit [11:0] POL_PI_HIT = 12'h03c;
-  localparam bit [11:0] POL_TAU_HIT = 12'h04c;
-  localparam bit [11:0] POL_PI_INS = 12'h050;
-  localparam bit [11:0] POL_TAU_INS = 12'h05c;
-  localparam bit [11:0] POL_SAMPLE_OFFSET = 12'h060;
+  // Policy blocks, offsets within a block
+  localparam bit [11:0] REG_POLICY_BASE = 12'(H_POLICY_BASE_0);
+  localparam bit [11:0] POLICY_STRIDE = 12'(H_POLICY_STRIDE);
+  localparam bit [11:0] POL_FEAT = 12'(H_POL_FEAT_0 - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_PC_TABLES = 12'(H_POL_PC_TABLES - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_T_BYPASS = 12'(H_POL_T_BYPASS - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_T_REVIVE = 12'(H_POL_T_REVIVE - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_THETA = 12'(H_POL_THETA - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_F_INSERT = 12'(H_POL_F_INSERT - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_PI_HIT = 12'(H_POL_PI_HIT_0 - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_TAU_HIT = 12'(H_POL_TAU_HIT - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_PI_INS = 12'(H_POL_PI_INS_0 - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_TAU_INS = 12'(H_POL_TAU_INS - H_POLICY_BASE_0);
+  localparam bit [11:0] POL_SAMPLE_OFFSET = 12'(H_POL_SAMPLE_OFFSET - H_POLICY_BASE_0);
 
   function automatic bit [11:0] reg_part(int unsigned n);
     return REG_PART_BASE + 12'(4 * n);

@@ -355,6 +355,10 @@ module tb;
   int unsigned stat_commits;
   hs_commit_t  last_commit;
 
+  // Every commit with its cycle, for tests that check an order
+  hs_commit_t  commit_log    [$];
+  longint      commit_cycle  [$];
+
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   bit verbose;
@@ -367,7 +371,6 @@ module tb;
       for (int b = 0; b < NUM_TAG_BANKS; b++) begin
         if (dut.commit_valid[b] === 1'b1) begin
           automatic hs_commit_t rec = dut.commit_rec[b];
-          automatic bit [OFFSET_W-1:0] offset;
           if ($isunknown(rec)) begin
             hs_tb_pkg::protocol_errors++;
             $error("monitor: bank %0d commit record has unknown bits", b);
@@ -385,8 +388,10 @@ module tb;
                 rec.mshr,
                 rec.resp.name()
             );
-          offset = sb.commit(rec);
-          model.commit(rec, offset);
+          sb.commit(rec);
+          model.commit(rec);
+          commit_log.push_back(rec);
+          commit_cycle.push_back(cycle);
           stat_commits++;
           stat_outcome[rec.outcome]++;
           if (rec.predicted) stat_predicted[rec.outcome]++;
@@ -396,6 +401,21 @@ module tb;
           $error("monitor: bank %0d commit_valid is unknown", b);
         end
       end
+    end
+  end
+
+  // First cycle of each address channel's readiness after a reset, in the
+  // requester's cycle count
+  longint first_arready;
+  longint first_awready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_arready = -1;
+      first_awready = -1;
+    end else begin
+      if (s_arready === 1'b1 && first_arready < 0) first_arready = u_req.cycle;
+      if (s_awready === 1'b1 && first_awready < 0) first_awready = u_req.cycle;
     end
   end
 

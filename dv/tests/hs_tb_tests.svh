@@ -159,7 +159,7 @@ endtask
 task automatic check_counters();
   bit [31:0] lo;
   bit [31:0] hi;
-  for (int n = CNT_PRED_HIT; n <= CNT_WRITEBACK; n++) begin
+  for (int n = CNT_PRED_HIT; n < CNT_COUNT; n++) begin
     reg_read(reg_cnt_lo(n), lo);
     reg_read(reg_cnt_lo(n) + 12'h4, hi);
     check({hi, lo} == model.counters[n], $sformatf(
@@ -209,8 +209,9 @@ task automatic test_smoke();
 endtask
 
 // Mixed random traffic over a few sets with backpressure and reordering
-task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0);
+task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0, bit faults = 0);
   int unsigned sets[8];
+  bit done = 0;
   for (int i = 0; i < 8; i++) sets[i] = (i * 37 + 1) % NUM_SETS;
   sets[0] = model.cfg.policy[0].sample_offset;
   u_mem.reorder = 1;
@@ -221,15 +222,21 @@ task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0
   reg_write(reg_part(1), 32'h0000_00f0);
   reg_write(reg_part(2), 32'h0000_0001);
   reg_write(reg_part(3), 32'h0000_0000);
-  for (int i = 0; i < count; i++) begin
-    hs_addr_t addr = make_addr($urandom_range(40), sets[$urandom_range(7)]);
-    sid_t id = sid_t'($urandom_range(15));
-    bit [S_USER_W-1:0] user = make_user(
-        16'h4000 + $urandom_range(7) * 16'h0111, ($urandom_range(9) < 7) ? 0 : $urandom_range(3)
-    );
-    void'(random_burst($urandom_range(99) < 40, addr, id, user, 2));
-    wait_transfers(48);
-  end
+  fork
+    begin
+      for (int i = 0; i < count; i++) begin
+        hs_addr_t addr = make_addr($urandom_range(40), sets[$urandom_range(7)]);
+        sid_t id = sid_t'($urandom_range(15));
+        bit [S_USER_W-1:0] user = make_user(
+            16'h4000 + $urandom_range(7) * 16'h0111, ($urandom_range(9) < 7) ? 0 : $urandom_range(3)
+        );
+        void'(random_burst($urandom_range(99) < 40, addr, id, user, 2));
+        wait_transfers(48);
+      end
+      done = 1;
+    end
+    if (faults) inject_random_faults(sets, done);
+  join
   wait_idle();
   check_counters();
   model.check_permutations();
@@ -409,8 +416,9 @@ task automatic test_model_scan();
       rec.pc    = PC_W'(pc);
       rec.epoch = 1;
       rec.predicted = 1;
+      rec.offset = OFFSET_W'(addr);
       model.max_reports = 0;
-      model.commit(rec, OFFSET_W'(addr));
+      model.commit(rec);
       accesses++;
       if (model.counters[CNT_PRED_HIT] == hits_before) misses[mode]++;
     end
@@ -443,8 +451,9 @@ task automatic test_model_random();
     rec.pending = ($urandom_range(3) == 0) ? hs_way_mask_t'($urandom()) : '0;
     rec.mshr    = MSHR_IDX_W'($urandom_range(NUM_MSHRS - 1));
     rec.epoch   = (i < 10000) ? 1 : 2;
+    rec.offset  = OFFSET_W'($urandom());
     if (i == 9000) model.reg_write(REG_CTRL, 32'h1 << CTRL_FORCE_LRU);
-    model.commit(rec, OFFSET_W'($urandom()));
+    model.commit(rec);
   end
   model.check_permutations();
   check(model.commits == 20000, "every commit processed");
@@ -686,6 +695,8 @@ task automatic test_reprogram();
   check_counters();
 endtask
 
+`include "hs_tb_faults.svh"
+
 // Test selection
 initial begin
   rst_n = 1'b0;
@@ -699,27 +710,40 @@ initial begin
     else test_model_random();
     finish_test();
   end
+  $display("build: %0d sets, %0d ways, test %s", NUM_SETS, NUM_WAYS, test_name);
   apply_reset();
   wait_init();
   case (test_name)
-    "smoke":            test_smoke();
-    "random":           test_random();
-    "random_errors":    test_random(2000, 5);
-    "fig_hit_latency":  test_fig_hit_latency();
-    "fig_hit_rate":     test_fig_hit_rate();
-    "fig_stream":       test_fig_stream(0);
-    "fig_stream32":     test_fig_stream(1);
-    "fig_stream_dirty": test_fig_stream(2);
-    "fig_scan":         test_fig_scan();
-    "same_line":        test_same_line();
-    "writeback_race":   test_writeback_race();
-    "partial_writes":   test_partial_writes();
-    "forward_race":     test_forward_race();
-    "no_candidate":     test_no_candidate();
-    "train_collide":    test_train_collide();
-    "reset_traffic":    test_reset_traffic();
-    "reprogram":        test_reprogram();
-    default:            check(0, $sformatf("unknown test %s", test_name));
+    "smoke":              test_smoke();
+    "random":             test_random();
+    "random_errors":      test_random(2000, 5);
+    "random_faults":      test_random(2000, 0, 1);
+    "fig_hit_latency":    test_fig_hit_latency();
+    "fig_hit_rate":       test_fig_hit_rate();
+    "fig_stream":         test_fig_stream(0);
+    "fig_stream32":       test_fig_stream(1);
+    "fig_stream_dirty":   test_fig_stream(2);
+    "fig_scan":           test_fig_scan();
+    "same_line":          test_same_line();
+    "writeback_race":     test_writeback_race();
+    "partial_writes":     test_partial_writes();
+    "forward_race":       test_forward_race();
+    "no_candidate":       test_no_candidate();
+    "train_collide":      test_train_collide();
+    "reset_traffic":      test_reset_traffic();
+    "reprogram":          test_reprogram();
+    "reprogram_inflight": test_reprogram_inflight();
+    "reset_first_access": test_reset_first_access();
+    "ecc_data_ce":        test_ecc_data_ce();
+    "ecc_data_log":       test_ecc_data_log();
+    "ecc_ce_write":       test_ecc_ce_write();
+    "ecc_data_ue":        test_ecc_data_ue();
+    "ecc_poison_victim":  test_ecc_poison_victim();
+    "ecc_tag_ce":         test_ecc_tag_ce();
+    "ecc_tag_ue":         test_ecc_tag_ue();
+    "fill_error":         test_fill_error();
+    "writearound_order":  test_writearound_order();
+    default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
 end
