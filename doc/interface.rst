@@ -409,6 +409,10 @@ the outcome wherever requests meet on one resource.
      - The second issues after the first has committed.
    * - Both banks commit in one cycle
      - Bank 0 first, for counters, scores, training and the model.
+   * - A commit that executes a steal and also scores
+     - The steal executes first, and the score uses the counts after it.
+   * - Re-seed or ``LEADERS_MIN`` write with a steal pending
+     - The steal is dropped and every score is cleared.
    * - Partial writes and scrubs of one row
      - Each read-modify-write completes before the next access to the row.
    * - Victim readout, fill and later reads of one way
@@ -468,23 +472,27 @@ ignored and answered with OKAY. Reserved bits read as zero.
    * - 0x010
      - ``CTRL``
      - RW
-     - [0] ``FORCE_LRU`` (shadowed)
+     - [0] ``FORCE_LRU`` (shadowed), [1] ``RESEED`` (write 1 to repeat the
+       leader walk at the next drain, reads 0)
    * - 0x014
      - ``STATUS``
      - RO
-     - [0] ``INIT_DONE``, [1] ``DRAIN`` (a configuration drain is pending)
+     - [0] ``INIT_DONE`` (low during the initialisation walk and a re-seed
+       walk), [1] ``DRAIN`` (a configuration drain is pending)
    * - 0x018
      - ``EPOCH``
      - RO
      - configuration epoch, 32 bits
    * - 0x01C
      - ``LEADERS_MIN``
-     - RO
-     - minimum leader sets per policy
+     - RW
+     - [11:0] minimum leader sets per policy (shadowed); a value above the
+       number of sets is stored as the number of sets
    * - 0x020 + 4p
      - ``LEADERS[p]``
-     - RO
-     - leader sets of policy p at reset, p = 0 to 3
+     - RW
+     - [11:0] leader sets of policy p for the next walk, p = 0 to 3
+       (shadowed), clamped like ``LEADERS_MIN``
    * - 0x030
      - ``IRQ_STATUS``
      - W1C
@@ -493,6 +501,10 @@ ignored and answered with OKAY. Reserved bits read as zero.
      - ``IRQ_ENABLE``
      - RW
      - same bits as ``IRQ_STATUS``
+   * - 0x038
+     - ``STEAL_THRESHOLD``
+     - RW
+     - steal threshold T, unsigned 32 bits (shadowed); 0 turns stealing off
    * - 0x03C
      - ``CNT_CLEAR``
      - WO
@@ -552,9 +564,9 @@ Reset values
      - 0x00010000
      -
    * - ``BUILD``
-     - 0x40100B01
-     - full build (1 policy, 2048 sets, 16 ways, 64 MSHRs); the 256-set
-       build reads 0x40100801
+     - 0x40100B04
+     - full build (4 policies, 2048 sets, 16 ways, 64 MSHRs); the 256-set
+       build reads 0x40100804
    * - ``CTRL``
      - 0
      -
@@ -570,6 +582,9 @@ Reset values
    * - ``LEADERS[p]``
      - 32 for a built policy, 0 otherwise
      - clamped to the number of sets
+   * - ``STEAL_THRESHOLD``
+     - 0
+     - stealing is off until software sets a threshold
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - 0
      -
@@ -586,8 +601,9 @@ Reset values
 Shadowed registers and the configuration epoch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``CTRL.FORCE_LRU``, the partition masks and every register of a built policy
-block are shadowed. A write changes the shadow copy, and a read returns the
+``CTRL.FORCE_LRU``, the partition masks, ``LEADERS_MIN``, ``LEADERS[p]`` of a
+built policy, ``STEAL_THRESHOLD`` and every register of a built policy block
+are shadowed. A write changes the shadow copy, and a read returns the
 shadow copy, so software reads back what it wrote at once. The units keep
 working with the live copy until a configuration drain copies the shadow
 copies into the live ones. Any write to a shadowed register starts a drain,
@@ -603,12 +619,21 @@ Several writes before the copy are applied together in one epoch. A write
 that lands in the same cycle as the copy is not part of it, and it starts the
 next drain at once.
 
+A write of 1 to ``CTRL.RESEED`` starts a drain like any ``CTRL`` write. In
+the cycle after its copy the leader walk runs again with the live counts,
+clears the pending steal and the scores, and holds AWREADY, ARREADY and
+issue low for its length (about half the number of sets in cycles).
+``STATUS`` reads ``INIT_DONE`` = 1 and ``DRAIN`` = 0 once the re-seed is
+complete. A ``LEADERS_MIN`` write clears the pending steal and the scores at
+its copy. ``LEADERS[p]`` writes take effect only at the next re-seed.
+
 Policy blocks
 ~~~~~~~~~~~~~
 
 Policy p has its block at 0x400 + 0x100p. The layout is the same for all four
-blocks. In this build only policy 0 exists: the blocks of policies 1 to 3 read
-as zero, ignore writes, answer OKAY and start no drain. Offsets in the table
+blocks. The full and layout builds have all four policies. In the proof build
+only policies 0 and 1 exist: the blocks of policies 2 and 3, and their
+``LEADERS[p]``, read as zero, ignore writes, answer OKAY and start no drain. Offsets in the table
 are from the start of the block. The fields follow the predictor rules in the
 specification.
 

@@ -20,9 +20,9 @@ The predictor follows *Dynamic Set Stealing to Improve Cache Performance*
 (sections V and VI). Where that paper leaves a rule as prose, the rule below
 is the one we build.
 
-This release builds one policy. Four policies with set stealing, MSHR
-merging, atomics and maintenance operations have their rules written here
-and are marked as not yet built.
+This release builds four policies with set stealing. MSHR merging, atomics
+and maintenance operations have their rules written here and are marked as
+not yet built.
 
 Parameters
 ----------
@@ -77,8 +77,8 @@ Parameters
      - 4
      - ``NUM_WSLOTS``
    * - Built policies
-     - 1
-     - 1
+     - 4
+     - 4
      - 2
      - ``NUM_POLICIES``
    * - Sampler sets
@@ -264,7 +264,8 @@ Set policy
 ~~~~~~~~~~
 
 The policy of a set is its owner if it is a leader set and the dominant
-policy otherwise. With one policy built, every set's policy is 0.
+policy otherwise. Both can change under stealing, as described in "Leader
+sets and stealing".
 
 Outcomes
 ~~~~~~~~
@@ -606,7 +607,8 @@ overflow flag covers the loss.
 Configuration drain and epoch
 -----------------------------
 
-Policy, partition and ``force_lru`` registers are shadowed. A write to any of
+Policy, partition, ``force_lru``, leader-count, leader-minimum and
+steal-threshold registers are shadowed. A write to any of
 them raises the drain request. The tag pipeline then issues nothing, the
 engine applies every pending training update, and when the pipeline is empty
 and the engine idle the drain reports idle. In that cycle the register file
@@ -634,43 +636,91 @@ the same counts give 0, 4, 2 and 6 mod 8. The reset sample offsets are odd,
 so no sampled set of the reset configuration is a leader set.
 
 A follower set is stored in the ownership map with its leader bit clear and
-owner 0. After the walk the dominant policy is the one with the most leader
-sets, and a tie keeps the current one, which is 0 after reset.
+owner 0. The dominant policy is the one with the most leader sets. A tie
+with the current dominant policy keeps it, and a tie among the others goes to
+the lowest-numbered one. The dominant policy is 0 at reset before the walk.
 
-Set stealing (not yet built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Commit numbers
+~~~~~~~~~~~~~~
+
+Steals and dominant changes are timed in commit numbers. Every commit of
+every operation gets the next number, ``OP_FILL_INVAL`` and replays
+included, and when both banks commit in one cycle bank 0 takes the lower
+number. "Commit n + K" below means the K-th commit after commit n, with
+K = ``TRAIN_DELAY_K`` = 16.
+
+Scores
+~~~~~~
 
 Six signed 64-bit scores D\ :sub:`pq` are kept, one for each pair p < q. A
-read or atomic that commits with outcome ``MISS``, ``BYPASS`` or ``NOALLOC`` in
-a leader set of policy p changes, for every other policy q, D\ :sub:`pq` by
-+N\ :sub:`q` (when p < q) or D\ :sub:`qp` by -N\ :sub:`q` (when q < p), where
-N\ :sub:`q` is q's live leader count at that commit. With constant counts
-D\ :sub:`pq` = M\ :sub:`p` N\ :sub:`q` - M\ :sub:`q` N\ :sub:`p`, so its sign
-compares the two per-set miss rates without a divider. Writes, hits and
-``OP_FILL_INVAL`` do not change the scores. Scores saturate at the 64-bit
-limits.
+read or atomic (a replay included) that commits with outcome ``MISS``,
+``BYPASS`` or ``NOALLOC`` in a leader set changes the scores. Let p be the
+set's policy in its commit record, which is the owner it looked up. For
+every other policy q it changes D\ :sub:`pq` by +N\ :sub:`q` (when p < q) or
+D\ :sub:`qp` by -N\ :sub:`q` (when q < p), where N\ :sub:`q` is q's live leader
+count at that commit. With constant counts D\ :sub:`pq` = M\ :sub:`p`
+N\ :sub:`q` - M\ :sub:`q` N\ :sub:`p`, so its sign compares the two per-set
+miss rates without a divider. Writes, hits and ``OP_FILL_INVAL`` do not
+change the scores. Scores saturate at the 64-bit limits.
 
-When a commit brings D\ :sub:`pq` to at least +T the loser is p and the winner
-q; at -T or below the loser is q and the winner p. T is the steal threshold
-register. The score is cleared in either case. A steal from loser to winner
-is scheduled only if none is pending and the loser holds more than the
-minimum. If several pairs cross at one commit, the first pair in the order
-(0,1), (0,2), (0,3), (1,2), (1,3), (2,3) is taken and the others are only
-cleared.
+For example, with counts 40, 32, 32 and 24, a read miss in a leader set of
+policy 1 adds -32 to D\ :sub:`01`, +32 to D\ :sub:`12` and +24 to D\ :sub:`13`.
 
-A pending steal scheduled by commit n executes at the first later commit,
-from commit n + K on, of any operation other than ``OP_FILL_INVAL`` in a
-leader set of the loser. If the loser still holds more than the minimum at
-that commit, the set becomes a leader of the winner and the counts change by
-one each. Otherwise the steal is dropped. The set's policy changes for the
-commits after that one. This follows section VI.B of the reference document:
-writes and bypassed accesses execute steals and the dominant policy update,
-but only demand misses score. A change of dominant policy caused by commit n
-takes effect from commit n + K.
+Threshold and scheduling
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-A re-seed (new counts with the re-seed bit) repeats the walk while demand
-issue is held, and a re-seed or a write of the minimum clears the pending
-steal and all six scores.
+T is the ``STEAL_THRESHOLD`` register, an unsigned 32-bit value. T = 0 turns
+stealing off: scores still change, but none is ever compared. Otherwise
+the three scores that a commit changed are compared after the change. When
+D\ :sub:`pq` is at least +T the loser is p and the winner q, and at -T or
+below the loser is q and the winner p. Every score that crosses is cleared.
+Of the crossing scores, only the first in the order (0,1), (0,2), (0,3),
+(1,2), (1,3), (2,3) can schedule a steal. It does so if no steal is pending
+and its loser holds more than the minimum. Otherwise nothing is scheduled,
+and the crossing scores are still cleared.
+
+Steals
+~~~~~~
+
+A steal scheduled by commit n is pending until the first commit m >= n + K
+of any operation other than ``OP_FILL_INVAL`` in a leader set of the loser.
+At that commit the steal executes: if the loser still holds more than the
+minimum, the set becomes a leader of the winner and the counts change by one
+each. Otherwise the steal is dropped. Either way no steal is pending after
+commit m. The set's policy changes for the commits after m, and commit m
+itself ran and is scored under the loser.
+
+Within one commit the pending steal is executed first and the scores are
+changed second, with the counts that result. A commit that executes a steal
+can therefore also schedule the next one, and a commit that schedules a
+steal never executes it.
+
+This follows section VI.B of the reference document: writes and bypassed
+accesses execute steals and the dominant policy update, but only demand
+misses score.
+
+Dominant policy
+~~~~~~~~~~~~~~~
+
+An executed steal recomputes the dominant policy from the new counts, with
+the tie rule above. The change caused by commit m takes effect from commit
+m + K: commits m + 1 to m + K - 1 still use the old dominant policy for
+their follower sets. Steals execute at least K commits apart, so at most one
+change is waiting at a time.
+
+Re-seed and minimum writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A re-seed (``CTRL.RESEED``) takes effect through a configuration drain. In
+the cycle after the drain's copy the leader walk starts again with the live
+``LEADERS[p]`` and ``LEADERS_MIN`` values, while ``STATUS.INIT_DONE`` is low
+and nothing issues. The walk clears the pending steal and all six scores,
+and its new dominant policy (by the tie rule, from the dominant policy
+including any change still waiting) applies from the first commit after it.
+A write of ``LEADERS_MIN`` also clears the pending steal and all six scores,
+at its drain's copy, without a walk. Writes of ``LEADERS[p]`` change nothing
+until the next re-seed. A steal therefore never finds the minimum raised
+under it, but the check at execution is kept for robustness.
 
 A leader set stolen while a fill or writeback to it is in flight keeps that
 data movement unchanged: the fill completes into its way and the writeback

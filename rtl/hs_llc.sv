@@ -186,7 +186,9 @@ module hs_llc
   logic [NUM_TAG_BANKS-1:0]          owner_rd_valid;
   hs_set_t [NUM_TAG_BANKS-1:0]       owner_rd_set;
   hs_owner_t [NUM_TAG_BANKS-1:0]     owner;
-  hs_policy_t                        dominant;
+  hs_policy_t [DOMINANT_AHEAD-1:0]   dominant;
+  logic                              reseed;
+  logic                              score_clear;
 
   // Commit record and errors. The testbench's commit monitor binds to
   // commit_valid and commit_rec.
@@ -449,6 +451,8 @@ module hs_llc
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .cfg_i               (cfg),
+    .reseed_i            (reseed),
+    .score_clear_i       (score_clear),
     .init_done_o         (owner_init_done),
     .rd_valid_i          (owner_rd_valid),
     .rd_set_i            (owner_rd_set),
@@ -474,6 +478,8 @@ module hs_llc
     .cfg_o               (cfg),
     .cfg_drain_req_o     (cfg_drain_req),
     .cfg_drain_idle_i    (cfg_drain_idle),
+    .reseed_o            (reseed),
+    .score_clear_o       (score_clear),
     .init_done_i         (init_done),
     .commit_valid_i      (commit_valid),
     .commit_i            (commit_rec),

@@ -28,7 +28,7 @@ package hs_pkg;
   localparam int unsigned NUM_OWT         = 64;
   localparam int unsigned NUM_RDB_ROWS    = 128;
   localparam int unsigned NUM_WSLOTS      = 32;
-  localparam int unsigned NUM_POLICIES    = 1;
+  localparam int unsigned NUM_POLICIES    = 4;
   localparam int unsigned SAMPLER_SETS    = 32;
   localparam int unsigned HIST_DEPTH      = 16;
 `else
@@ -40,7 +40,7 @@ package hs_pkg;
   localparam int unsigned NUM_OWT         = 64;
   localparam int unsigned NUM_RDB_ROWS    = 128;
   localparam int unsigned NUM_WSLOTS      = 32;
-  localparam int unsigned NUM_POLICIES    = 1;
+  localparam int unsigned NUM_POLICIES    = 4;
   localparam int unsigned SAMPLER_SETS    = 32;
   localparam int unsigned HIST_DEPTH      = 16;
 `endif
@@ -133,6 +133,12 @@ package hs_pkg;
   localparam int unsigned LEADERS_MIN     = 8;
 `endif
   localparam int unsigned LEADER_CNT_W    = SET_W + 1;
+
+  // Set stealing: pair scores, steal threshold register, and the number of
+  // commits ahead for which the dominant policy is given to the tag pipeline
+  localparam int unsigned SCORE_W         = 64;
+  localparam int unsigned STEAL_THR_W     = 32;
+  localparam int unsigned DOMINANT_AHEAD  = 2;
 
   // Tag pipeline: issue, lookup, check, decide, commit
   localparam int unsigned PIPE_STAGES     = 5;
@@ -242,6 +248,7 @@ package hs_pkg;
     hs_policy_cfg_t [NUM_POLICIES-1:0] policy;
     logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_reset;
     logic [LEADER_CNT_W-1:0]   leader_min;
+    logic [STEAL_THR_W-1:0]    steal_threshold;  // 0 turns stealing off
     hs_epoch_t                 epoch;
   } hs_cfg_t;
 

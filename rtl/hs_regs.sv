@@ -1,41 +1,45 @@
 // APB register file, event counters, error log and interrupt
 //
-// Policy, partition and force-LRU writes land in shadow registers and raise a
-// configuration drain; once the tag pipeline and prediction engine report idle,
-// the shadow copies move to the live configuration and the epoch increments in
-// the same cycle. Read data and PSLVERR are registered in the APB setup phase,
-// so PREADY stays high and no port-to-port path runs through the read mux.
+// Policy, partition, leader, threshold and force-LRU writes land in shadow
+// registers and raise a configuration drain; once the tag pipeline and
+// prediction engine report idle, the shadow copies move to the live
+// configuration and the epoch increments in the same cycle. A re-seed rides on
+// the same drain and starts the leader walk in the cycle after the copy. Read
+// data and PSLVERR are registered in the APB setup phase, so PREADY stays high
+// and no port-to-port path runs through the read mux.
 
 module hs_regs
   import hs_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB4
-  input  logic                    psel_i,
-  input  logic                    penable_i,
-  input  logic                    pwrite_i,
-  input  logic [  APB_ADDR_W-1:0] paddr_i,
-  input  logic [  APB_DATA_W-1:0] pwdata_i,
-  input  logic [APB_DATA_W/8-1:0] pstrb_i,
-  input  logic [             2:0] pprot_i,
-  output logic                    pready_o,
-  output logic [  APB_DATA_W-1:0] prdata_o,
-  output logic                    pslverr_o,
+    // APB4
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [  APB_ADDR_W-1:0] paddr_i,
+    input  logic [  APB_DATA_W-1:0] pwdata_i,
+    input  logic [APB_DATA_W/8-1:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic                    pready_o,
+    output logic [  APB_DATA_W-1:0] prdata_o,
+    output logic                    pslverr_o,
 
-  output hs_cfg_t cfg_o,
-  output logic    cfg_drain_req_o,
-  input  logic    cfg_drain_idle_i,
-  input  logic    init_done_i,
+    output hs_cfg_t cfg_o,
+    output logic    cfg_drain_req_o,
+    input  logic    cfg_drain_idle_i,
+    output logic    reseed_o,
+    output logic    score_clear_o,
+    input  logic    init_done_i,
 
-  input logic       [NUM_TAG_BANKS-1:0] commit_valid_i,
-  input hs_commit_t [NUM_TAG_BANKS-1:0] commit_i,
+    input logic       [NUM_TAG_BANKS-1:0] commit_valid_i,
+    input hs_commit_t [NUM_TAG_BANKS-1:0] commit_i,
 
-  input logic        [ERR_SOURCES-1:0] err_valid_i,
-  input hs_err_evt_t [ERR_SOURCES-1:0] err_i,
+    input logic        [ERR_SOURCES-1:0] err_valid_i,
+    input hs_err_evt_t [ERR_SOURCES-1:0] err_i,
 
-  output logic irq_o
+    output logic irq_o
 );
 
   `include "hs_assert.svh"
@@ -54,6 +58,7 @@ module hs_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_LEADERS_3 = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STEAL_THRESHOLD = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CLEAR = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_COUNT = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_STATUS = 12'h044;
@@ -91,6 +96,16 @@ module hs_regs
   // Leader counts, clamped to what the build's sets can hold
   localparam int unsigned LEADERS_BUILD = (LEADERS_RESET > NUM_SETS) ? NUM_SETS : LEADERS_RESET;
   localparam int unsigned LEADERS_MIN_BUILD = (LEADERS_MIN > NUM_SETS) ? NUM_SETS : LEADERS_MIN;
+
+  // Control bits
+  localparam int unsigned CTRL_FORCE_LRU = 0;
+  localparam int unsigned CTRL_RESEED = 1;
+
+  typedef logic [LEADER_CNT_W-1:0] count_t;
+
+  function automatic count_t clamp_count(logic [31:0] value);
+    return (value > 32'(NUM_SETS)) ? count_t'(NUM_SETS) : count_t'(value);
+  endfunction
 
   // Event counters
   localparam int unsigned CNT_CYCLES = 0;
@@ -316,7 +331,7 @@ module hs_regs
     unique case (paddr_i)
       ADDR_ID, ADDR_VERSION, ADDR_BUILD, ADDR_CTRL, ADDR_STATUS, ADDR_EPOCH,
       ADDR_LEADERS_MIN, ADDR_LEADERS_0, ADDR_LEADERS_1, ADDR_LEADERS_2,
-      ADDR_LEADERS_3, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_CNT_CLEAR,
+      ADDR_LEADERS_3, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_STEAL_THRESHOLD, ADDR_CNT_CLEAR,
       ADDR_ERR_COUNT, ADDR_ERR_STATUS, ADDR_ERR_INFO, ADDR_ERR_ADDR_LO,
       ADDR_ERR_ADDR_HI:
       mapped = 1'b1;
@@ -332,6 +347,21 @@ module hs_regs
   hs_policy_cfg_t [ NUM_POLICIES-1:0]                   policy_shadow_q;
   hs_policy_cfg_t [ NUM_POLICIES-1:0]                   policy_shadow_d;
   logic                                                 force_lru_q;
+  count_t         [ NUM_POLICIES-1:0]                   leaders_shadow_q;
+  count_t         [ NUM_POLICIES-1:0]                   leaders_shadow_d;
+  count_t         [ NUM_POLICIES-1:0]                   leaders_q;
+  count_t                                               leader_min_shadow_q;
+  count_t                                               leader_min_shadow_d;
+  count_t                                               leader_min_q;
+  logic           [  STEAL_THR_W-1:0]                   threshold_shadow_q;
+  logic           [  STEAL_THR_W-1:0]                   threshold_shadow_d;
+  logic           [  STEAL_THR_W-1:0]                   threshold_q;
+  logic                                                 reseed_req_q;
+  logic                                                 reseed_req_d;
+  logic                                                 min_written_q;
+  logic                                                 min_written_d;
+  logic                                                 reseed_q;
+  logic                                                 score_clear_q;
   hs_way_mask_t   [    NUM_PARTS-1:0]                   part_mask_q;
   hs_policy_cfg_t [ NUM_POLICIES-1:0]                   policy_q;
   hs_epoch_t                                            epoch_q;
@@ -359,8 +389,19 @@ module hs_regs
 
   // Read mux
   logic           [             31:0]                   read_value;
-  logic           [             31:0]                   err_info;
-  logic           [       ADDR_W-1:0]                   err_addr;
+
+  function automatic logic [31:0] leaders_read(int unsigned policy);
+    logic [31:0] value;
+    value = '0;
+    for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
+      if (p == policy) begin
+        value = 32'(leaders_shadow_q[p]);
+      end
+    end
+    return value;
+  endfunction
+  logic [      31:0] err_info;
+  logic [ADDR_W-1:0] err_addr;
 
   always_comb begin
     err_info        = '0;
@@ -384,25 +425,26 @@ module hs_regs
       end
     end else begin
       case (paddr_i)
-        ADDR_ID:          read_value = ID_VALUE;
-        ADDR_VERSION:     read_value = VERSION_VALUE;
-        ADDR_BUILD:       read_value = BUILD_VALUE;
-        ADDR_CTRL:        read_value = {31'b0, force_lru_shadow_q};
-        ADDR_STATUS:      read_value = {30'b0, drain_q, init_done_i};
-        ADDR_EPOCH:       read_value = epoch_q;
-        ADDR_LEADERS_MIN: read_value = 32'(LEADERS_MIN_BUILD);
-        ADDR_LEADERS_0:   read_value = (NUM_POLICIES > 0) ? 32'(LEADERS_BUILD) : '0;
-        ADDR_LEADERS_1:   read_value = (NUM_POLICIES > 1) ? 32'(LEADERS_BUILD) : '0;
-        ADDR_LEADERS_2:   read_value = (NUM_POLICIES > 2) ? 32'(LEADERS_BUILD) : '0;
-        ADDR_LEADERS_3:   read_value = (NUM_POLICIES > 3) ? 32'(LEADERS_BUILD) : '0;
-        ADDR_IRQ_STATUS:  read_value = 32'(irq_status_q);
-        ADDR_IRQ_ENABLE:  read_value = 32'(irq_enable_q);
-        ADDR_ERR_COUNT:   read_value = err_count_q;
-        ADDR_ERR_STATUS:  read_value = {30'b0, err_overflow_q, err_valid_q};
-        ADDR_ERR_INFO:    read_value = err_info;
-        ADDR_ERR_ADDR_LO: read_value = err_addr[31:0];
-        ADDR_ERR_ADDR_HI: read_value = 32'(err_addr[ADDR_W-1:32]);
-        default:          read_value = '0;
+        ADDR_ID:              read_value = ID_VALUE;
+        ADDR_VERSION:         read_value = VERSION_VALUE;
+        ADDR_BUILD:           read_value = BUILD_VALUE;
+        ADDR_CTRL:            read_value = {31'b0, force_lru_shadow_q};  // RESEED reads 0
+        ADDR_STATUS:          read_value = {30'b0, drain_q, init_done_i};
+        ADDR_EPOCH:           read_value = epoch_q;
+        ADDR_LEADERS_MIN:     read_value = 32'(leader_min_shadow_q);
+        ADDR_LEADERS_0:       read_value = leaders_read(0);
+        ADDR_LEADERS_1:       read_value = leaders_read(1);
+        ADDR_LEADERS_2:       read_value = leaders_read(2);
+        ADDR_LEADERS_3:       read_value = leaders_read(3);
+        ADDR_STEAL_THRESHOLD: read_value = 32'(threshold_shadow_q);
+        ADDR_IRQ_STATUS:      read_value = 32'(irq_status_q);
+        ADDR_IRQ_ENABLE:      read_value = 32'(irq_enable_q);
+        ADDR_ERR_COUNT:       read_value = err_count_q;
+        ADDR_ERR_STATUS:      read_value = {30'b0, err_overflow_q, err_valid_q};
+        ADDR_ERR_INFO:        read_value = err_info;
+        ADDR_ERR_ADDR_LO:     read_value = err_addr[31:0];
+        ADDR_ERR_ADDR_HI:     read_value = 32'(err_addr[ADDR_W-1:32]);
+        default:              read_value = '0;
       endcase
     end
   end
@@ -416,14 +458,37 @@ module hs_regs
   assign cnt_clear  = write && (paddr_i == ADDR_CNT_CLEAR) && clear_bits[0];
 
   always_comb begin
-    force_lru_shadow_d = force_lru_shadow_q;
-    part_mask_shadow_d = part_mask_shadow_q;
-    policy_shadow_d    = policy_shadow_q;
-    shadow_write       = 1'b0;
+    force_lru_shadow_d  = force_lru_shadow_q;
+    part_mask_shadow_d  = part_mask_shadow_q;
+    policy_shadow_d     = policy_shadow_q;
+    leaders_shadow_d    = leaders_shadow_q;
+    leader_min_shadow_d = leader_min_shadow_q;
+    threshold_shadow_d  = threshold_shadow_q;
+    reseed_req_d        = reseed_req_q && !copy;
+    min_written_d       = min_written_q && !copy;
+    shadow_write        = 1'b0;
     if (write && mapped) begin
       if (paddr_i == ADDR_CTRL) begin
-        force_lru_shadow_d = merged[0];
+        force_lru_shadow_d = merged[CTRL_FORCE_LRU];
         shadow_write       = 1'b1;
+        if (merged[CTRL_RESEED]) begin
+          reseed_req_d = 1'b1;
+        end
+      end else if (paddr_i == ADDR_LEADERS_MIN) begin
+        leader_min_shadow_d = clamp_count(merged);
+        min_written_d       = 1'b1;
+        shadow_write        = 1'b1;
+      end else if (paddr_i == ADDR_STEAL_THRESHOLD) begin
+        threshold_shadow_d = merged;
+        shadow_write       = 1'b1;
+      end else if (paddr_i inside {ADDR_LEADERS_0, ADDR_LEADERS_1, ADDR_LEADERS_2, ADDR_LEADERS_3})
+      begin
+        for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
+          if (paddr_i[3:2] == 2'(p)) begin
+            leaders_shadow_d[p] = clamp_count(merged);
+            shadow_write        = 1'b1;
+          end
+        end
       end else if (in_part) begin
         part_mask_shadow_d[part_index] = merged[NUM_WAYS-1:0];
         shadow_write                   = 1'b1;
@@ -439,6 +504,39 @@ module hs_regs
   // and keeps the request up for the next drain.
   assign copy    = drain_q && cfg_drain_idle_i;
   assign drain_d = shadow_write || (drain_q && !copy);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaders_shadow_q    <= {NUM_POLICIES{count_t'(LEADERS_BUILD)}};
+      leaders_q           <= {NUM_POLICIES{count_t'(LEADERS_BUILD)}};
+      leader_min_shadow_q <= count_t'(LEADERS_MIN_BUILD);
+      leader_min_q        <= count_t'(LEADERS_MIN_BUILD);
+      threshold_shadow_q  <= '0;
+      threshold_q         <= '0;
+      reseed_req_q        <= 1'b0;
+      min_written_q       <= 1'b0;
+      reseed_q            <= 1'b0;
+      score_clear_q       <= 1'b0;
+    end else begin
+      leaders_shadow_q    <= leaders_shadow_d;
+      leader_min_shadow_q <= leader_min_shadow_d;
+      threshold_shadow_q  <= threshold_shadow_d;
+      reseed_req_q        <= reseed_req_d;
+      min_written_q       <= min_written_d;
+      reseed_q            <= copy && reseed_req_q;
+      score_clear_q       <= copy && min_written_q;
+      if (copy) begin
+        leaders_q    <= leaders_shadow_q;
+        leader_min_q <= leader_min_shadow_q;
+        threshold_q  <= threshold_shadow_q;
+      end
+    end
+  end
+
+  // Re-seed and minimum writes act in the cycle after the copy, when the
+  // tag pipeline has issued nothing since it drained
+  assign reseed_o      = reseed_q;
+  assign score_clear_o = score_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -469,14 +567,13 @@ module hs_regs
   end
 
   always_comb begin
-    cfg_o.force_lru  = force_lru_q;
-    cfg_o.part_mask  = part_mask_q;
-    cfg_o.policy     = policy_q;
-    cfg_o.leader_min = LEADER_CNT_W'(LEADERS_MIN_BUILD);
-    cfg_o.epoch      = epoch_q;
-    for (int p = 0; p < NUM_POLICIES; p++) begin
-      cfg_o.leader_reset[p] = LEADER_CNT_W'(LEADERS_BUILD);
-    end
+    cfg_o.force_lru       = force_lru_q;
+    cfg_o.part_mask       = part_mask_q;
+    cfg_o.policy          = policy_q;
+    cfg_o.leader_min      = leader_min_q;
+    cfg_o.leader_reset    = leaders_q;
+    cfg_o.steal_threshold = threshold_q;
+    cfg_o.epoch           = epoch_q;
   end
 
   assign cfg_drain_req_o = drain_q;
@@ -601,6 +698,8 @@ module hs_regs
   `HS_ASSERT(live_changes_at_copy, !$past(copy) |-> $stable(cfg_o))
   `HS_ASSERT(epoch_steps_at_copy, $past(copy) |-> epoch_q == $past(epoch_q) + 1'b1)
   `HS_ASSERT(drain_holds_until_copy, drain_q && !copy |=> drain_q)
+  `HS_ASSERT(reseed_needs_drain, reseed_req_q |-> drain_q)
+  `HS_ASSERT(reseed_after_copy, reseed_o |-> $past(copy))
 
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
     `HS_ASSERT(err_kind_valid,

@@ -96,7 +96,8 @@ module hs_tag_bank
     output logic       owner_rd_valid_o,
     output hs_set_t    owner_rd_set_o,
     input  hs_owner_t  owner_i,
-    input  hs_policy_t dominant_i,
+    input  hs_policy_t dominant_i,        // for the operation in decide
+    output logic       decide_valid_o,
 
     output logic        err_valid_o,
     output hs_err_evt_t err_o,
@@ -375,7 +376,7 @@ module hs_tag_bank
     check.bits.insert   = !check.hit;
     check.bits.burst    = check.hit && (state_rdata[check.hit_way].pos == '0);
     check.bits.lastmiss = check.hit && state_rdata[check.hit_way].lastmiss;
-    check.policy        = owner_i.leader ? owner_i.owner : dominant_i;
+    check.policy        = owner_i.owner;
     for (int m = 0; m < NUM_MSHRS; m++) begin
       check.mshr_in_set[m] = mshr_valid_i[m] &&
           (line_set(mshr_line_i[m]) == line_set(op_c_q.req.line));
@@ -393,13 +394,25 @@ module hs_tag_bank
     end
   end
 
-  // Decide
+  // Decide. A follower set takes the dominant policy in effect for this
+  // operation's commit, which is only known once it is in decide.
   hs_tag_commit_t commit_d;
+  hs_tag_check_t  check_decide;
+  logic           leader_d_q;
+
+  always_comb begin
+    check_decide = check_d_q;
+    if (!leader_d_q) begin
+      check_decide.policy = dominant_i;
+    end
+  end
+
+  assign decide_valid_o = valid_d_q;
 
   hs_tag_decide u_decide (
       .cfg_i           (cfg_i),
       .op_i            (op_d_q),
-      .check_i         (check_d_q),
+      .check_i         (check_decide),
       .words_i         (words_d_q),
       .mshr_holds_way_i(mshr_holds_way_i),
       .mshr_way_i      (mshr_way_i),
@@ -418,6 +431,7 @@ module hs_tag_bank
       op_c_q        <= '0;
       op_d_q        <= '0;
       check_d_q     <= '0;
+      leader_d_q    <= 1'b0;
       may_write_d_q <= 1'b0;
       words_d_q     <= '0;
       commit_m_q    <= '0;
@@ -437,6 +451,7 @@ module hs_tag_bank
       if (valid_c_q) begin
         op_d_q    <= op_c_q;
         check_d_q <= check;
+        leader_d_q <= owner_i.leader;
         may_write_d_q <= may_write;
         words_d_q <= tag_words;
       end

@@ -80,11 +80,11 @@ module hs_tag_pipe
     output hs_train_req_t                       train_o,
 
     // Set ownership, read at lookup and returned in check
-    output logic       [NUM_TAG_BANKS-1:0] owner_rd_valid_o,
-    output hs_set_t    [NUM_TAG_BANKS-1:0] owner_rd_set_o,
-    input  hs_owner_t  [NUM_TAG_BANKS-1:0] owner_i,
-    input  hs_policy_t                     dominant_i,
-    input  logic                           owner_init_done_i,
+    output logic       [ NUM_TAG_BANKS-1:0] owner_rd_valid_o,
+    output hs_set_t    [ NUM_TAG_BANKS-1:0] owner_rd_set_o,
+    input  hs_owner_t  [ NUM_TAG_BANKS-1:0] owner_i,
+    input  hs_policy_t [DOMINANT_AHEAD-1:0] dominant_i,
+    input  logic                            owner_init_done_i,
 
     // Error events and the commit record
     output logic                            err_valid_o,
@@ -146,6 +146,17 @@ module hs_tag_pipe
   hs_train_req_t [NUM_TAG_BANKS-1:0] train;
   logic          [NUM_TAG_BANKS-1:0] err_valid;
   hs_err_evt_t   [NUM_TAG_BANKS-1:0] err;
+
+  // Dominant policy by commit order: bank 1's operation in decide commits
+  // second when bank 0 also has one there
+  logic          [NUM_TAG_BANKS-1:0] decide_valid;
+  hs_policy_t    [NUM_TAG_BANKS-1:0] bank_dominant;
+
+  assign bank_dominant[0] = dominant_i[0];
+  assign bank_dominant[1] = decide_valid[0] ? dominant_i[1] : dominant_i[0];
+
+  logic unused_decide_valid;
+  assign unused_decide_valid = decide_valid[1];
 
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
     logic [hs_tag_pkg::BANK_DQ-1:0] dq_pop;
@@ -222,7 +233,8 @@ module hs_tag_pipe
         .owner_rd_valid_o  (owner_rd_valid_o[b]),
         .owner_rd_set_o    (owner_rd_set_o[b]),
         .owner_i           (owner_i[b]),
-        .dominant_i        (dominant_i),
+        .dominant_i        (bank_dominant[b]),
+        .decide_valid_o    (decide_valid[b]),
         .err_valid_o       (err_valid[b]),
         .err_o             (err[b]),
         .commit_valid_o    (commit_valid_o[b]),

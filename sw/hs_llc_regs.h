@@ -24,12 +24,14 @@
 #define HS_LLC_BUILD_WAYS_MASK         0x001F0000u
 #define HS_LLC_BUILD_MSHRS_SHIFT       24
 #define HS_LLC_BUILD_MSHRS_MASK        0x7F000000u
-#define HS_LLC_BUILD_RESET             0x40100B01u
+#define HS_LLC_BUILD_RESET             0x40100B04u
 
 /* Control and status */
 #define HS_LLC_CTRL                    0x010u
 #define HS_LLC_CTRL_FORCE_LRU_SHIFT    0
 #define HS_LLC_CTRL_FORCE_LRU_MASK     0x00000001u
+#define HS_LLC_CTRL_RESEED_SHIFT       1
+#define HS_LLC_CTRL_RESEED_MASK        0x00000002u /* write 1, reads 0 */
 #define HS_LLC_CTRL_RESET              0x00000000u
 
 #define HS_LLC_STATUS                  0x014u
@@ -41,11 +43,13 @@
 #define HS_LLC_EPOCH                   0x018u
 #define HS_LLC_EPOCH_RESET             0x00000000u
 
-/* Leader sets (read-only build parameters in this release) */
+/* Leader sets and stealing; new counts take effect at the next re-seed */
 #define HS_LLC_LEADERS_MIN             0x01Cu
 #define HS_LLC_LEADERS_MIN_RESET       8u
 #define HS_LLC_LEADERS(p)              (0x020u + 4u * (unsigned)(p))
 #define HS_LLC_LEADERS_RESET           32u
+#define HS_LLC_STEAL_THRESHOLD         0x038u
+#define HS_LLC_STEAL_THRESHOLD_RESET   0x00000000u /* 0: stealing off */
 
 /* Interrupt, one status bit per error kind */
 #define HS_LLC_IRQ_STATUS              0x030u

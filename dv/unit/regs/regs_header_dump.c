@@ -33,6 +33,7 @@ int main(void) {
   value("H_CTRL", HS_LLC_CTRL);
   value("H_CTRL_RESET", HS_LLC_CTRL_RESET);
   value("H_CTRL_FORCE_LRU", HS_LLC_CTRL_FORCE_LRU_MASK);
+  value("H_CTRL_RESEED", HS_LLC_CTRL_RESEED_MASK);
   value("H_STATUS", HS_LLC_STATUS);
   value("H_STATUS_INIT_DONE", HS_LLC_STATUS_INIT_DONE_MASK);
   value("H_STATUS_DRAIN", HS_LLC_STATUS_DRAIN_MASK);
@@ -41,6 +42,8 @@ int main(void) {
   value("H_LEADERS_MIN", HS_LLC_LEADERS_MIN);
   value("H_LEADERS_MIN_RESET", HS_LLC_LEADERS_MIN_RESET);
   value("H_LEADERS_RESET", HS_LLC_LEADERS_RESET);
+  value("H_STEAL_THRESHOLD", HS_LLC_STEAL_THRESHOLD);
+  value("H_STEAL_THRESHOLD_RESET", HS_LLC_STEAL_THRESHOLD_RESET);
   for (i = 0; i < HS_LLC_MAX_POLICIES; i++) {
     snprintf(name, sizeof name, "H_LEADERS_%u", i);
     value(name, HS_LLC_LEADERS(i));

@@ -22,6 +22,10 @@ module tb;
   hs_cfg_t                         cfg;
   logic                            drain_req;
   logic                            drain_idle;
+  logic                            reseed;
+  logic                            score_clear;
+  int unsigned                     reseed_pulses;
+  int unsigned                     clear_pulses;
   logic                            idle_enable;
   logic                            init_done;
   logic        [NUM_TAG_BANKS-1:0] commit_valid;
@@ -33,27 +37,29 @@ module tb;
   int                              failures;
 
   hs_regs u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .psel_i          (psel),
-    .penable_i       (penable),
-    .pwrite_i        (pwrite),
-    .paddr_i         (paddr),
-    .pwdata_i        (pwdata),
-    .pstrb_i         (pstrb),
-    .pprot_i         (3'b000),
-    .pready_o        (pready),
-    .prdata_o        (prdata),
-    .pslverr_o       (pslverr),
-    .cfg_o           (cfg),
-    .cfg_drain_req_o (drain_req),
-    .cfg_drain_idle_i(drain_idle),
-    .init_done_i     (init_done),
-    .commit_valid_i  (commit_valid),
-    .commit_i        (commit),
-    .err_valid_i     (err_valid),
-    .err_i           (err),
-    .irq_o           (irq)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (3'b000),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .cfg_o           (cfg),
+      .cfg_drain_req_o (drain_req),
+      .cfg_drain_idle_i(drain_idle),
+      .reseed_o        (reseed),
+      .score_clear_o   (score_clear),
+      .init_done_i     (init_done),
+      .commit_valid_i  (commit_valid),
+      .commit_i        (commit),
+      .err_valid_i     (err_valid),
+      .err_i           (err),
+      .irq_o           (irq)
   );
 
   // The pipeline stand-in reports idle whenever the test allows it
@@ -62,6 +68,12 @@ module tb;
   initial begin
     clk = 1'b0;
     forever #(CLK_PERIOD / 2) clk = ~clk;
+  end
+
+  // Re-seed and score-clear requests, each one cycle long
+  always @(posedge clk) begin
+    if (rst_n && reseed === 1'b1) reseed_pulses++;
+    if (rst_n && score_clear === 1'b1) clear_pulses++;
   end
 
   // Checking
@@ -210,6 +222,7 @@ module tb;
 `endif
 `endif
     expect_reg(APB_ADDR_W'(H_CTRL), H_CTRL_RESET);
+    expect_reg(APB_ADDR_W'(H_STEAL_THRESHOLD), H_STEAL_THRESHOLD_RESET);
     expect_reg(APB_ADDR_W'(H_STATUS), init_done ? H_STATUS_INIT_DONE : 0);
     expect_reg(APB_ADDR_W'(H_EPOCH), H_EPOCH_RESET);
     expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_STATUS_RESET);
@@ -253,6 +266,15 @@ module tb;
 
     // Live copy after reset, decoded field by field
     check("live force_lru", 32'(cfg.force_lru), H_CTRL_RESET & H_CTRL_FORCE_LRU);
+    check("live steal threshold", 32'(cfg.steal_threshold), H_STEAL_THRESHOLD_RESET);
+`ifndef HS_CFG_FORMAL
+    check("live leader minimum", 32'(cfg.leader_min), H_LEADERS_MIN_RESET);
+    for (int p = 0; p < NUM_POLICIES; p++) begin
+      check("live leader count", 32'(cfg.leader_reset[p]), H_LEADERS_RESET);
+    end
+`endif
+    check("re-seed after reset", 32'(reseed), 0);
+    check("score clear after reset", 32'(score_clear), 0);
     check("live epoch", cfg.epoch, H_EPOCH_RESET);
     for (int n = 0; n < NUM_PARTS; n++) begin
       check("live partition mask", 32'(cfg.part_mask[n]),
@@ -370,7 +392,7 @@ module tb;
 
     // Unmapped and misaligned addresses
     expect_slverr(1'b0, 12'h00C);
-    expect_slverr(1'b0, 12'h038);
+    expect_slverr(1'b0, 12'h058);
     expect_slverr(1'b0, 12'h054);
     expect_slverr(1'b0, 12'h0C0);
     expect_slverr(1'b0, APB_ADDR_W'(H_CNT_LO_0 + H_CNT_COUNT * H_CNT_STRIDE));
@@ -388,6 +410,92 @@ module tb;
     expect_reg(APB_ADDR_W'(H_ID), H_ID_RESET);
     write_reg(APB_ADDR_W'(H_EPOCH), 32'h0);
     expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 5);
+  endtask
+
+  // Leader counts, minimum, steal threshold and the re-seed request
+  task automatic check_leaders();
+    int unsigned reseeds;
+    int unsigned clears;
+    logic [31:0] epoch;
+
+    reseeds = reseed_pulses;
+    clears  = clear_pulses;
+    read_reg(APB_ADDR_W'(H_EPOCH), epoch);
+
+    // Counts go live at a drain and ask for no re-seed by themselves
+    write_reg(APB_ADDR_W'(H_LEADERS_0 + 4), 32'd100);
+    write_reg(APB_ADDR_W'(H_LEADERS_0 + 8), 32'hFFFF_FFFF);
+    write_reg(APB_ADDR_W'(H_LEADERS_0 + 12), 32'h0000_0155, 4'b0001);
+    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 4), 32'd100);
+    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 8), NUM_SETS);
+    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 12), (32'h55 > NUM_SETS) ? NUM_SETS : 32'h55);
+    expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE | H_STATUS_DRAIN);
+    check("live count before the drain", 32'(cfg.leader_reset[1]), H_LEADERS_RESET);
+    wait_drain();
+    check("live count 1", 32'(cfg.leader_reset[1]), (NUM_SETS < 100) ? NUM_SETS : 100);
+    check("live count 2", 32'(cfg.leader_reset[2]), NUM_SETS);
+    check("live count 0 kept", 32'(cfg.leader_reset[0]), H_LEADERS_RESET);
+    check("re-seeds after count writes", reseed_pulses - reseeds, 0);
+    check("clears after count writes", clear_pulses - clears, 0);
+
+    // A minimum write clears the scores once, in the cycle after the copy
+    write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'd12);
+    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'd12);
+    check("live minimum before the drain", 32'(cfg.leader_min), H_LEADERS_MIN_RESET);
+    check("clear before the drain", clear_pulses - clears, 0);
+    wait_drain();
+    check("live minimum", 32'(cfg.leader_min), 32'd12);
+    check("clears after a minimum write", clear_pulses - clears, 1);
+    check("re-seeds after a minimum write", reseed_pulses - reseeds, 0);
+    write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'h0001_0000);
+    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), NUM_SETS);
+    wait_drain();
+    check("clears after a second minimum write", clear_pulses - clears, 2);
+
+    // Steal threshold, all 32 bits
+    write_reg(APB_ADDR_W'(H_STEAL_THRESHOLD), 32'hDEAD_BEEF);
+    expect_reg(APB_ADDR_W'(H_STEAL_THRESHOLD), 32'hDEAD_BEEF);
+    check("live threshold before the drain", 32'(cfg.steal_threshold), H_STEAL_THRESHOLD_RESET);
+    wait_drain();
+    check("live threshold", 32'(cfg.steal_threshold), 32'hDEAD_BEEF);
+    check("clears after a threshold write", clear_pulses - clears, 2);
+
+    // Re-seed rides on a drain; the bit reads 0
+    write_reg(APB_ADDR_W'(H_CTRL), H_CTRL_RESEED);
+    expect_reg(APB_ADDR_W'(H_CTRL), 0);
+    expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE | H_STATUS_DRAIN);
+    repeat (4) @(negedge clk);
+    check("re-seed before the drain", reseed_pulses - reseeds, 0);
+    wait_drain();
+    check("re-seeds", reseed_pulses - reseeds, 1);
+    check("clears with a re-seed alone", clear_pulses - clears, 2);
+
+    // Re-seed and minimum together, and a byte write that misses the bit
+    write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'd8);
+    write_reg(APB_ADDR_W'(H_CTRL), H_CTRL_RESEED | H_CTRL_FORCE_LRU);
+    write_reg(APB_ADDR_W'(H_CTRL), H_CTRL_RESEED, 4'b0010);
+    wait_drain();
+    check("re-seeds after the pair", reseed_pulses - reseeds, 2);
+    check("clears after the pair", clear_pulses - clears, 3);
+    check("force_lru kept by the byte write", 32'(cfg.force_lru), 1);
+    write_reg(APB_ADDR_W'(H_CTRL), 0);
+    wait_drain();
+    check("re-seeds after a plain control write", reseed_pulses - reseeds, 2);
+    expect_reg(APB_ADDR_W'(H_EPOCH), epoch + 7);
+
+    // Restore the reset values for the later checks
+    write_reg(APB_ADDR_W'(H_STEAL_THRESHOLD), H_STEAL_THRESHOLD_RESET);
+    for (int p = 1; p < NUM_POLICIES; p++) begin
+      write_reg(APB_ADDR_W'(H_LEADERS_0 + 4 * p), H_LEADERS_RESET);
+    end
+    wait_drain();
+
+    // Unbuilt policies' counts read zero and start no drain
+    for (int p = NUM_POLICIES; p < H_MAX_POLICIES; p++) begin
+      write_reg(APB_ADDR_W'(H_LEADERS_0 + 4 * p), 32'd5);
+      expect_reg(APB_ADDR_W'(H_LEADERS_0 + 4 * p), 0);
+      check("drain after an unbuilt count write", 32'(drain_req), 0);
+    end
   endtask
 
   // Event counters
@@ -571,6 +679,8 @@ module tb;
     logic [31:0] data;
     logic        slverr;
     write_reg(policy_reg(0, H_POL_T_REVIVE), 32'd3);
+    write_reg(APB_ADDR_W'(H_CTRL), H_CTRL_RESEED);
+    write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'd3);
     check("drain pending before reset", 32'(drain_req), 1);
     fork
       do_reset();
@@ -582,6 +692,8 @@ module tb;
     join
     err_valid = '0;
     check("drain after reset", 32'(drain_req), 0);
+    reseed_pulses = 0;
+    clear_pulses  = 0;
 
     // rst_n rose on this falling edge, so the setup phase is the first cycle
     psel    = 1'b1;
@@ -598,23 +710,28 @@ module tb;
     check("first read after reset", data, H_T_REVIVE_RESET);
     check("first read after reset, PSLVERR", 32'(slverr), 0);
     check_reset_values();
+    repeat (4) @(negedge clk);
+    check("no re-seed left from before the reset", reseed_pulses, 0);
+    check("no clear left from before the reset", clear_pulses, 0);
   endtask
 
   initial begin
-    failures     = 0;
-    rst_n        = 1'b0;
-    psel         = 1'b0;
-    penable      = 1'b0;
-    pwrite       = 1'b0;
-    paddr        = '0;
-    pwdata       = '0;
-    pstrb        = '0;
-    idle_enable  = 1'b0;
-    init_done    = 1'b0;
-    commit_valid = '0;
-    commit       = '0;
-    err_valid    = '0;
-    err          = '0;
+    failures      = 0;
+    rst_n         = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    idle_enable   = 1'b0;
+    init_done     = 1'b0;
+    commit_valid  = '0;
+    commit        = '0;
+    err_valid     = '0;
+    err           = '0;
+    reseed_pulses = 0;
+    clear_pulses  = 0;
 
     #(CLK_PERIOD * 3);
     @(negedge clk);
@@ -624,6 +741,7 @@ module tb;
     init_done = 1'b1;
     expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE);
     check_drain();
+    check_leaders();
     check_counters();
     check_errors();
     check_reset_mid_drain();

@@ -84,7 +84,7 @@ module tb;
   logic             [               1:0] owner_rd_valid;
   hs_set_t          [               1:0] owner_rd_set;
   hs_owner_t        [               1:0] owner;
-  hs_policy_t                            dominant;
+  hs_policy_t       [DOMINANT_AHEAD-1:0] dominant;
   logic                                  owner_init_done;
   logic                                  err_valid;
   hs_err_evt_t                           err;
