@@ -10,8 +10,6 @@ RTL_F      := rtl/hs_llc.f
 TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 TEST_LIST_PNR := dv/tests_pnr.list
-UNIT_DIRS  := $(sort $(dir $(wildcard dv/unit/*/files.f)))
-BUILDS     := full pnr formal
 
 .PHONY: all ci lint test elab mutants model gen synth synth-unit clean
 
@@ -22,11 +20,10 @@ ci: lint test elab mutants
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
 	@mkdir -p $(BUILD)/lint
-	@set -e; for b in $(BUILDS); do \
-	  case $$b in pnr) defs=-DHS_CFG_PNR;; formal) defs=-DHS_CFG_FORMAL;; *) defs=;; esac; \
-	  echo "lint: $$b build"; \
-	  verilator --lint-only -Wall -DHS_NO_ASSERT $$defs rtl/lint.vlt -f $(RTL_F) --top-module hs_llc; \
-	  slang -q $$defs -f $(RTL_F) --top hs_llc; \
+	@set -e; for f in $(RTL_F) rtl/hs_llc_pnr.f rtl/hs_llc_formal.f; do \
+	  echo "lint: $$f"; \
+	  verilator --lint-only -Wall -DHS_NO_ASSERT rtl/lint.vlt -f $$f --top-module hs_llc; \
+	  slang -q -f $$f --top hs_llc; \
 	done
 
 # Elaboration: synthesis reads the whole design
@@ -51,32 +48,49 @@ $(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
 
 # Tests: unit testbenches, then the top-level lists of the full and the
 # 256-set builds. Lines of a list are "name seed [known]"; a known-issue test
-# runs and reports but does not fail.
+# runs and reports but does not fail. Each test is its own target, so they
+# run in parallel, and each leaves one result line.
+JOBS        ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+RESULTS     := $(BUILD)/test/results
+UNIT_TESTS  := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+LIST_TESTS  := $(shell awk '!/^\#/ && NF { b = (FILENAME ~ /_pnr/) ? "pnr" : "full"; \
+                 print b "." $$1 "." $$2 }' $(TEST_LIST) $(TEST_LIST_PNR))
+ALL_RESULTS := $(addprefix $(RESULTS)/unit.,$(UNIT_TESTS)) $(addprefix $(RESULTS)/,$(LIST_TESTS))
+
 test: gen
-	@mkdir -p $(BUILD)/test
-	@pass=0; fail=0; known=0; \
-	for d in $(UNIT_DIRS); do \
-	  n=unit_$$(basename $$d); log=$(BUILD)/test/$$n.log; \
-	  if $(call unit_run,$${d}files.f,tb,1,+incdir+$(GEN),$$log) && grep -q "^TEST PASSED" $$log; then \
-	    echo "PASS $$n"; pass=$$((pass+1)); \
-	  else echo "FAIL $$n ($$log)"; fail=$$((fail+1)); fi; \
-	done; \
-	for spec in "$(TEST_LIST):full:" "$(TEST_LIST_PNR):pnr:+define+HS_CFG_PNR"; do \
-	  list=$${spec%%:*}; rest=$${spec#*:}; build=$${rest%%:*}; defs=$${rest#*:}; \
-	  [ -f "$$list" ] || continue; \
-	  while read -r name seed tag; do \
-	    case "$$name" in ''|\#*) continue;; esac; \
-	    log=$(BUILD)/test/$$build.$$name.$$seed.log; \
-	    if $(call sim_run,$(TB_F),tb,$$seed,+incdir+$(GEN) $$defs +TEST=$$name,$$log) && grep -q "^TEST PASSED" $$log; then \
-	      echo "PASS $$name seed $$seed ($$build build)"; pass=$$((pass+1)); \
-	    elif [ "$$tag" = known ]; then \
-	      echo "KNOWN-ISSUE $$name seed $$seed ($$build build, $$log)"; known=$$((known+1)); \
-	    else echo "FAIL $$name seed $$seed ($$build build, $$log)"; fail=$$((fail+1)); fi; \
-	  done < $$list; \
-	done; \
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(ALL_RESULTS)
+	@cat $(ALL_RESULTS) | sort -k1,1 -s > $(BUILD)/test/summary.txt; \
+	pass=$$(grep -c '^PASS' $(BUILD)/test/summary.txt); \
+	fail=$$(grep -c '^FAIL' $(BUILD)/test/summary.txt); \
+	known=$$(grep -c '^KNOWN-ISSUE' $(BUILD)/test/summary.txt); \
+	grep -v '^PASS' $(BUILD)/test/summary.txt; \
 	echo "known issues: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+	[ $$fail -eq 0 ] && [ $$((pass + known)) -eq $(words $(ALL_RESULTS)) ]
+
+$(RESULTS)/unit.%:
+	@log=$(BUILD)/test/unit_$*.log; \
+	if $(call unit_run,dv/unit/$*/files.f,tb,1,+incdir+$(GEN),$$log) && grep -q "^TEST PASSED" $$log; then \
+	  echo "PASS unit_$*" | tee $@; \
+	else echo "FAIL unit_$* ($$log)" | tee $@; fi
+
+# One top-level test: full.NAME.SEED or pnr.NAME.SEED
+define list_test
+	@id=$(notdir $@); build=$${id%%.*}; rest=$${id#*.}; name=$${rest%.*}; seed=$${rest##*.}; \
+	log=$(BUILD)/test/$$id.log; \
+	if $(call sim_run,$(TB_F),tb,$$seed,+incdir+$(GEN) $(2) +TEST=$$name,$$log) && grep -q "^TEST PASSED" $$log; then \
+	  echo "PASS $$name seed $$seed ($$build build)" | tee $@; \
+	elif awk -v n=$$name -v s=$$seed '$$1 == n && $$2 == s && $$3 == "known" { k = 1 } END { exit !k }' $(1); then \
+	  echo "KNOWN-ISSUE $$name seed $$seed ($$build build, $$log)" | tee $@; \
+	else echo "FAIL $$name seed $$seed ($$build build, $$log)" | tee $@; fi
+endef
+
+$(RESULTS)/full.%:
+	$(call list_test,$(TEST_LIST),)
+
+$(RESULTS)/pnr.%:
+	$(call list_test,$(TEST_LIST_PNR),+define+HS_CFG_PNR)
 
 # Synthesis of the full slice, or of one module with UNIT=name. A unit run
 # gives its ports a smaller share of the period, because they are inner nets

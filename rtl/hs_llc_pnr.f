@@ -1,0 +1,2 @@
++define+HS_CFG_PNR
+-f rtl/hs_llc.f
