@@ -439,7 +439,8 @@ Registers
 Software reaches the slice through a 4 KB APB4 window with 32-bit registers at
 word-aligned byte offsets. ``sw/hs_llc_regs.h`` holds the same offsets, field
 positions and reset values for C code. Every access completes in one access
-phase (PREADY is always high). PPROT is ignored. PSTRB is honoured on writes,
+phase (PREADY is high from the first cycle after reset and low while the
+slice is in reset). PPROT is ignored. PSTRB is honoured on writes,
 so a byte lane whose strobe is low keeps its old value. This also holds for
 the write-one-to-clear registers and for ``CNT_CLEAR``.
 

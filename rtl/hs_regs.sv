@@ -5,8 +5,9 @@
 // prediction engine report idle, the shadow copies move to the live
 // configuration and the epoch increments in the same cycle. A re-seed rides on
 // the same drain and starts the leader walk in the cycle after the copy. Read
-// data and PSLVERR are registered in the APB setup phase, so PREADY stays high
-// and no port-to-port path runs through the read mux.
+// data and PSLVERR are registered in the APB setup phase, so every access
+// completes without wait states and no port-to-port path runs through the
+// read mux.
 
 module hs_regs
   import hs_pkg::*;
@@ -684,7 +685,18 @@ module hs_regs
     end
   end
 
-  assign pready_o  = 1'b1;
+  // PREADY is held low in reset so that no transfer completes then
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign pready_o  = alive_q;
   assign prdata_o  = rdata_q;
   assign pslverr_o = slverr_q;
 
