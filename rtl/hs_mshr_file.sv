@@ -66,8 +66,7 @@ module hs_mshr_file
   localparam int unsigned FILL_CNT_W = $clog2(FILL_FIFO_DEPTH + 1);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
 
-  // Entry state. The primary request is kept whole so that later landings can
-  // add merged targets beside it.
+  // Entry state
   logic        [NUM_MSHRS-1:0] valid_q;
   logic        [NUM_MSHRS-1:0] valid_d;
   logic        [NUM_MSHRS-1:0] reserved_q;
@@ -90,6 +89,9 @@ module hs_mshr_file
   hs_way_t     [NUM_MSHRS-1:0] way_d;
   hs_wbb_idx_t [NUM_MSHRS-1:0] fwd_idx_q;
   hs_wbb_idx_t [NUM_MSHRS-1:0] fwd_idx_d;
+  // Both tag banks can allocate in one cycle while the fill and replay paths
+  // read, so the primary requests stay in flip-flops although they pass the
+  // 4,096 bits at which arrays go on macros.
   hs_req_t     [NUM_MSHRS-1:0] primary_q;
   hs_req_t     [NUM_MSHRS-1:0] primary_d;
 

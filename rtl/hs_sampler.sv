@@ -13,7 +13,6 @@ module hs_sampler
 ) (
     input logic           clk_i,
     input logic           rst_ni,
-    // The whole configuration comes in, of which this unit reads a few fields
     /* verilator lint_off UNUSEDSIGNAL */
     input hs_policy_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
