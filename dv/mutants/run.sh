@@ -43,24 +43,24 @@ make_copy() {
   cp -r Makefile tools rtl dv sw "$1"/
 }
 
-# Run one test in a copy through the Makefile's own test target
+# Run one test in a copy through the Makefile's own target for that test
 run_test() {
-  local dir=$1 test=$2 seed unit_dirs="" list=/dev/null log
+  local dir=$1 test=$2 seed target log
   if [[ $test == unit_* ]]; then
-    unit_dirs=dv/unit/${test#unit_}/
+    [ -f "$dir/dv/unit/${test#unit_}/files.f" ] || return 3
+    target=unit.${test#unit_}
     log=$dir/build/test/$test.log
-    [ -f "$dir/${unit_dirs}files.f" ] || return 3
   else
     seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests.list)
     [ -n "$seed" ] || return 3
-    list=$dir/tests.list
-    echo "$test $seed" >"$list"
-    log=$dir/build/test/$test.$seed.log
+    target=full.$test.$seed
+    log=$dir/build/test/$target.log
   fi
   echo "$log" >"$dir/log_path"
+  mkdir -p "$dir/build/test/results"
   env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
-    timeout -k 10 "$limit" make -C "$dir" --no-print-directory test \
-    UNIT_DIRS="$unit_dirs" TEST_LIST="$list" BUILD="$dir/build" >"$dir/make.log" 2>&1
+    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" \
+    gen "$dir/build/test/results/$target" >"$dir/make.log" 2>&1
 }
 
 # Verdict of a finished run: result and a short note
