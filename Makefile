@@ -11,11 +11,11 @@ TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 TEST_LIST_PNR := dv/tests_pnr.list
 
-.PHONY: all ci lint test elab mutants model gen synth synth-unit clean
+.PHONY: all ci lint test elab mutants coverage model gen synth synth-unit clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
@@ -36,6 +36,11 @@ elab:
 # RTL and run against its catching test
 mutants:
 	@dv/mutants/run.sh
+
+# Coverage: line and branch figures of rtl/ over every test, and the test
+# plan's cover points
+coverage: gen
+	@dv/coverage/run.sh $(BUILD)/coverage $(GEN)
 
 # Register offsets for the testbenches, taken from the software header
 GEN := $(BUILD)/gen

@@ -1,0 +1,2 @@
+-f dv/tb.f
+dv/coverage/hs_cover.sv

@@ -1,0 +1,99 @@
+#!/usr/bin/env bash
+# Coverage build, runs, merge and report: run.sh BUILD_DIR GEN_DIR
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+OUT=${1:?build folder}
+GEN=${2:?generated include folder}
+JOBS=${JOBS:-2}
+VERILATOR=${VERILATOR:-verilator}
+VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
+# The generated C++ is compiled at -O1: -Os took a quarter longer to build
+# and ran no faster, and -O0 made the runs five times slower.
+VFLAGS=(--binary --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
+  --coverage-line --coverage-user +incdir+"$GEN" --top-module tb -o tb
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+
+start=$(date +%s)
+rm -rf "$OUT/data" "$OUT/logs"
+mkdir -p "$OUT/data" "$OUT/logs"
+
+# Builds: the top level with the cover points bound in, then each unit
+build() {
+  local name=$1 list=$2
+  echo "build $name"
+  if ! "$VERILATOR" "${VFLAGS[@]}" -Mdir "$OUT/obj_$name" -f "$list" > "$OUT/logs/build_$name.log" 2>&1; then
+    tail -20 "$OUT/logs/build_$name.log"
+    echo "coverage: build of $name failed ($OUT/logs/build_$name.log)"
+    exit 1
+  fi
+}
+
+build top dv/coverage/cover.f
+units=()
+for list in dv/unit/*/files.f; do
+  unit=$(basename "$(dirname "$list")")
+  build "unit_$unit" "$list"
+  units+=("$unit")
+done
+built=$(date +%s)
+
+# Runs, JOBS at a time. Lines are "binary name seed tag plusargs".
+jobs_file="$OUT/logs/jobs"
+: > "$jobs_file"
+for unit in "${units[@]}"; do
+  echo "unit_$unit unit_$unit 1 - " >> "$jobs_file"
+done
+while read -r name seed tag; do
+  case "$name" in '' | \#*) continue ;; esac
+  echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
+done < dv/tests.list
+
+run_one() {
+  local binary=$1 name=$2 seed=$3 tag=$4
+  shift 4
+  local log="$OUT/logs/$name.$seed.log"
+  "$OUT/obj_$binary/tb" "$@" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$OUT/data/$name.$seed.dat" > "$log" 2>&1
+  if grep -q "^TEST PASSED" "$log" && [ -s "$OUT/data/$name.$seed.dat" ]; then
+    echo "PASS $name seed $seed"
+  elif [ "$tag" = known ]; then
+    echo "KNOWN-ISSUE $name seed $seed ($log)"
+  else
+    echo "FAIL $name seed $seed ($log)"
+  fi
+}
+export -f run_one
+export OUT
+
+xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ < "$jobs_file" | tee "$OUT/logs/runs"
+ran=$(date +%s)
+
+fail=0
+grep -q "^FAIL" "$OUT/logs/runs" && fail=1
+expected=$(wc -l < "$jobs_file")
+found=$(find "$OUT/data" -name '*.dat' -size +0 | wc -l)
+if [ "$found" -ne "$expected" ]; then
+  echo "coverage: $found of $expected runs wrote coverage data"
+  fail=1
+fi
+
+# Merge and report
+if ! "$VERILATOR_COVERAGE" --write "$OUT/merged.dat" "$OUT"/data/*.dat > "$OUT/logs/merge.log" 2>&1; then
+  cat "$OUT/logs/merge.log"
+  echo "coverage: merge failed"
+  exit 1
+fi
+rm -rf "$OUT/annotate"
+"$VERILATOR_COVERAGE" --annotate "$OUT/annotate" --annotate-min 1 "$OUT/merged.dat" > /dev/null 2>&1
+
+python3 dv/coverage/report.py --data "$OUT/merged.dat" --files rtl/hs_llc.f \
+  --exclusions dv/coverage/exclusions.txt --plan dv/coverage/cover_plan.txt \
+  --uncovered "$OUT/uncovered.txt"
+report=$?
+
+done_at=$(date +%s)
+echo "uncovered lines and branches: $OUT/uncovered.txt"
+echo "time: build $((built - start)) s, runs $((ran - built)) s, report $((done_at - ran)) s"
+[ $fail -ne 0 ] && echo "coverage: a run failed or wrote no coverage data"
+[ $fail -eq 0 ] && [ $report -eq 0 ]
