@@ -11,11 +11,11 @@ TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 TEST_LIST_PNR := dv/tests_pnr.list
 
-.PHONY: all ci lint test elab mutants coverage model gen synth synth-unit clean
+.PHONY: all ci lint test elab mutants coverage formal formal-runs formal-force model gen synth synth-unit clean
 
 all: ci
 
-ci: lint test elab mutants coverage
+ci: lint test elab mutants coverage formal
 
 # Lint: Verilator -Wall and slang on each shipped build
 lint:
@@ -41,6 +41,27 @@ mutants:
 # plan's cover points
 coverage: gen
 	@dv/coverage/run.sh $(BUILD)/coverage $(GEN)
+
+# Formal proofs on the proof build: every task must end in PASS
+FORMAL_RUNS := repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound mshr.cover \
+  evict.bmc evict.cover tag.bmc tag.cover
+
+formal:
+	@$(MAKE) --no-print-directory -j$(JOBS) formal-runs
+
+formal-runs: $(addprefix formal-,$(FORMAL_RUNS))
+	@echo "formal: $(words $(FORMAL_RUNS)) tasks passed"
+
+formal-%: formal-force
+	@mkdir -p $(BUILD)/formal
+	@job=$(basename $*); task=$(subst .,,$(suffix $*)); dir=$(BUILD)/formal/$${job}_$${task}; \
+	( cd formal && TMPDIR=/tmp timeout 900 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
+	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	if [ "$$status" = PASS ]; then echo "PASS formal $$job $$task"; \
+	else echo "FAIL formal $$job $$task: $${status:-no status} ($$dir.log)"; exit 1; fi
+
+# Pattern rules do not apply to phony targets, so each run depends on this one
+formal-force:
 
 # Register offsets for the testbenches, taken from the software header
 GEN := $(BUILD)/gen

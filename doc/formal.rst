@@ -1,0 +1,204 @@
+Formal proofs
+=============
+
+The proofs run on the proof build (``HS_CFG_FORMAL``): 4 sets, 4 ways, 4 MSHRs,
+2 policies, 2 WBB entries and 2 outstanding writes. Each property is proved on
+the smallest part of the slice that owns it. The harness instantiates that
+unit, leaves its inputs free and constrains them only by what the neighbouring
+units guarantee. The harnesses are in ``formal/`` (``hs_fv_*.sv``, one SymbiYosys
+file per harness), and ``make formal`` runs them all. A task passes only when
+SymbiYosys reports ``PASS``. A failure, an error, an unknown result or a time-out
+fails the target.
+
+Yosys reads the RTL through its slang front end, which accepts only immediate
+assertions and a clocked ``assert property`` of one expression. The harnesses
+therefore write every property as one Boolean expression over the current
+cycle, with small registers where a property looks back in time. The same
+properties are written as ordinary concurrent assertions in
+``formal/hs_props_bind.sv``, which binds them into the units so that every
+simulation checks them too (see `Properties in simulation`_).
+
+Every harness starts from reset in its first cycle and may reset again at any
+later cycle. The RTL is read with ``HS_NO_ASSERT``, because the units' own
+assertions use implications that the front end does not accept.
+
+Results
+-------
+
+A proof "by induction" holds for every reachable state. A bounded run holds for
+every input sequence of the stated number of cycles from reset, and no
+further.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 20 32
+
+   * - Property
+     - Harness
+     - Engine
+     - Result
+   * - A recency update of a set whose positions are a permutation leaves a
+       permutation, the victim is a candidate way, and the accessed line ends at
+       the reported position
+     - ``hs_fv_repl``
+     - smtbmc (Yices), induction
+     - proved for every row, configuration and request
+   * - Every recency row of both tag banks is a permutation once the bank's
+       walk is done
+     - ``hs_fv_tag``
+     - abc bmc3
+     - bounded, 15 cycles
+   * - No two MSHRs hold one line, no allocation is made for a line that an
+       MSHR holds, and the two banks never allocate one line in one cycle
+     - ``hs_fv_tag``
+     - abc bmc3
+     - bounded, 15 cycles
+   * - No two MSHRs hold one line, given the tag pipeline's allocation rule
+     - ``hs_fv_mshr``
+     - smtbmc (Yices), induction
+     - proved
+   * - Every operation that issues commits exactly 4 cycles later
+       (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
+       commits
+     - ``hs_fv_tag``
+     - abc bmc3
+     - bounded, 15 cycles
+   * - Every MSHR frees within 24 cycles of its allocation
+     - ``hs_fv_mshr``
+     - abc bmc3
+     - bounded, 26 cycles
+   * - Every WBB allocation (dirty victim or write-around) sends exactly one AW
+       from its entry, before the entry is released, and that AW leaves the
+       manager port exactly once, with the victim's line, before its B
+     - ``hs_fv_evict``
+     - abc bmc3
+     - bounded, 15 cycles
+   * - In the first cycle after the leader walk each policy holds the count
+       the walk rule gives and the map holds exactly those leader sets
+     - ``hs_fv_steal``
+     - smtbmc (Yices)
+     - bounded, 36 cycles
+   * - After the walk, with steals moving sets, the total number of leader
+       sets never changes and stays within the sets, the map agrees with the
+       live counts once a steal's map write is done, every policy keeps at
+       least the minimum when the raised counts fit, and ``init_done_o``
+       stays high
+     - ``hs_fv_steal``
+     - smtbmc (Yices)
+     - bounded, 36 cycles
+
+Each harness also has cover statements, run as their own task, which show
+that the interesting states are reached within the depth. In the tag run the
+first miss commits in cycle 9, two MSHRs are live by cycle 10, and a request
+to a line with a live MSHR is queued by cycle 10. The MSHR harness reaches
+four live MSHRs, a partial write's replay and an invalidate after a failed
+fill. The eviction harness completes the writeback of a dirty victim and of a
+write-around and holds two WBB entries of one line. The leader harness reaches
+both a fitting and a clamped walk, and its first steal in cycle 30.
+
+Assumptions
+-----------
+
+The assumptions are the guarantees of the units around the one under proof.
+Anything not listed here is a free input, including the whole configuration
+(except where noted), predictor sums, set owners, and data.
+
+``hs_fv_repl``
+   The row read from the state array is a permutation, and the set's policy is
+   one that is built.
+
+``hs_fv_tag`` (``hs_tag_pipe`` and ``hs_mshr_file`` together)
+   The ingress sends only reads and writes, each to its own bank, never marked
+   as a replay. To keep the run short, request lines use at most 8 tags per
+   set, which is still more than the 4 ways, and the configuration is held
+   constant. A data bank pops only operations that it was given. Fill beats
+   arrive only for MSHRs whose fetch was accepted, in beat order, and a beat
+   that is not taken is held. WBB and OWT state, reservations of WBB entries
+   and the fetch and fill-operation handshakes are free.
+
+``hs_fv_mshr`` (``hs_mshr_file`` alone)
+   The tag pipeline takes only offered indices and allocates or returns each
+   taken index once. It allocates only lines in its own sets, and never a
+   line that a live MSHR holds. This rule is what ``hs_fv_tag`` checks. A
+   partial-write primary always allocates a way. An invalidate replay commits
+   exactly 4 cycles after it is taken. For the bound, the memory port accepts
+   a fetch within 3 cycles, memory returns each owed fill beat within 3 cycles
+   in which the file could take it, and the data array and the tag pipeline
+   accept a fill operation or a replay within 3 cycles.
+
+``hs_fv_evict`` (``hs_evict``)
+   Banks take only offered WBB entries, allocate or return each one once, and
+   allocate lines in their own sets. The data array writes each readout beat of
+   an allocated entry once, both within 6 cycles of the allocation. Memory
+   raises AWREADY and WREADY within 3 cycles, takes W bursts in AW order,
+   and sends B only for an ID whose W burst is complete, within 3 cycles of
+   it. Fetches, forwards and pins are tied off, so no entry is ever
+   pinned in this proof.
+
+``hs_fv_steal`` (``hs_steal_ctrl``)
+   Owner reads and commits follow the tag pipeline: each bank reads only sets
+   of its own bank and only after the walk, a commit comes exactly 3 cycles
+   after its read with the same set, and a set is not read again until 2
+   cycles after its commit. The other commit fields (operation, outcome) are
+   free, as are the steal threshold and the score-clear input. The leader
+   count and minimum registers hold their values, and there is no re-seed.
+   With the build's reset values (2 leader sets per policy, minimum 1) the
+   raised counts fit, so every policy keeps its minimum.
+
+Not proved
+----------
+
+* The whole slice is not run through a proof. The ingress, data array,
+  prediction engine and register file have no formal harness.
+* The recency rows, MSHR uniqueness at the pipeline level and the commit
+  timing are bounded at 15 cycles. A 24-cycle run with the same harness had
+  not finished its fifteenth cycle after five minutes. The earliest miss
+  commits in cycle 9, and a second request to its line that issues as soon
+  as the same-set hold allows commits in cycle 14. The runs therefore cover
+  that case and a second request issued while the first is in flight, but
+  nothing later, and no MSHR replay reaches the pipeline within the depth.
+  A planted fault that drops the MSHR check at issue fails here with a
+  15-cycle trace, so the depth must not go below that.
+* The unbounded recency argument is only partly formal: the update is
+  proved for any row, and the bank writes its state array only with the
+  walk's identity rows and that update, which is seen in the RTL rather
+  than proved.
+* The MSHR bound is checked over 26 cycles, so only an MSHR allocated in
+  the first cycles after reset is followed for its whole lifetime. It holds
+  only under the environment bounds above. In the slice the tag pipeline
+  can hold a replay behind its hazards for longer.
+* No bound is proved for writebacks, because a 40-cycle run with a bound
+  had not finished its seventeenth cycle after ten minutes, and neither PDR
+  run (writebacks, MSHR bound) finished within five minutes. Forwards from
+  the WBB are not exercised.
+* The leader proofs are bounded at 36 cycles, and the first steal happens
+  in cycle 30, so only the first few steals are checked. Re-seeds and writes
+  of the leader registers after reset are not covered.
+
+Properties in simulation
+------------------------
+
+``formal/hs_props_bind.sv`` binds one property module into each of
+``hs_tag_bank`` (recency update, recency rows and commit timing),
+``hs_mshr_file``, ``hs_evict_wbb``, ``hs_evict`` and ``hs_steal_ctrl``.
+The modules use the ``HS_ASSERT`` macros, so they are checked whenever the
+testbench runs with assertions on, in every build.
+
+A few checks are phrased for a live slice rather than a free environment. The
+recency rows are checked at every state write and every state read, which
+covers every row that is used. The leader checks leave out the map, and the
+minimum is the lower of the value at the walk and the live register, because
+software may lower it later and steals then follow the new value. The MSHR
+lifetime uses the parameter ``FREE_BOUND`` (4,096 cycles
+by default), because the proof's bound of 24 cycles holds only under its
+3-cycle environment. A testbench with a 100-cycle memory should set it from
+its own latencies.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task in order and writes each run to
+``build/formal/<harness>_<task>/``. SymbiYosys puts its verdict in the
+``status`` file of that folder and a counterexample trace, if any, under
+``engine_0/``. One task is run by hand from ``formal/``, for example
+``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.

@@ -1,0 +1,85 @@
+// Proof harness for hs_repl_decide: a permutation row stays a permutation
+
+module hs_fv_repl
+  import hs_pkg::*;
+(
+    input logic                            clk_i,
+    input hs_cfg_t                         cfg_i,
+    input hs_repl_row_t                    row_i,
+    input hs_way_mask_t                    valid_i,
+    input hs_way_mask_t                    cand_i,
+    input logic                            hit_i,
+    input hs_way_t                         hit_way_i,
+    input logic                            predicted_i,
+    input hs_policy_t                      policy_i,
+    input hs_yout_t     [NUM_POLICIES-1:0] yout_i
+);
+
+  logic         bypass;
+  logic         victim_valid;
+  hs_way_t      victim_way;
+  hs_pos_t      new_pos;
+  hs_repl_row_t row;
+
+  hs_repl_decide u_dut (
+      .cfg_i         (cfg_i),
+      .row_i         (row_i),
+      .valid_i       (valid_i),
+      .cand_i        (cand_i),
+      .hit_i         (hit_i),
+      .hit_way_i     (hit_way_i),
+      .predicted_i   (predicted_i),
+      .policy_i      (policy_i),
+      .yout_i        (yout_i),
+      .bypass_o      (bypass),
+      .victim_valid_o(victim_valid),
+      .victim_way_o  (victim_way),
+      .new_pos_o     (new_pos),
+      .row_o         (row)
+  );
+
+  function automatic logic is_permutation(hs_repl_row_t state);
+    logic [NUM_WAYS-1:0] seen;
+    logic                out_of_range;
+    seen         = '0;
+    out_of_range = 1'b0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (32'(state[w].pos) >= NUM_WAYS) begin
+        out_of_range = 1'b1;
+      end else begin
+        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    return !out_of_range && (seen == '1);
+  endfunction
+
+  // The tag pipeline reads a permutation and names a policy that is built
+  always_comb begin
+    assume (is_permutation(row_i));
+    assume (32'(policy_i) < NUM_POLICIES);
+  end
+
+  logic    changed;
+  hs_way_t access_way;
+
+  assign access_way = hit_i ? hit_way_i : victim_way;
+  assign changed    = row != row_i;
+
+  row_permutation :
+  assert property (@(posedge clk_i) is_permutation(row));
+  victim_is_candidate :
+  assert property (@(posedge clk_i) !victim_valid || cand_i[victim_way]);
+  victim_only_on_miss :
+  assert property (@(posedge clk_i) !victim_valid || !hit_i);
+  new_pos_written :
+  assert property (@(posedge clk_i) !(victim_valid || (hit_i && predicted_i))
+                   || (row[access_way].pos == new_pos));
+  row_kept_otherwise :
+  assert property (@(posedge clk_i) victim_valid || (hit_i && predicted_i) || !changed);
+
+  move_reached :
+  cover property (@(posedge clk_i) hit_i && predicted_i && (new_pos != row_i[hit_way_i].pos));
+  victim_reached :
+  cover property (@(posedge clk_i) victim_valid && (new_pos == hs_pos_t'(POS_MAX)));
+
+endmodule

@@ -1,0 +1,418 @@
+// Proof properties as concurrent assertions, bound into the units for simulation
+
+// Builds without assertions leave out the whole file.
+`ifndef HS_NO_ASSERT
+
+// The property modules live together in this one file beside their binds.
+/* verilator lint_off DECLFILENAME */
+
+// Recency update of one set
+module hs_repl_decide_props
+  import hs_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input hs_repl_row_t row_i,
+    input hs_repl_row_t row_o,
+    input hs_way_mask_t cand_i,
+    input logic         hit_i,
+    input hs_way_t      hit_way_i,
+    input logic         predicted_i,
+    input logic         victim_valid_o,
+    input hs_way_t      victim_way_o,
+    input hs_pos_t      new_pos_o
+);
+
+  `include "hs_assert.svh"
+
+  function automatic logic is_permutation(hs_repl_row_t state);
+    logic [NUM_WAYS-1:0] seen;
+    logic                out_of_range;
+    seen         = '0;
+    out_of_range = 1'b0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (32'(state[w].pos) >= NUM_WAYS) begin
+        out_of_range = 1'b1;
+      end else begin
+        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    return !out_of_range && (seen == '1);
+  endfunction
+
+  logic    update;
+  hs_way_t access_way;
+
+  assign update     = victim_valid_o || (hit_i && predicted_i);
+  assign access_way = hit_i ? hit_way_i : victim_way_o;
+
+  `HS_ASSERT(row_permutation, is_permutation(row_i) |-> is_permutation(row_o))
+  `HS_ASSERT(victim_is_candidate, victim_valid_o |-> cand_i[victim_way_o])
+  `HS_ASSERT(victim_only_on_miss, victim_valid_o |-> !hit_i)
+  `HS_ASSERT(new_pos_written, update |-> (row_o[access_way].pos == new_pos_o))
+  `HS_ASSERT(row_kept_otherwise, !update |-> (row_o == row_i))
+
+endmodule
+
+// Recency rows of a tag bank and its issue-to-commit timing
+module hs_tag_bank_props
+  import hs_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         walk_q,
+    input logic         state_we,
+    input hs_repl_row_t state_wdata,
+    input logic         valid_c_q,
+    input hs_repl_row_t state_rdata,
+    input logic         issue,
+    input hs_line_t     issue_line,
+    input logic         commit_valid_o,
+    input hs_line_t     commit_line
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned DELAY = PIPE_STAGES - 1;
+
+  function automatic logic is_permutation(hs_repl_row_t state);
+    logic [NUM_WAYS-1:0] seen;
+    logic                out_of_range;
+    seen         = '0;
+    out_of_range = 1'b0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      if (32'(state[w].pos) >= NUM_WAYS) begin
+        out_of_range = 1'b1;
+      end else begin
+        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
+      end
+    end
+    return !out_of_range && (seen == '1);
+  endfunction
+
+  // Every row is written by the walk before the first lookup, so checking
+  // each write and each lookup covers every row that is ever used.
+  `HS_ASSERT(state_write_permutation, state_we |-> is_permutation(state_wdata))
+  `HS_ASSERT(state_read_permutation, (valid_c_q && !walk_q) |-> is_permutation(state_rdata))
+
+  // Issue history since reset
+  logic     [DELAY-1:0] issued_q;
+  hs_line_t [DELAY-1:0] issued_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q      <= '0;
+      issued_line_q <= '0;
+    end else begin
+      issued_q      <= {issued_q[DELAY-2:0], issue};
+      issued_line_q <= {issued_line_q[DELAY-2:0], issue_line};
+    end
+  end
+
+  `HS_ASSERT(commit_after_issue, commit_valid_o == issued_q[DELAY-1])
+  `HS_ASSERT(commit_line_issued, commit_valid_o |-> (commit_line == issued_line_q[DELAY-1]))
+
+endmodule
+
+// One MSHR per line, and a bounded MSHR lifetime
+module hs_mshr_file_props
+  import hs_pkg::*;
+#(
+    // The proof's bound holds only for its environment (see doc/formal.rst);
+    // a testbench sets this from its memory model's latency.
+    parameter int unsigned FREE_BOUND = 4096
+) (
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic           [    NUM_MSHRS-1:0] valid_q,
+    input hs_line_t       [    NUM_MSHRS-1:0] line_q,
+    input logic           [NUM_TAG_BANKS-1:0] alloc_valid_i,
+    input hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] alloc_i
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
+
+  logic line_shared;
+
+  always_comb begin
+    line_shared = 1'b0;
+    for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
+      for (int unsigned j = i + 1; j < NUM_MSHRS; j++) begin
+        line_shared |= valid_q[i] && valid_q[j] && (line_q[i] == line_q[j]);
+      end
+    end
+  end
+
+  `HS_ASSERT(mshr_line_unique, !line_shared)
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
+    logic [NUM_MSHRS-1:0] held;
+
+    always_comb begin
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        held[m] = valid_q[m] && (line_q[m] == alloc_i[b].line);
+      end
+    end
+
+    `HS_ASSERT(mshr_alloc_line_free, alloc_valid_i[b] |-> (held == '0))
+  end
+
+  `HS_ASSERT(mshr_alloc_banks_differ,
+             (alloc_valid_i == '1) |-> (alloc_i[0].line != alloc_i[NUM_TAG_BANKS-1].line))
+
+  // Age of every live MSHR
+  logic [NUM_MSHRS-1:0][AGE_W-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        if (!valid_q[m]) begin
+          age_q[m] <= '0;
+        end else if (age_q[m] != '1) begin
+          age_q[m] <= age_q[m] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
+    `HS_ASSERT(mshr_free_bound, 32'(age_q[m]) < FREE_BOUND)
+  end
+
+endmodule
+
+// One AW for every WBB allocation
+module hs_evict_wbb_props
+  import hs_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic        [NUM_WBB-1:0] valid_q,
+    input logic        [NUM_WBB-1:0] valid_d,
+    input logic        [NUM_WBB-1:0] aw_sent_q,
+    input logic                      aw_issue,
+    input hs_wbb_idx_t               aw_idx_o
+);
+
+  `include "hs_assert.svh"
+
+  `HS_ASSERT(writeback_issued_once, aw_issue |-> (valid_q[aw_idx_o] && !aw_sent_q[aw_idx_o]))
+
+  for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry
+    `HS_ASSERT(
+        writeback_issued_before_release,
+        (valid_q[e] && !valid_d[e]) |-> (aw_sent_q[e] || (aw_issue && (aw_idx_o == WBB_IDX_W'(e)))))
+  end
+
+endmodule
+
+// Each outstanding write leaves the manager port once, with its line
+module hs_evict_props
+  import hs_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      aw_issue,
+    input hs_owt_idx_t               owt_offer_idx,
+    input logic                      m_awvalid_o,
+    input logic                      m_awready_i,
+    input hs_owt_idx_t               aw_id,
+    input hs_line_t                  aw_line,
+    input logic        [NUM_OWT-1:0] owt_valid_o,
+    input hs_line_t    [NUM_OWT-1:0] owt_line_o,
+    input logic                      retire,
+    input hs_owt_idx_t               retire_idx
+);
+
+  `include "hs_assert.svh"
+
+  logic               aw_take;
+  logic [NUM_OWT-1:0] sent_q;
+
+  assign aw_take = m_awvalid_o && m_awready_i;
+
+  // AWs that left the port, per OWT entry, until its B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      if (aw_issue) begin
+        sent_q[owt_offer_idx] <= 1'b0;
+      end
+      if (aw_take) begin
+        sent_q[aw_id] <= 1'b1;
+      end
+    end
+  end
+
+  `HS_ASSERT(writeback_sent_once, aw_take |-> (owt_valid_o[aw_id] && !sent_q[aw_id]))
+  `HS_ASSERT(writeback_line, aw_take |-> (aw_line == owt_line_o[aw_id]))
+  `HS_ASSERT(writeback_sent_before_b,
+             retire |-> (sent_q[retire_idx] || (aw_take && (aw_id == retire_idx))))
+
+endmodule
+
+// Leader walk and set stealing
+module hs_steal_ctrl_props
+  import hs_pkg::*;
+(
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_reset,
+    input logic [LEADER_CNT_W-1:0]                   leader_min,
+    input logic                                      init_done_o,
+    input logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_count_q
+);
+
+  `include "hs_assert.svh"
+
+  typedef logic [LEADER_CNT_W-1:0] count_t;
+  typedef logic [LEADER_CNT_W+1:0] sum_t;
+
+  // Counts the walk must place, from the registers it reads
+  count_t [NUM_POLICIES-1:0] model_count;
+  sum_t                      model_total;
+  logic                      model_fits;
+
+  always_comb begin
+    sum_t wanted_total;
+    model_total  = '0;
+    wanted_total = '0;
+    for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
+      sum_t wanted;
+      sum_t room;
+      wanted = (leader_reset[p] < leader_min) ? sum_t'(leader_min) : sum_t'(leader_reset[p]);
+      room = sum_t'(NUM_SETS) - model_total;
+      model_count[p] = count_t'((wanted < room) ? wanted : room);
+      model_total = model_total + sum_t'(model_count[p]);
+      wanted_total = wanted_total + wanted;
+    end
+    model_fits = wanted_total <= sum_t'(NUM_SETS);
+  end
+
+  count_t [NUM_POLICIES-1:0] expect_count_q;
+  sum_t                      expect_total_q;
+  logic                      expect_fits_q;
+  count_t                    expect_min_q;
+  logic                      done_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_count_q <= '0;
+      expect_total_q <= '0;
+      expect_fits_q  <= 1'b0;
+      expect_min_q   <= '0;
+      done_before_q  <= 1'b0;
+    end else begin
+      done_before_q <= init_done_o;
+      if (!init_done_o) begin
+        expect_count_q <= model_count;
+        expect_total_q <= model_total;
+        expect_fits_q  <= model_fits;
+        expect_min_q   <= leader_min;
+      end
+    end
+  end
+
+  // A later write of the minimum may lower it, and steals then go down to
+  // the new value, so the check takes the lower of the two.
+  count_t floor_min;
+  sum_t   live_total;
+
+  assign floor_min = (leader_min < expect_min_q) ? leader_min : expect_min_q;
+
+  always_comb begin
+    live_total = '0;
+    for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
+      live_total = live_total + sum_t'(leader_count_q[p]);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_POLICIES; p++) begin : g_policy
+    `HS_ASSERT(leader_count_walk,
+               (init_done_o && !done_before_q) |-> (leader_count_q[p] == expect_count_q[p]))
+    `HS_ASSERT(leader_minimum, (init_done_o && expect_fits_q) |-> (leader_count_q[p] >= floor_min))
+  end
+
+  `HS_ASSERT(leader_total_fixed, init_done_o |-> (live_total == expect_total_q))
+
+endmodule
+
+// The replacement decision is combinational, so its properties are bound into
+// the tag bank and sampled on the bank clock.
+bind hs_tag_bank hs_repl_decide_props u_repl_decide_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .row_i         (u_decide.u_repl.row_i),
+    .row_o         (u_decide.u_repl.row_o),
+    .cand_i        (u_decide.u_repl.cand_i),
+    .hit_i         (u_decide.u_repl.hit_i),
+    .hit_way_i     (u_decide.u_repl.hit_way_i),
+    .predicted_i   (u_decide.u_repl.predicted_i),
+    .victim_valid_o(u_decide.u_repl.victim_valid_o),
+    .victim_way_o  (u_decide.u_repl.victim_way_o),
+    .new_pos_o     (u_decide.u_repl.new_pos_o)
+);
+
+bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .walk_q        (walk_q),
+    .state_we      (state_we),
+    .state_wdata   (state_wdata),
+    .valid_c_q     (valid_c_q),
+    .state_rdata   (state_rdata),
+    .issue         (issue),
+    .issue_line    (issue_req.line),
+    .commit_valid_o(commit_valid_o),
+    .commit_line   (commit_o.line)
+);
+
+bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_q      (valid_q),
+    .line_q       (line_q),
+    .alloc_valid_i(alloc_valid_i),
+    .alloc_i      (alloc_i)
+);
+
+bind hs_evict_wbb hs_evict_wbb_props u_evict_wbb_props (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_q  (valid_q),
+    .valid_d  (valid_d),
+    .aw_sent_q(aw_sent_q),
+    .aw_issue (aw_issue),
+    .aw_idx_o (aw_idx_o)
+);
+
+bind hs_evict hs_evict_props u_evict_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .aw_issue     (aw_issue),
+    .owt_offer_idx(owt_offer_idx),
+    .m_awvalid_o  (m_awvalid_o),
+    .m_awready_i  (m_awready_i),
+    .aw_id        (m_awid_o[hs_pkg::OWT_IDX_W-1:0]),
+    .aw_line      (m_awaddr_o[hs_pkg::ADDR_W-1:hs_pkg::OFFSET_W]),
+    .owt_valid_o  (owt_valid_o),
+    .owt_line_o   (owt_line_o),
+    .retire       (retire),
+    .retire_idx   (retire_idx)
+);
+
+bind hs_steal_ctrl hs_steal_ctrl_props u_steal_ctrl_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .leader_reset  (cfg_i.leader_reset),
+    .leader_min    (cfg_i.leader_min),
+    .init_done_o   (init_done_o),
+    .leader_count_q(leader_count_q)
+);
+
+`endif

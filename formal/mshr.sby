@@ -1,0 +1,34 @@
+# One MSHR per line and bounded lifetime (hs_mshr_file)
+
+[tasks]
+prove
+bound
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+bound: mode bmc
+bound: depth 26
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc yices
+bound: abc bmc3
+cover: smtbmc yices
+
+[script]
+prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_mshr_fifo.sv rtl/hs_mshr_arb.sv rtl/hs_mshr_rsv.sv rtl/hs_mshr_file.sv hs_fv_mshr.sv --top hs_fv_mshr
+bound: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_BOUND -I rtl rtl/hs_pkg.sv rtl/hs_mshr_fifo.sv rtl/hs_mshr_arb.sv rtl/hs_mshr_rsv.sv rtl/hs_mshr_file.sv hs_fv_mshr.sv --top hs_fv_mshr
+cover: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_mshr_fifo.sv rtl/hs_mshr_arb.sv rtl/hs_mshr_rsv.sv rtl/hs_mshr_file.sv hs_fv_mshr.sv --top hs_fv_mshr
+prep -top hs_fv_mshr
+
+[files]
+rtl/hs_assert.svh ../rtl/hs_assert.svh
+rtl/hs_pkg.sv ../rtl/hs_pkg.sv
+rtl/hs_mshr_fifo.sv ../rtl/hs_mshr_fifo.sv
+rtl/hs_mshr_arb.sv ../rtl/hs_mshr_arb.sv
+rtl/hs_mshr_rsv.sv ../rtl/hs_mshr_rsv.sv
+rtl/hs_mshr_file.sv ../rtl/hs_mshr_file.sv
+hs_fv_mshr.sv

@@ -1,0 +1,24 @@
+# Recency update of one set (hs_repl_decide)
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_repl_decide.sv hs_fv_repl.sv --top hs_fv_repl
+prep -top hs_fv_repl
+
+[files]
+rtl/hs_assert.svh ../rtl/hs_assert.svh
+rtl/hs_pkg.sv ../rtl/hs_pkg.sv
+rtl/hs_repl_decide.sv ../rtl/hs_repl_decide.sv
+hs_fv_repl.sv
