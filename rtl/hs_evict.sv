@@ -51,6 +51,11 @@ module hs_evict
     output logic     [NUM_OWT-1:0] owt_valid_o,
     output hs_line_t [NUM_OWT-1:0] owt_line_o,
 
+    // AW taken this cycle: its WBB entry and the OWT entry it allocates
+    output logic        owt_alloc_valid_o,
+    output hs_wbb_idx_t owt_alloc_wbb_o,
+    output hs_owt_idx_t owt_alloc_idx_o,
+
     // Reservation per tag bank, allocation or return at commit, forward pins
     output logic [NUM_TAG_BANKS-1:0] rsv_valid_o,
     output hs_wbb_idx_t [NUM_TAG_BANKS-1:0] rsv_idx_o,
@@ -201,6 +206,10 @@ module hs_evict
 
   assign aw_ready = !aw_full && owt_offer_valid;
   assign aw_issue = aw_valid && aw_ready;
+
+  assign owt_alloc_valid_o = aw_issue;
+  assign owt_alloc_wbb_o = aw_idx;
+  assign owt_alloc_idx_o = owt_offer_idx;
 
   hs_mshr_fifo #(
       .WIDTH(AW_ENTRY_W),

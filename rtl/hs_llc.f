@@ -19,6 +19,7 @@ rtl/hs_tag_issue.sv
 rtl/hs_tag_bank.sv
 rtl/hs_tag_pipe.sv
 rtl/hs_repl_decide.sv
+rtl/hs_repl_update.sv
 rtl/hs_mshr_fifo.sv
 rtl/hs_mshr_arb.sv
 rtl/hs_mshr_rsv.sv

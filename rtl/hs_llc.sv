@@ -158,6 +158,9 @@ module hs_llc
   logic [NUM_WBB-1:0]                wbb_newest;
   logic [NUM_OWT-1:0]                owt_valid;
   hs_line_t [NUM_OWT-1:0]            owt_line;
+  logic                              owt_alloc_valid;
+  hs_wbb_idx_t                       owt_alloc_wbb;
+  hs_owt_idx_t                       owt_alloc_idx;
   logic [NUM_TAG_BANKS-1:0]          wbb_rsv_valid;
   hs_wbb_idx_t [NUM_TAG_BANKS-1:0]   wbb_rsv_idx;
   logic [NUM_TAG_BANKS-1:0]          wbb_take;
@@ -281,6 +284,9 @@ module hs_llc
     .wbb_newest_i        (wbb_newest),
     .owt_valid_i         (owt_valid),
     .owt_line_i          (owt_line),
+    .owt_alloc_valid_i   (owt_alloc_valid),
+    .owt_alloc_wbb_i     (owt_alloc_wbb),
+    .owt_alloc_idx_i     (owt_alloc_idx),
     .wbb_rsv_valid_i     (wbb_rsv_valid),
     .wbb_rsv_idx_i       (wbb_rsv_idx),
     .wbb_take_o          (wbb_take),
@@ -409,6 +415,9 @@ module hs_llc
     .wbb_newest_o        (wbb_newest),
     .owt_valid_o         (owt_valid),
     .owt_line_o          (owt_line),
+    .owt_alloc_valid_o   (owt_alloc_valid),
+    .owt_alloc_wbb_o     (owt_alloc_wbb),
+    .owt_alloc_idx_o     (owt_alloc_idx),
     .rsv_valid_o         (wbb_rsv_valid),
     .rsv_idx_o           (wbb_rsv_idx),
     .take_i              (wbb_take),

@@ -4,8 +4,9 @@
 // or inserted line takes in the set's recency order (0 is the most protected,
 // POS_MAX is evicted first). The victim search needs only the state row, so two
 // priority trees over positions (dead candidates and all candidates) run beside
-// the prediction add. The set's policy thresholds then give the target position,
-// and every way compares its position with the old and new ones to shift by one.
+// the prediction add. The set's policy thresholds then give the target position.
+// The row itself is rewritten a cycle later by hs_repl_update, from the accessed
+// way, its old and new positions and its new reuse and lastmiss bits.
 
 module hs_repl_decide
   import hs_pkg::*;
@@ -23,7 +24,11 @@ module hs_repl_decide
     output logic                            victim_valid_o,
     output hs_way_t                         victim_way_o,
     output hs_pos_t                         new_pos_o,
-    output hs_repl_row_t                    row_o
+    output logic                            update_o,
+    output hs_way_t                         access_way_o,
+    output hs_pos_t                         access_pos_o,
+    output logic         [NUM_POLICIES-1:0] reuse_o,
+    output logic                            lastmiss_o
 );
 
   `include "hs_assert.svh"
@@ -213,31 +218,14 @@ module hs_repl_decide
     end
   end
 
-  assign new_pos_o = (hit_i || alloc) ? target : '0;
+  assign new_pos_o    = (hit_i || alloc) ? target : '0;
 
-  // Row update
-  logic move_down;
-  logic move_up;
-
-  assign move_down = target < access_pos;
-  assign move_up   = target > access_pos;
-
-  always_comb begin
-    row_o = row_i;
-    if (update) begin
-      for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-        if (hs_way_t'(w) == access_way) begin
-          row_o[w].pos      = target;
-          row_o[w].reuse    = predicted_i ? revive : '0;
-          row_o[w].lastmiss = alloc;
-        end else if (move_down && row_i[w].pos >= target && row_i[w].pos < access_pos) begin
-          row_o[w].pos = row_i[w].pos + hs_pos_t'(1);
-        end else if (move_up && row_i[w].pos > access_pos && row_i[w].pos <= target) begin
-          row_o[w].pos = row_i[w].pos - hs_pos_t'(1);
-        end
-      end
-    end
-  end
+  // Row update, applied by hs_repl_update
+  assign update_o     = update;
+  assign access_way_o = access_way;
+  assign access_pos_o = access_pos;
+  assign reuse_o      = predicted_i ? revive : '0;
+  assign lastmiss_o   = alloc;
 
   // Predictor, partition and leader fields belong to other units
   logic unused_cfg;

@@ -8,11 +8,12 @@ module hs_tag_array
     input logic rst_ni,
 
     // Read in lookup, words in check
-    input  logic                          rd_valid_i,
-    input  logic         [BANK_SET_W-1:0] rd_row_i,
-    output hs_tag_row_t                   rd_words_o,
-    output hs_way_mask_t                  rd_ce_o,
-    output hs_way_mask_t                  rd_ue_o,
+    input  logic                           rd_valid_i,
+    input  logic          [BANK_SET_W-1:0] rd_row_i,
+    output hs_tag_row_t                    rd_words_o,
+    output hs_tag_entry_t [  NUM_WAYS-1:0] rd_raw_o,
+    output hs_way_mask_t                   rd_ce_o,
+    output hs_way_mask_t                   rd_ue_o,
 
     // Row write. A way marked raw is written with its word as the stored code.
     input logic                          wr_valid_i,
@@ -73,6 +74,7 @@ module hs_tag_array
     );
 
     assign rd_words_o[w] = ue ? code_in : hs_tag_word_t'(entry);
+    assign rd_raw_o[w]   = code_in[TAG_ENTRY_W-1:0];
     assign rd_ce_o[w]    = ce;
     assign rd_ue_o[w]    = ue;
   end

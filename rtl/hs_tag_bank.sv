@@ -56,6 +56,11 @@ module hs_tag_bank
     input logic     [  NUM_OWT-1:0] owt_valid_i,
     input hs_line_t [  NUM_OWT-1:0] owt_line_i,
 
+    // OWT allocation by the memory port's AW of this cycle
+    input logic        owt_alloc_valid_i,
+    input hs_wbb_idx_t owt_alloc_wbb_i,
+    input hs_owt_idx_t owt_alloc_idx_i,
+
     // MSHR reservation and allocation
     input  logic           mshr_rsv_valid_i,
     input  hs_mshr_idx_t   mshr_rsv_idx_i,
@@ -197,6 +202,9 @@ module hs_tag_bank
       .wbb_newest_i      (wbb_newest_i),
       .owt_valid_i       (owt_valid_i),
       .owt_line_i        (owt_line_i),
+      .owt_alloc_valid_i (owt_alloc_valid_i),
+      .owt_alloc_wbb_i   (owt_alloc_wbb_i),
+      .owt_alloc_idx_i   (owt_alloc_idx_i),
       .mshr_alloc_valid_i(mshr_alloc_valid_o),
       .mshr_alloc_idx_i  (mshr_alloc_o.idx),
       .mshr_alloc_line_i (mshr_alloc_o.line),
@@ -205,6 +213,8 @@ module hs_tag_bank
       .wbb_alloc_line_i  (wbb_alloc_o.line),
       .busy_valid_i      (busy_valid),
       .busy_set_i        (busy_set),
+      .replay_issue_i    (replay_issue_o),
+      .replay_line_i     (replay_i.line),
       .mshr_credit_i     (mshr_rsv_valid_i),
       .wbb_credit_i      (wbb_rsv_valid_i),
       .data_credit_i     (credit_ok),
@@ -301,21 +311,33 @@ module hs_tag_bank
   assign wbb_pin_valid_o = issue && issue_pinned;
   assign wbb_pin_o       = issue_pin;
 
-  // Lookup: tag row, state row and owner
-  hs_tag_row_t                   tag_words;
-  hs_way_mask_t                  tag_ce;
-  hs_way_mask_t                  tag_ue;
-  logic                          tag_wr_valid;
-  logic         [BANK_SET_W-1:0] tag_wr_row;
-  hs_tag_row_t                   tag_wr_words;
-  hs_way_mask_t                  tag_wr_raw;
+  // Lookup: tag row, state row and owner. The row has a register of its own
+  // in front of the macros, because their address pins would otherwise load
+  // the lookup set that the issue checks compare.
+  logic [BANK_SET_W-1:0] row_l_q;
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      row_l_q <= line_row(issue_req.line);
+    end
+  end
+
+  hs_tag_row_t                    tag_words;
+  hs_tag_entry_t [  NUM_WAYS-1:0] tag_raw;
+  hs_way_mask_t                   tag_ce;
+  hs_way_mask_t                   tag_ue;
+  logic                           tag_wr_valid;
+  logic          [BANK_SET_W-1:0] tag_wr_row;
+  hs_tag_row_t                    tag_wr_words;
+  hs_way_mask_t                   tag_wr_raw;
 
   hs_tag_array u_tags (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .rd_valid_i(valid_l_q),
-      .rd_row_i  (line_row(op_l_q.req.line)),
+      .rd_row_i  (row_l_q),
       .rd_words_o(tag_words),
+      .rd_raw_o  (tag_raw),
       .rd_ce_o   (tag_ce),
       .rd_ue_o   (tag_ue),
       .wr_valid_i(tag_wr_valid),
@@ -344,7 +366,7 @@ module hs_tag_bank
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (valid_l_q),
-      .raddr_i(line_row(op_l_q.req.line)),
+      .raddr_i(row_l_q),
       .rdata_o(state_rdata),
       .we_i   (state_we),
       .waddr_i(state_wrow),
@@ -352,45 +374,84 @@ module hs_tag_bank
   );
 
   assign owner_rd_valid_o = valid_l_q;
-  assign owner_rd_set_o   = line_set(op_l_q.req.line);
+  assign owner_rd_set_o   = {row_l_q, 1'(BANK)};
 
-  // Check: correct, compare, read the hit way's state
-  hs_tag_entry_t [NUM_WAYS-1:0] entry;
-  hs_way_mask_t                 match;
-  hs_tag_check_t                check;
-  logic                         may_write;
+  // Check. The stored tags are compared as read, beside the SECDED decode, and
+  // a way with any error is left to the corrected compare. Only that second
+  // compare waits for the correction, and it ends at the stage register.
+  hs_tag_entry_t [ NUM_WAYS-1:0]                entry;
+  hs_way_mask_t                                 raw_match;
+  hs_way_mask_t                                 clean_match;
+  hs_way_mask_t                                 fix_match;
+  hs_way_mask_t                                 pos_zero;
+  hs_way_mask_t                                 lastmiss;
+  logic                                         clean_dirty;
+  hs_tag_check_t                                check;
+  logic                                         may_write;
+  logic          [NUM_MSHRS-1:0]                in_set_hold;
+  logic          [ NUM_WAYS-1:0][NUM_MSHRS-1:0] holds;
 
   always_comb begin
-    check = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      entry[w] = tag_words[w][TAG_ENTRY_W-1:0];
-      match[w] = !tag_ue[w] && entry[w].valid && (entry[w].tag == line_tag(op_c_q.req.line));
-      if (match[w]) begin
-        check.hit_way |= hs_way_t'(w);
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      in_set_hold[m] = mshr_holds_way_i[m] &&
+          (line_set(mshr_line_i[m]) == line_set(op_c_q.req.line));
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        holds[w][m] = in_set_hold[m] && (mshr_way_i[m] == hs_way_t'(w));
       end
     end
-    check.hit           = match != '0;
-    check.ce            = tag_ce;
-    check.ue            = tag_ue;
-    check.state         = state_rdata;
-    check.bits.insert   = !check.hit;
-    check.bits.burst    = check.hit && (state_rdata[check.hit_way].pos == '0);
-    check.bits.lastmiss = check.hit && state_rdata[check.hit_way].lastmiss;
-    check.policy        = owner_i.owner;
-    for (int m = 0; m < NUM_MSHRS; m++) begin
-      check.mshr_in_set[m] = mshr_valid_i[m] &&
-          (line_set(mshr_line_i[m]) == line_set(op_c_q.req.line));
+  end
+
+  always_comb begin
+    check       = '0;
+    clean_dirty = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      entry[w]       = tag_words[w][TAG_ENTRY_W-1:0];
+      raw_match[w]   = tag_raw[w].valid && (tag_raw[w].tag == line_tag(op_c_q.req.line));
+      clean_match[w] = raw_match[w] && !tag_ce[w] && !tag_ue[w];
+      fix_match[w]   = tag_ce[w] && entry[w].valid && (entry[w].tag == line_tag(op_c_q.req.line));
+      pos_zero[w]    = state_rdata[w].pos == '0;
+      lastmiss[w]    = state_rdata[w].lastmiss;
+      if (clean_match[w]) begin
+        check.hit_way |= hs_way_t'(w);
+        clean_dirty |= tag_raw[w].dirty;
+      end
+      if (fix_match[w]) begin
+        check.fix_way |= hs_way_t'(w);
+      end
+    end
+
+    check.hit               = clean_match != '0;
+    check.bits.insert       = !check.hit;
+    check.bits.burst        = (clean_match & pos_zero) != '0;
+    check.bits.lastmiss     = (clean_match & lastmiss) != '0;
+    check.fix_hit           = fix_match != '0;
+    check.fix_bits.insert   = !check.fix_hit;
+    check.fix_bits.burst    = (fix_match & pos_zero) != '0;
+    check.fix_bits.lastmiss = (fix_match & lastmiss) != '0;
+    check.ce                = tag_ce;
+    check.ue                = tag_ue;
+    check.state             = state_rdata;
+    check.policy            = owner_i.owner;
+
+    // Ways of this set that an MSHR holds, and the MSHR holding each
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      check.pending[w] = holds[w] != '0;
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        if (holds[w][m]) begin
+          check.holder[w] |= hs_mshr_idx_t'(m);
+        end
+      end
     end
   end
 
   // The row will be written on any miss, a first write to a clean line, an
-  // invalidate that finds its line, or a scrub.
+  // invalidate that finds its line, or a scrub. A corrected way always means
+  // a scrub, so the clean compare alone decides the rest.
   always_comb begin
     if (op_c_q.req.op == OP_FILL_INVAL) begin
       may_write = check.hit || (tag_ce != '0);
     end else begin
-      may_write = !check.hit || (tag_ce != '0)
-               || ((op_c_q.req.op != OP_READ) && !entry[check.hit_way].dirty);
+      may_write = !check.hit || (tag_ce != '0) || ((op_c_q.req.op != OP_READ) && !clean_dirty);
     end
   end
 
@@ -415,7 +476,6 @@ module hs_tag_bank
       .check_i         (check_decide),
       .words_i         (words_d_q),
       .mshr_holds_way_i(mshr_holds_way_i),
-      .mshr_way_i      (mshr_way_i),
       .pred_partial_i  (pred_partial_i),
       .commit_o        (commit_d)
   );
@@ -475,9 +535,22 @@ module hs_tag_bank
     end
   end
 
+  hs_repl_row_t moved_row;
+
+  hs_repl_update u_update (
+      .row_i     (commit_m_q.state),
+      .update_i  (commit_m_q.state_write),
+      .way_i     (commit_m_q.move.way),
+      .from_i    (commit_m_q.move.from),
+      .to_i      (commit_m_q.move.to),
+      .reuse_i   (commit_m_q.move.reuse),
+      .lastmiss_i(commit_m_q.move.lastmiss),
+      .row_o     (moved_row)
+  );
+
   assign state_we           = walk_q || (valid_m_q && commit_m_q.state_write);
   assign state_wrow         = walk_q ? walk_row_q : line_row(commit_m_q.rec.line);
-  assign state_wdata        = walk_q ? identity_row : commit_m_q.state;
+  assign state_wdata        = walk_q ? identity_row : moved_row;
 
   // Commit: tables, data array, responses, training, record
   assign mshr_alloc_valid_o = valid_m_q && commit_m_q.mshr_alloc_valid;
@@ -525,14 +598,14 @@ module hs_tag_bank
   `HS_ASSERT(push_in_bank, req_valid_i |-> (req_i.line[0] == 1'(BANK)))
   `HS_ASSERT(issue_in_bank, issue |-> (issue_req.line[0] == 1'(BANK)))
   `HS_ASSERT(issue_after_walk, issue |-> !walk_q)
+  `HS_ASSERT(lookup_row, valid_l_q |-> (row_l_q == line_row(op_l_q.req.line)))
   `HS_ASSERT(mshr_take_offered, mshr_take_o |-> mshr_rsv_valid_i)
   `HS_ASSERT(wbb_take_offered, wbb_take_o |-> wbb_rsv_valid_i)
   `HS_ASSERT(tag_port_free, !(valid_l_q && tag_wr_valid))
   `HS_ASSERT(tag_write_foreseen, (valid_d_q && commit_d.tag_write) |-> may_write_d_q)
-  `HS_ASSERT(one_hit_way, valid_c_q |-> $onehot0(match))
   `HS_ASSERT(
       write_replay_hits,
-      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || (check_d_q.ue != '0)))
+      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
 
   for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
     `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)
@@ -541,13 +614,50 @@ module hs_tag_bank
   end
 
 `ifndef HS_NO_ASSERT
+  // The split compare and the registered pending mask give what a full
+  // compare of the corrected tags and a decide-cycle MSHR search would give.
+  hs_way_mask_t                 match;
+  hs_way_mask_t                 full_match;
+  logic         [NUM_MSHRS-1:0] in_set;
+  logic         [NUM_MSHRS-1:0] in_set_d_q;
+  hs_way_mask_t                 full_pending;
+
+  assign match = clean_match | fix_match;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      full_match[w] = !tag_ue[w] && entry[w].valid && (entry[w].tag == line_tag(op_c_q.req.line));
+    end
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      in_set[m] = mshr_valid_i[m] && (line_set(mshr_line_i[m]) == line_set(op_c_q.req.line));
+    end
+    full_pending = '0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (in_set_d_q[m] && mshr_holds_way_i[m]) begin
+        full_pending[mshr_way_i[m]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_set_d_q <= '0;
+    end else if (valid_c_q) begin
+      in_set_d_q <= in_set;
+    end
+  end
+
+  `HS_ASSERT(one_hit_way, valid_c_q |-> $onehot0(match))
+  `HS_ASSERT(split_compare_exact, valid_c_q |-> (match == full_match))
+  `HS_ASSERT(pending_exact, valid_d_q |-> (commit_d.rec.pending == full_pending))
+
   // Every position is held by exactly one way after a state write
   logic [(1 << POS_W)-1:0] positions_seen;
 
   always_comb begin
     positions_seen = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      positions_seen[commit_m_q.state[w].pos] = 1'b1;
+      positions_seen[moved_row[w].pos] = 1'b1;
     end
   end
 

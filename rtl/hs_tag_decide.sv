@@ -1,10 +1,12 @@
 // Decide stage of a tag bank: candidates, prediction, victim and outcome
 //
 // The candidate ways are the request's partition mask less the ways that an
-// MSHR holds and the ways whose tag cannot be corrected. The prediction is
-// finished and the replacement decision taken, and from hit, bypass and victim
-// the stage derives every action of the commit: tag and state writes, MSHR and
-// WBB allocations, the data array operation, responses and the commit record.
+// MSHR holds and the ways whose tag cannot be corrected. The pending mask comes
+// registered from check and only drops the ways whose MSHR has freed since. The
+// prediction is finished and the replacement decision taken, and from hit,
+// bypass and victim the stage derives every action of the commit: tag writes,
+// the recency move, MSHR and WBB allocations, the data array operation,
+// responses and the commit record.
 
 module hs_tag_decide
   import hs_pkg::*;
@@ -15,7 +17,6 @@ module hs_tag_decide
     input  hs_tag_check_t                       check_i,
     input  hs_tag_row_t                         words_i,
     input  logic             [   NUM_MSHRS-1:0] mshr_holds_way_i,
-    input  hs_way_t          [   NUM_MSHRS-1:0] mshr_way_i,
     input  hs_pred_partial_t [NUM_POLICIES-1:0] pred_partial_i,
     output hs_tag_commit_t                      commit_o
 );
@@ -25,6 +26,15 @@ module hs_tag_decide
 
   assign req = op_i.req;
   assign set = line_set(req.line);
+
+  // Hit in a clean way, or in a way that SECDED corrected
+  logic            hit;
+  hs_way_t         hit_way;
+  hs_lookup_bits_t bits;
+
+  assign hit     = check_i.hit || check_i.fix_hit;
+  assign hit_way = check_i.fix_hit ? check_i.fix_way : check_i.hit_way;
+  assign bits    = check_i.fix_hit ? check_i.fix_bits : check_i.bits;
 
   // Entries of the row
   hs_tag_entry_t [NUM_WAYS-1:0] entry;
@@ -37,32 +47,31 @@ module hs_tag_decide
     end
   end
 
-  // Pending ways, from MSHRs of this set as of this cycle
+  // Pending ways as of this cycle. No MSHR of this set can be allocated
+  // between check and decide, because the set is held from issue to commit.
   hs_way_mask_t pending;
   hs_way_mask_t cand;
 
   always_comb begin
-    pending = '0;
-    for (int m = 0; m < NUM_MSHRS; m++) begin
-      if (check_i.mshr_in_set[m] && mshr_holds_way_i[m]) begin
-        pending[mshr_way_i[m]] = 1'b1;
-      end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      pending[w] = check_i.pending[w] && mshr_holds_way_i[check_i.holder[w]];
     end
   end
 
   assign cand = cfg_i.part_mask[req.part] & ~pending & ~check_i.ue;
 
   // Prediction and replacement
-  hs_yout_t     [NUM_POLICIES-1:0] yout;
-  logic                            bypass;
-  logic                            victim_valid;
-  hs_way_t                         victim_way;
-  hs_pos_t                         new_pos;
-  hs_repl_row_t                    new_state;
+  hs_yout_t      [NUM_POLICIES-1:0] yout;
+  logic                             bypass;
+  logic                             victim_valid;
+  hs_way_t                          victim_way;
+  hs_pos_t                          new_pos;
+  logic                             move_valid;
+  hs_repl_move_t                    move;
 
   hs_pred_finish u_finish (
       .partial_i(pred_partial_i),
-      .bits_i   (check_i.bits),
+      .bits_i   (bits),
       .yout_o   (yout)
   );
 
@@ -71,8 +80,8 @@ module hs_tag_decide
       .row_i         (check_i.state),
       .valid_i       (valid_ways),
       .cand_i        (cand),
-      .hit_i         (check_i.hit),
-      .hit_way_i     (check_i.hit_way),
+      .hit_i         (hit),
+      .hit_way_i     (hit_way),
       .predicted_i   (op_i.predicted),
       .policy_i      (check_i.policy),
       .yout_i        (yout),
@@ -80,14 +89,24 @@ module hs_tag_decide
       .victim_valid_o(victim_valid),
       .victim_way_o  (victim_way),
       .new_pos_o     (new_pos),
-      .row_o         (new_state)
+      .update_o      (move_valid),
+      .access_way_o  (move.way),
+      .access_pos_o  (move.from),
+      .reuse_o       (move.reuse),
+      .lastmiss_o    (move.lastmiss)
   );
+
+  assign move.to = new_pos;
+
+  // A state write is always a move, so the decision's own flag goes unused
+  logic unused_move_valid;
+
+  assign unused_move_valid = move_valid;
 
   // Outcome
   logic          access;
   logic          write;
   logic          inval;
-  logic          hit;
   logic          tag_error;
   logic          miss;
   logic          alloc;
@@ -101,7 +120,6 @@ module hs_tag_decide
   assign access       = is_access(req.op);
   assign write        = req.op == OP_WRITE;
   assign inval        = req.op == OP_FILL_INVAL;
-  assign hit          = check_i.hit;
   assign tag_error    = access && !hit && (check_i.ue != '0);
   assign miss         = access && !hit && !tag_error;
 
@@ -112,7 +130,7 @@ module hs_tag_decide
   assign around       = miss && write && !alloc;
   assign victim       = entry[victim_way];
   assign dirty_victim = alloc && victim.valid && victim.dirty;
-  assign way          = hit ? check_i.hit_way : victim_way;
+  assign way          = hit ? hit_way : victim_way;
 
   always_comb begin
     if (hit) begin
@@ -191,7 +209,8 @@ module hs_tag_decide
     commit_o.tag_entry          = tag_entry;
 
     commit_o.state_write        = access && (alloc || (hit && op_i.predicted));
-    commit_o.state              = new_state;
+    commit_o.state              = check_i.state;
+    commit_o.move               = move;
 
     commit_o.dop_valid          = dop_valid;
     commit_o.dop                = dop;
@@ -222,7 +241,7 @@ module hs_tag_decide
     commit_o.train_valid        = op_i.predicted;
     commit_o.train.set          = set;
     commit_o.train.line         = req.line;
-    commit_o.train.bits         = check_i.bits;
+    commit_o.train.bits         = bits;
     commit_o.train.yout         = yout;
 
     // Report the worst error of the row, at its lowest way

@@ -41,12 +41,15 @@ module hs_tag_pipe
     output hs_mshr_idx_t [NUM_TAG_BANKS-1:0] mshr_unrsv_o,
 
     // WBB and outstanding-write state
-    input logic     [NUM_WBB-1:0] wbb_valid_i,
-    input hs_line_t [NUM_WBB-1:0] wbb_line_i,
-    input logic     [NUM_WBB-1:0] wbb_around_i,
-    input logic     [NUM_WBB-1:0] wbb_newest_i,
-    input logic     [NUM_OWT-1:0] owt_valid_i,
-    input hs_line_t [NUM_OWT-1:0] owt_line_i,
+    input logic        [NUM_WBB-1:0] wbb_valid_i,
+    input hs_line_t    [NUM_WBB-1:0] wbb_line_i,
+    input logic        [NUM_WBB-1:0] wbb_around_i,
+    input logic        [NUM_WBB-1:0] wbb_newest_i,
+    input logic        [NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t    [NUM_OWT-1:0] owt_line_i,
+    input logic                      owt_alloc_valid_i,
+    input hs_wbb_idx_t               owt_alloc_wbb_i,
+    input hs_owt_idx_t               owt_alloc_idx_i,
 
     // WBB reservation, allocation, forward pins
     input logic [NUM_TAG_BANKS-1:0] wbb_rsv_valid_i,
@@ -203,6 +206,9 @@ module hs_tag_pipe
         .wbb_newest_i      (wbb_newest_i),
         .owt_valid_i       (owt_valid_i),
         .owt_line_i        (owt_line_i),
+        .owt_alloc_valid_i (owt_alloc_valid_i),
+        .owt_alloc_wbb_i   (owt_alloc_wbb_i),
+        .owt_alloc_idx_i   (owt_alloc_idx_i),
         .mshr_rsv_valid_i  (mshr_rsv_valid_i[b]),
         .mshr_rsv_idx_i    (mshr_rsv_idx_i[b]),
         .mshr_take_o       (mshr_take_o[b]),

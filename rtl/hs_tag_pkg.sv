@@ -32,17 +32,33 @@ package hs_tag_pkg;
     hs_wbb_idx_t  pin;
   } hs_tag_op_t;
 
-  // Results of the check stage
+  // Results of the check stage. Hit, hit way and lookup bits come from the
+  // ways that read without error, and a matching way that SECDED corrected is
+  // reported beside them, so that no correction sits on the hit path. The
+  // pending ways are those an MSHR holds, each with the MSHR that holds it.
   typedef struct packed {
-    logic                 hit;
-    hs_way_t              hit_way;
-    hs_way_mask_t         ce;
-    hs_way_mask_t         ue;
-    hs_repl_row_t         state;
-    hs_lookup_bits_t      bits;
-    hs_policy_t           policy;
-    logic [NUM_MSHRS-1:0] mshr_in_set;
+    logic                        hit;
+    hs_way_t                     hit_way;
+    hs_lookup_bits_t             bits;
+    logic                        fix_hit;
+    hs_way_t                     fix_way;
+    hs_lookup_bits_t             fix_bits;
+    hs_way_mask_t                ce;
+    hs_way_mask_t                ue;
+    hs_repl_row_t                state;
+    hs_policy_t                  policy;
+    hs_way_mask_t                pending;
+    hs_mshr_idx_t [NUM_WAYS-1:0] holder;
   } hs_tag_check_t;
+
+  // Recency move of the accessed way, applied to the set row at commit
+  typedef struct packed {
+    hs_way_t                 way;
+    hs_pos_t from;
+    hs_pos_t                 to;
+    logic [NUM_POLICIES-1:0] reuse;
+    logic                    lastmiss;
+  } hs_repl_move_t;
 
   // Everything a commit does besides the tag row itself
   typedef struct packed {
@@ -53,6 +69,7 @@ package hs_tag_pkg;
     hs_tag_entry_t  tag_entry;
     logic           state_write;
     hs_repl_row_t   state;
+    hs_repl_move_t  move;
     logic           dop_valid;
     hs_dop_t        dop;
     logic           mshr_alloc_valid;

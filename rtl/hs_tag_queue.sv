@@ -3,9 +3,10 @@
 // Entries sit in free slots and an age matrix keeps their order, so the bank
 // can issue the oldest eligible entry while two entries of one line stay in
 // arrival order. Each entry keeps the MSHR, WBB and OWT entries that hold its
-// line. The flags are searched in full once at push and afterwards follow the
-// bank's own allocations and the tables' valid bits, so at issue they are
-// exact up to the previous cycle without a full search on the issue path.
+// line and the pipeline stages that hold its set. The flags are searched in
+// full once at push and afterwards follow the bank's issues and allocations,
+// the memory port's AWs and the tables' valid bits, so at issue they are
+// exact without a line or set compare on the issue path.
 
 module hs_tag_queue
   import hs_pkg::*;
@@ -30,6 +31,11 @@ module hs_tag_queue
     input logic     [  NUM_OWT-1:0] owt_valid_i,
     input hs_line_t [  NUM_OWT-1:0] owt_line_i,
 
+    // OWT allocation by the memory port's AW of this cycle
+    input logic        owt_alloc_valid_i,
+    input hs_wbb_idx_t owt_alloc_wbb_i,
+    input hs_owt_idx_t owt_alloc_idx_i,
+
     // This bank's allocations in the current commit
     input logic         mshr_alloc_valid_i,
     input hs_mshr_idx_t mshr_alloc_idx_i,
@@ -38,9 +44,11 @@ module hs_tag_queue
     input hs_wbb_idx_t  wbb_alloc_idx_i,
     input hs_line_t     wbb_alloc_line_i,
 
-    // Sets in lookup, check, decide and commit
-    input logic    [HOLD_STAGES-1:0] busy_valid_i,
-    input hs_set_t [HOLD_STAGES-1:0] busy_set_i,
+    // Sets in lookup, check, decide and commit, and the replay issued now
+    input logic     [HOLD_STAGES-1:0] busy_valid_i,
+    input hs_set_t  [HOLD_STAGES-1:0] busy_set_i,
+    input logic                       replay_issue_i,
+    input hs_line_t                   replay_line_i,
 
     // Credits
     input logic               mshr_credit_i,
@@ -66,23 +74,27 @@ module hs_tag_queue
   localparam int unsigned DEPTH = REQ_QUEUE_DEPTH;
 
   typedef logic [DEPTH-1:0] slot_mask_t;
+  typedef logic [HOLD_STAGES-1:0] stage_mask_t;
 
   // Entries
   slot_mask_t                                  valid_q;
   hs_req_t      [      DEPTH-1:0]              req_q;
   slot_mask_t   [      DEPTH-1:0]              older_q;
   slot_mask_t   [      DEPTH-1:0]              same_q;
+  slot_mask_t   [      DEPTH-1:0]              same_set_q;
+  stage_mask_t  [      DEPTH-1:0]              held_q;
   logic         [      DEPTH-1:0]              mshr_hit_q;
   hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_q;
   logic         [      DEPTH-1:0]              owt_hit_q;
   hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_q;
   logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_q;
-  logic         [    NUM_OWT-1:0]              owt_seen_q;
 
   slot_mask_t                                  valid_d;
   hs_req_t      [      DEPTH-1:0]              req_d;
   slot_mask_t   [      DEPTH-1:0]              older_d;
   slot_mask_t   [      DEPTH-1:0]              same_d;
+  slot_mask_t   [      DEPTH-1:0]              same_set_d;
+  stage_mask_t  [      DEPTH-1:0]              held_d;
   logic         [      DEPTH-1:0]              mshr_hit_d;
   hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_d;
   logic         [      DEPTH-1:0]              owt_hit_d;
@@ -109,14 +121,16 @@ module hs_tag_queue
   assign push         = push_valid_i && push_ready_o;
 
   // Full search at push
-  logic         [NUM_MSHRS-1:0] push_mshr;
-  logic         [  NUM_OWT-1:0] push_owt;
-  logic         [  NUM_WBB-1:0] push_wbb;
-  logic                         push_mshr_alloc;
-  logic                         push_wbb_alloc;
-  hs_mshr_idx_t                 push_mshr_idx;
-  hs_owt_idx_t                  push_owt_idx;
-  slot_mask_t                   push_same;
+  logic         [  NUM_MSHRS-1:0] push_mshr;
+  logic         [    NUM_OWT-1:0] push_owt;
+  logic         [    NUM_WBB-1:0] push_wbb;
+  logic                           push_mshr_alloc;
+  logic                           push_wbb_alloc;
+  hs_mshr_idx_t                   push_mshr_idx;
+  hs_owt_idx_t                    push_owt_idx;
+  slot_mask_t                     push_same;
+  slot_mask_t                     push_same_set;
+  logic         [HOLD_STAGES-2:0] push_held;
 
   always_comb begin
     push_mshr_idx = '0;
@@ -137,37 +151,28 @@ module hs_tag_queue
       push_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == push_i.line);
     end
     for (int i = 0; i < DEPTH; i++) begin
-      push_same[i] = valid_q[i] && (req_q[i].line == push_i.line);
+      push_same[i]     = valid_q[i] && (req_q[i].line == push_i.line);
+      push_same_set[i] = line_set(req_q[i].line) == line_set(push_i.line);
+    end
+    for (int s = 0; s < HOLD_STAGES - 1; s++) begin
+      push_held[s] = busy_set_i[s] == line_set(push_i.line);
     end
   end
 
   assign push_mshr_alloc = mshr_alloc_valid_i && (mshr_alloc_line_i == push_i.line);
   assign push_wbb_alloc  = wbb_alloc_valid_i && (wbb_alloc_line_i == push_i.line);
 
-  // An OWT entry that appeared this cycle was allocated by the memory port in
-  // the last one. Its line is compared here on the issue path, because the
-  // registered flags have not seen it yet.
-  logic        [NUM_OWT-1:0] owt_new;
-  hs_owt_idx_t               owt_new_idx;
-  hs_line_t                  owt_new_line;
+  // A WBB entry whose AW goes out now holds its line in the OWT from the next
+  // cycle on. Entries that hold that WBB entry take the OWT index here, so no
+  // line is compared against the new OWT entry.
+  logic push_aw;
 
-  assign owt_new = owt_valid_i & ~owt_seen_q;
-
-  always_comb begin
-    owt_new_idx  = '0;
-    owt_new_line = '0;
-    for (int o = 0; o < NUM_OWT; o++) begin
-      if (owt_new[o]) begin
-        owt_new_idx |= hs_owt_idx_t'(o);
-        owt_new_line |= owt_line_i[o];
-      end
-    end
-  end
+  assign push_aw = owt_alloc_valid_i && push_wbb[owt_alloc_wbb_i];
 
   // Live hazards of each entry
   logic [DEPTH-1:0]              mshr_live;
-  logic [DEPTH-1:0]              owt_from_new;
   logic [DEPTH-1:0]              owt_live;
+  logic [DEPTH-1:0]              owt_from_aw;
   logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
   logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
   logic [DEPTH-1:0]              around;
@@ -177,23 +182,18 @@ module hs_tag_queue
   logic [DEPTH-1:0]              predicted;
   logic [DEPTH-1:0]              mshr_alloc_hit;
   logic [DEPTH-1:0]              wbb_alloc_hit;
+  logic [DEPTH-1:0]              replay_same_set;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_live[i]    = mshr_hit_q[i] && mshr_valid_i[mshr_idx_q[i]];
-      owt_from_new[i] = (owt_new != '0) && (owt_new_line == req_q[i].line);
-      owt_live[i]     = (owt_hit_q[i] && owt_valid_i[owt_idx_q[i]]) || owt_from_new[i];
-      wbb_live[i]     = wbb_hit_q[i] & wbb_valid_i;
-      pin_vec[i]      = wbb_live[i] & ~wbb_around_i & wbb_newest_i;
-      around[i]       = (wbb_live[i] & wbb_around_i) != '0;
-      same_wait[i]    = (same_q[i] & valid_q) != '0;
-
-      set_busy[i]     = 1'b0;
-      for (int s = 0; s < HOLD_STAGES; s++) begin
-        if (busy_valid_i[s] && (busy_set_i[s] == line_set(req_q[i].line))) begin
-          set_busy[i] = 1'b1;
-        end
-      end
+      mshr_live[i] = mshr_hit_q[i] && mshr_valid_i[mshr_idx_q[i]];
+      owt_live[i] = owt_hit_q[i] && owt_valid_i[owt_idx_q[i]];
+      wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
+      owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
+      pin_vec[i] = wbb_live[i] & ~wbb_around_i & wbb_newest_i;
+      around[i] = (wbb_live[i] & wbb_around_i) != '0;
+      same_wait[i] = (same_q[i] & valid_q) != '0;
+      set_busy[i] = (held_q[i] & busy_valid_i) != '0;
 
       credit_ok[i] = (!needs_mshr(req_q[i].op, req_q[i].replay, req_q[i].full_line) ||
                       mshr_credit_i) && (!needs_wbb(req_q[i].op) || wbb_credit_i) &&
@@ -202,6 +202,7 @@ module hs_tag_queue
 
       mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
       wbb_alloc_hit[i] = wbb_alloc_valid_i && (wbb_alloc_line_i == req_q[i].line);
+      replay_same_set[i] = line_set(replay_line_i) == line_set(req_q[i].line);
     end
   end
 
@@ -261,6 +262,26 @@ module hs_tag_queue
   // Next state
   slot_mask_t pop_vec;
   slot_mask_t stay;
+  logic       push_issue_held;
+  slot_mask_t issue_held;
+
+  // The set of the operation issued now enters lookup. Both candidates are
+  // matched before the grant picks one, which keeps the grant at the end.
+  assign push_issue_held = (pop_any_i && ((any_sel & push_same_set) != '0)) ||
+      (pop_np_i && ((np_sel & push_same_set) != '0)) ||
+      (replay_issue_i && (line_set(
+      replay_line_i
+  ) == line_set(
+      push_i.line
+  )));
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      issue_held[i] = (pop_any_i && ((any_sel & same_set_q[i]) != '0)) ||
+          (pop_np_i && ((np_sel & same_set_q[i]) != '0)) ||
+          (replay_issue_i && replay_same_set[i]);
+    end
+  end
 
   assign pop_vec = pop_any_i ? any_sel : (pop_np_i ? np_sel : '0);
   assign stay    = valid_q & ~pop_vec;
@@ -270,6 +291,7 @@ module hs_tag_queue
     req_d      = req_q;
     older_d    = older_q;
     same_d     = same_q;
+    same_set_d = same_set_q;
     mshr_hit_d = mshr_hit_q;
     mshr_idx_d = mshr_idx_q;
     owt_hit_d  = owt_hit_q;
@@ -282,31 +304,39 @@ module hs_tag_queue
       if (mshr_alloc_hit[i]) begin
         mshr_idx_d[i] = mshr_alloc_idx_i;
       end
-      owt_hit_d[i] = owt_live[i];
-      if (owt_from_new[i]) begin
-        owt_idx_d[i] = owt_new_idx;
+      owt_hit_d[i] = owt_live[i] || owt_from_aw[i];
+      if (owt_from_aw[i]) begin
+        owt_idx_d[i] = owt_alloc_idx_i;
       end
       wbb_hit_d[i] = wbb_live[i];
       if (wbb_alloc_hit[i]) begin
         wbb_hit_d[i][wbb_alloc_idx_i] = 1'b1;
       end
+
+      // Stage hold flags move down the pipeline with the operations
+      held_d[i] = {held_q[i][HOLD_STAGES-2:0], issue_held[i]};
     end
 
-    // A new entry is younger than every waiting one
+    // A new entry is younger than every waiting one. It also marks the entry
+    // that issues now, because that slot's column is cleared before it is
+    // used again, which keeps the selection out of these matrices.
     if (push) begin
       valid_d[push_slot] = 1'b1;
       req_d[push_slot]   = push_i;
       for (int i = 0; i < DEPTH; i++) begin
         older_d[i][push_slot] = 1'b0;
-        same_d[i][push_slot]  = 1'b0;
+        same_d[i][push_slot] = 1'b0;
+        same_set_d[i][push_slot] = push_same_set[i];
       end
-      older_d[push_slot] = stay;
-      same_d[push_slot] = stay & push_same;
+      older_d[push_slot] = valid_q;
+      same_d[push_slot] = push_same;
+      same_set_d[push_slot] = push_same_set;
+      held_d[push_slot] = {push_held, push_issue_held};
 
       mshr_hit_d[push_slot] = (push_mshr != '0) || push_mshr_alloc;
       mshr_idx_d[push_slot] = push_mshr_alloc ? mshr_alloc_idx_i : push_mshr_idx;
-      owt_hit_d[push_slot] = push_owt != '0;
-      owt_idx_d[push_slot] = push_owt_idx;
+      owt_hit_d[push_slot] = (push_owt != '0) || push_aw;
+      owt_idx_d[push_slot] = push_aw ? owt_alloc_idx_i : push_owt_idx;
       wbb_hit_d[push_slot] = push_wbb;
       if (push_wbb_alloc) begin
         wbb_hit_d[push_slot][wbb_alloc_idx_i] = 1'b1;
@@ -320,23 +350,25 @@ module hs_tag_queue
       req_q      <= '0;
       older_q    <= '0;
       same_q     <= '0;
+      same_set_q <= '0;
+      held_q     <= '0;
       mshr_hit_q <= '0;
       mshr_idx_q <= '0;
       owt_hit_q  <= '0;
       owt_idx_q  <= '0;
       wbb_hit_q  <= '0;
-      owt_seen_q <= '0;
     end else begin
       valid_q    <= valid_d;
       req_q      <= req_d;
       older_q    <= older_d;
       same_q     <= same_d;
+      same_set_q <= same_set_d;
+      held_q     <= held_d;
       mshr_hit_q <= mshr_hit_d;
       mshr_idx_q <= mshr_idx_d;
       owt_hit_q  <= owt_hit_d;
       owt_idx_q  <= owt_idx_d;
       wbb_hit_q  <= wbb_hit_d;
-      owt_seen_q <= owt_valid_i;
     end
   end
 
@@ -344,12 +376,34 @@ module hs_tag_queue
   `HS_ASSERT(push_is_access, push_valid_i |-> is_access(push_i.op) && !push_i.replay)
   `HS_ASSERT(one_mshr_per_line, push_valid_i |-> $onehot0(push_mshr))
   `HS_ASSERT(one_owt_per_line, push_valid_i |-> $onehot0(push_owt))
-  `HS_ASSERT(one_new_owt, $onehot0(owt_new))
+  `HS_ASSERT(aw_from_valid_wbb, owt_alloc_valid_i |-> wbb_valid_i[owt_alloc_wbb_i])
+  `HS_ASSERT(push_aw_no_owt, push_valid_i && push_aw |-> (push_owt == '0))
   `HS_ASSERT(pop_one_kind, !(pop_any_i && pop_np_i))
   `HS_ASSERT(pop_any_ready, pop_any_i |-> any_valid_o)
   `HS_ASSERT(pop_np_ready, pop_np_i |-> np_valid_o)
   `HS_ASSERT(one_pin_any, $onehot0(any_pin_vec))
   `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
   `HS_ASSERT_KNOWN(valid_known, valid_q)
+
+`ifndef HS_NO_ASSERT
+  // The registered flags give what a full search in the issue cycle would
+  for (genvar i = 0; i < DEPTH; i++) begin : g_exact
+    logic [NUM_OWT-1:0] owt_match;
+    logic               set_match;
+
+    always_comb begin
+      for (int o = 0; o < NUM_OWT; o++) begin
+        owt_match[o] = owt_valid_i[o] && (owt_line_i[o] == req_q[i].line);
+      end
+      set_match = 1'b0;
+      for (int s = 0; s < HOLD_STAGES; s++) begin
+        set_match |= busy_valid_i[s] && (busy_set_i[s] == line_set(req_q[i].line));
+      end
+    end
+
+    `HS_ASSERT(owt_flag_exact, valid_q[i] |-> (owt_live[i] == (owt_match != '0)))
+    `HS_ASSERT(set_flag_exact, valid_q[i] |-> (set_busy[i] == set_match))
+  end
+`endif
 
 endmodule

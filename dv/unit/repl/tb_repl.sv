@@ -20,7 +20,7 @@ module tb;
     end
   endtask
 
-  // Decide stage
+  // Decide stage, with the row rewrite that commit applies from its move
   typedef struct packed {
     logic         bypass;
     logic         victim_valid;
@@ -39,6 +39,11 @@ module tb;
   hs_policy_t                      policy;
   hs_yout_t     [NUM_POLICIES-1:0] yout;
   decide_out_t                     dut_out;
+  logic                            move_valid;
+  hs_way_t                         move_way;
+  hs_pos_t                         move_from;
+  logic         [NUM_POLICIES-1:0] move_reuse;
+  logic                            move_lastmiss;
 
   hs_repl_decide u_decide (
       .cfg_i         (decide_cfg),
@@ -54,7 +59,22 @@ module tb;
       .victim_valid_o(dut_out.victim_valid),
       .victim_way_o  (dut_out.victim_way),
       .new_pos_o     (dut_out.new_pos),
-      .row_o         (dut_out.row)
+      .update_o      (move_valid),
+      .access_way_o  (move_way),
+      .access_pos_o  (move_from),
+      .reuse_o       (move_reuse),
+      .lastmiss_o    (move_lastmiss)
+  );
+
+  hs_repl_update u_update (
+      .row_i     (row),
+      .update_i  (move_valid),
+      .way_i     (move_way),
+      .from_i    (move_from),
+      .to_i      (dut_out.new_pos),
+      .reuse_i   (move_reuse),
+      .lastmiss_i(move_lastmiss),
+      .row_o     (dut_out.row)
   );
 
   // Reference for one decision. The set is kept as a list of ways from

@@ -58,6 +58,9 @@ module tb;
   logic             [       NUM_WBB-1:0] wbb_newest;
   logic             [       NUM_OWT-1:0] owt_valid;
   hs_line_t         [       NUM_OWT-1:0] owt_line;
+  logic                                  owt_alloc_valid;
+  hs_wbb_idx_t                           owt_alloc_wbb;
+  hs_owt_idx_t                           owt_alloc_idx;
   logic             [               1:0] wbb_rsv_valid;
   hs_wbb_idx_t      [               1:0] wbb_rsv_idx;
   logic             [               1:0] wbb_take;
@@ -121,6 +124,9 @@ module tb;
       .wbb_newest_i      (wbb_newest),
       .owt_valid_i       (owt_valid),
       .owt_line_i        (owt_line),
+      .owt_alloc_valid_i (owt_alloc_valid),
+      .owt_alloc_wbb_i   (owt_alloc_wbb),
+      .owt_alloc_idx_i   (owt_alloc_idx),
       .wbb_rsv_valid_i   (wbb_rsv_valid),
       .wbb_rsv_idx_i     (wbb_rsv_idx),
       .wbb_take_o        (wbb_take),
@@ -200,6 +206,9 @@ module tb;
   logic         o_valid      [       NUM_OWT];
   hs_line_t     o_line       [       NUM_OWT];
   int unsigned  o_timer      [       NUM_OWT];
+  logic         aw_pend;
+  int unsigned  aw_pend_wbb;
+  int unsigned  aw_pend_owt;
 
   // Data queues, engine and requesters
   int unsigned  dq_count     [NUM_DATA_BANKS];
@@ -329,6 +338,9 @@ module tb;
       owt_valid[o] = o_valid[o];
       owt_line[o]  = o_line[o];
     end
+    owt_alloc_valid = aw_pend;
+    owt_alloc_wbb   = hs_wbb_idx_t'(aw_pend_wbb);
+    owt_alloc_idx   = hs_owt_idx_t'(aw_pend_owt);
     for (int k = 0; k < NUM_DATA_BANKS; k++) begin
       dq_pop[k] = dq_pop_next[k];
     end
@@ -700,7 +712,14 @@ module tb;
 
     // Writebacks: an entry sends its write when no older write of its line
     // remains, moves it to the OWT and frees two cycles later unless pinned.
-    // One write is sent a cycle.
+    // One write is sent a cycle. The AW is announced to the DUT in the cycle
+    // after it is chosen, and its OWT entry is valid from the cycle after that.
+    if (aw_pend) begin
+      o_valid[aw_pend_owt] = 1'b1;
+      o_line[aw_pend_owt]  = w_line[aw_pend_wbb];
+      o_timer[aw_pend_owt] = $urandom_range(3, 40);
+      aw_pend              = 1'b0;
+    end
     aw_sent = 1'b0;
     for (int e = 0; e < NUM_WBB; e++) begin
       if (w_valid[e] && !w_sent[e]) begin
@@ -725,11 +744,11 @@ module tb;
             end
           end
           if (!blocked && (free_owt >= 0) && !aw_sent) begin
-            aw_sent           = 1'b1;
-            o_valid[free_owt] = 1'b1;
-            o_line[free_owt]  = w_line[e];
-            o_timer[free_owt] = $urandom_range(3, 40);
-            w_sent[e]         = 1'b1;
+            aw_sent     = 1'b1;
+            aw_pend     = 1'b1;
+            aw_pend_wbb = e;
+            aw_pend_owt = free_owt;
+            w_sent[e]   = 1'b1;
             w_timer[e]        = 2;
           end
         end
@@ -842,6 +861,9 @@ module tb;
     cycle = 0;
     next_id = 1;
     wbb_seq = 0;
+    aw_pend = 1'b0;
+    aw_pend_wbb = 0;
+    aw_pend_owt = 0;
     n_commit = 0;
     n_hit = 0;
     n_miss = 0;
