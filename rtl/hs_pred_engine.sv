@@ -1,8 +1,8 @@
 // Prediction engine with samplers and training for NUM_POLICIES policies
 //
-// A prediction hashes its features against the global history at issue, reads
-// every policy's tables in the lookup cycle and delivers partial sums in the
-// decide cycle. Each prediction keeps an entry in a tracking buffer of K
+// A prediction is registered at issue, hashes its features against the global
+// history and reads every policy's tables in the lookup cycle, and delivers
+// partial sums in the decide cycle. Each prediction keeps an entry in a tracking buffer of K
 // entries, which takes the commit's training request, runs the samplers and
 // holds the resulting counter updates until commit n's window opens, that is
 // until prediction n + K - 1 has read its tables. Prediction n + K waits until
@@ -76,12 +76,13 @@ module hs_pred_engine
   logic                                             pred_fire;
   hs_pc_t       [   HIST_SLOTS-1:0]                 hist_pc;
   logic         [   HIST_SLOTS-1:0][    HIST_W-1:0] hist_tag;
-  logic         [       HIST_W-1:0]                 cur_tag;
-  logic         [   PC_TABLE_W-1:0]                 cur_pc_row;
-  hs_feat_idx_t [ NUM_POLICIES-1:0][NUM_HASHED-1:0] cur_idx;
   logic                                             read_q;
-  hs_feat_idx_t [ NUM_POLICIES-1:0][NUM_HASHED-1:0] read_idx_q;
-  logic         [   PC_TABLE_W-1:0]                 read_pc_row_q;
+  hs_pc_t                                           read_pc_q;
+  logic         [       HIST_W-1:0]                 read_tag_q;
+  hs_offset_t                                       read_offset_q;
+  logic         [      TRACK_W-1:0]                 read_slot_q;
+  logic         [   PC_TABLE_W-1:0]                 read_pc_row;
+  hs_feat_idx_t [ NUM_POLICIES-1:0][NUM_HASHED-1:0] read_idx;
 
   // Tracking buffer
   pred_rec_t                                        pred_buf_q       [TRACK_DEPTH];
@@ -132,54 +133,60 @@ module hs_pred_engine
     end
   end
 
-  // Indices at issue
+  // Request at issue, indices in the lookup cycle. The history is read and
+  // pushed in the lookup cycle as well, so it keeps predictor issue order.
   assign pred_ready_o = init_done_q && (track_count < ptr_t'(TRACK_DEPTH)) && !drain_i;
   assign pred_fire = pred_valid_i && pred_ready_o;
-  assign cur_tag = pred_req_i.line[SET_W+HIST_W-1:SET_W];
-  assign cur_pc_row = pred_req_i.pc[4:0] ^ pred_req_i.pc[9:5] ^ pred_req_i.pc[14:10] ^
-      PC_TABLE_W'(pred_req_i.pc[15]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q        <= 1'b0;
+      read_pc_q     <= '0;
+      read_tag_q    <= '0;
+      read_offset_q <= '0;
+      read_slot_q   <= '0;
+    end else begin
+      read_q <= pred_fire;
+      if (pred_fire) begin
+        read_pc_q     <= pred_req_i.pc;
+        read_tag_q    <= pred_req_i.line[SET_W+HIST_W-1:SET_W];
+        read_offset_q <= pred_req_i.offset;
+        read_slot_q   <= pred_ptr_q[TRACK_W-1:0];
+      end
+    end
+  end
 
   hs_pred_hist u_hist (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .push_i    (pred_fire),
-      .pc_i      (pred_req_i.pc),
-      .tag_i     (cur_tag),
+      .push_i    (read_q),
+      .pc_i      (read_pc_q),
+      .tag_i     (read_tag_q),
       .hist_pc_o (hist_pc),
       .hist_tag_o(hist_tag)
   );
+
+  // Indices
+  assign read_pc_row = read_pc_q[4:0] ^ read_pc_q[9:5] ^ read_pc_q[14:10] ^
+      PC_TABLE_W'(read_pc_q[15]);
 
   for (genvar p = 0; p < NUM_POLICIES; p++) begin : g_index
     hs_pred_index u_index (
         .feat_i    (cfg_i.policy[p].feat),
         .hist_pc_i (hist_pc),
         .hist_tag_i(hist_tag),
-        .pc_i      (pred_req_i.pc),
-        .offset_i  (pred_req_i.offset),
-        .idx_o     (cur_idx[p])
+        .pc_i      (read_pc_q),
+        .offset_i  (read_offset_q),
+        .idx_o     (read_idx[p])
     );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q        <= 1'b0;
-      read_idx_q    <= '0;
-      read_pc_row_q <= '0;
-    end else begin
-      read_q <= pred_fire;
-      if (pred_fire) begin
-        read_idx_q    <= cur_idx;
-        read_pc_row_q <= cur_pc_row;
-      end
-    end
   end
 
   // Tracking buffer. An entry lives from its prediction until its updates
   // have been written, so the buffer holds every commit that a future
   // prediction may still have to wait for.
   always_ff @(posedge clk_i) begin
-    if (pred_fire) begin
-      pred_buf_q[pred_ptr_q[TRACK_W-1:0]] <= '{pc_row: cur_pc_row, idx: cur_idx};
+    if (read_q) begin
+      pred_buf_q[read_slot_q] <= '{pc_row: read_pc_row, idx: read_idx};
     end
     if (train_valid_i) begin
       train_buf_q[train_ptr_q[TRACK_W-1:0]] <= '{
@@ -304,8 +311,8 @@ module hs_pred_engine
         .clear_i          (clear_q),
         .clear_row_i      (clear_row_q),
         .rd_i             (read_q),
-        .rd_idx_i         (read_idx_q[p]),
-        .rd_pc_row_i      (read_pc_row_q),
+        .rd_idx_i         (read_idx[p]),
+        .rd_pc_row_i      (read_pc_row),
         .train_i          (step_start),
         .train_inc_i      (head_upd[p].inc),
         .train_hashed_en_i(head_upd[p].hashed_en),
