@@ -23,7 +23,7 @@ module hs_data_array
     input  hs_fill_op_t fill_op_i,
     output logic        fill_op_ready_o,
 
-    // WDB read port in the ingress
+    // WDB read port in the ingress, data two cycles after the request
     output logic         wdb_rd_valid_o,
     output hs_wdb_rd_t   wdb_rd_o,
     input  hs_wdb_data_t wdb_rd_data_i,

@@ -121,7 +121,6 @@ module hs_data_bank
   logic         s1_valid_q;
   hs_data_uop_t s1_uop_q;
   hs_data_t     s1_fill_data_q;
-  hs_wdb_data_t s1_wdb_q;
 
   logic         s2_valid_q;
   logic         s2_reads_q;
@@ -266,8 +265,8 @@ module hs_data_bank
       .rdata_o(sram_rdata)
   );
 
-  // Issue into S0, S0 into S1. The WDB answers in S0, a cycle before S1
-  // merges, so its data is held here.
+  // Issue into S0, S0 into S1. Like the SRAM, the WDB registers its read
+  // request, so its data arrives in S1.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q <= 1'b0;
@@ -292,9 +291,6 @@ module hs_data_bank
     end
     if (s0_valid_q && (s0_uop_q.kind == UOP_FILL)) begin
       s1_fill_data_q <= s0_fill_data_q;
-    end
-    if (s0_valid_q) begin
-      s1_wdb_q <= wdb_rd_data_i;
     end
   end
 
@@ -323,14 +319,14 @@ module hs_data_bank
 
   always_comb begin
     for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
-      merged[8*i+:8] = s1_wdb_q.strb[i] ? s1_wdb_q.data[8*i+:8] : old_data[8*i+:8];
+      merged[8*i+:8] = wdb_rd_data_i.strb[i] ? wdb_rd_data_i.data[8*i+:8] : old_data[8*i+:8];
     end
   end
 
   assign any_ce    = |word_ce;
   assign any_ue    = |word_ue;
-  assign strb_full = &s1_wdb_q.strb;
-  assign strb_none = ~|s1_wdb_q.strb;
+  assign strb_full = &wdb_rd_data_i.strb;
+  assign strb_none = ~|wdb_rd_data_i.strb;
   assign row_err   = any_ue ? ERR_DATA_UE : (any_ce ? ERR_DATA_CE : ERR_NONE);
 
   logic         s2_reads_d;
@@ -391,8 +387,8 @@ module hs_data_bank
       end
       UOP_AROUND: begin
         s2_to_wbb_d = 1'b1;
-        s2_data_d   = s1_wdb_q.data;
-        s2_strb_d   = s1_wdb_q.strb;
+        s2_data_d   = wdb_rd_data_i.data;
+        s2_strb_d   = wdb_rd_data_i.strb;
         s2_bresp_d  = s1_uop_q.last;
       end
       UOP_ERROR: begin

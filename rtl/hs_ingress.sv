@@ -59,7 +59,7 @@ module hs_ingress
     input logic [BRESP_SOURCES-1:0] bresp_valid_i,
     input hs_bresp_t [BRESP_SOURCES-1:0] bresp_i,
 
-    // WDB read port, data one cycle after the request
+    // WDB read port, data two cycles after the request
     input  logic         wdb_rd_valid_i,
     input  hs_wdb_rd_t   wdb_rd_i,
     output hs_wdb_data_t wdb_rd_data_o,

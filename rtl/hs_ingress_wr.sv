@@ -36,7 +36,7 @@ module hs_ingress_wr
     input logic      [BRESP_SOURCES-1:0] bresp_valid_i,
     input hs_bresp_t [BRESP_SOURCES-1:0] bresp_i,
 
-    // WDB read port
+    // WDB read port, data two cycles after the request
     input  logic         wdb_rd_valid_i,
     input  hs_wdb_rd_t   wdb_rd_i,
     output hs_wdb_data_t wdb_rd_data_o,
@@ -223,9 +223,25 @@ module hs_ingress_wr
     end
   end
 
-  // WDB, one RAM per line half so that the last beat writes both at once
+  // WDB, one RAM per line half so that the last beat writes both at once. The
+  // read request is registered in front of the RAMs, because in the full build
+  // the data array's grant logic would otherwise run into the macro selects.
   hs_wdb_data_t [BEATS_PER_LINE-1:0] wdb_rdata;
-  logic [BEAT_W-1:0] wdb_beat_q;
+  logic                              wdb_rd_valid_q;
+  hs_wdb_rd_t                        wdb_rd_q;
+  logic         [        BEAT_W-1:0] wdb_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdb_rd_valid_q <= 1'b0;
+      wdb_rd_q       <= '0;
+    end else begin
+      wdb_rd_valid_q <= wdb_rd_valid_i;
+      if (wdb_rd_valid_i) begin
+        wdb_rd_q <= wdb_rd_i;
+      end
+    end
+  end
 
   for (genvar h = 0; h < BEATS_PER_LINE; h++) begin : g_wdb
     hs_wdb_data_t wdb_wdata;
@@ -238,8 +254,8 @@ module hs_ingress_wr
     ) u_wdb (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .re_i   (wdb_rd_valid_i && (wdb_rd_i.beat == BEAT_W'(h))),
-        .raddr_i(wdb_rd_i.slot),
+        .re_i   (wdb_rd_valid_q && (wdb_rd_q.beat == BEAT_W'(h))),
+        .raddr_i(wdb_rd_q.slot),
         .rdata_o(wdb_rdata[h]),
         .we_i   (finish && !self_answer),
         .waddr_i(current_slot_q),
@@ -250,8 +266,8 @@ module hs_ingress_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdb_beat_q <= '0;
-    end else if (wdb_rd_valid_i) begin
-      wdb_beat_q <= wdb_rd_i.beat;
+    end else if (wdb_rd_valid_q) begin
+      wdb_beat_q <= wdb_rd_q.beat;
     end
   end
 

@@ -630,6 +630,8 @@ module tb;
   endfunction
 
   // WDB read port and the event trace, sampled before anything is freed
+  hs_wdb_data_t wdb_next;
+
   task automatic serve_wdb();
     if (trace && !rst_n) begin
       $display("%0d in reset", cycle);
@@ -648,17 +650,19 @@ module tb;
         end
       end
     end
+    // The data comes two cycles after the request, as from the ingress
+    wdb_rd_data <= wdb_next;
     if (wdb_rd_valid) begin
       if (!slot_busy[wdb_rd.slot]) begin
         $error("WDB read of free slot %0d", wdb_rd.slot);
         errors++;
       end
-      wdb_rd_data <= '{
+      wdb_next = '{
           data: wdb_data[wdb_rd.slot][wdb_rd.beat],
           strb: wdb_strb[wdb_rd.slot][wdb_rd.beat]
       };
     end else begin
-      wdb_rd_data <= '{data: {8{32'hdead_beef}}, strb: {8{4'h5}}};
+      wdb_next = '{data: {8{32'hdead_beef}}, strb: {8{4'h5}}};
     end
   endtask
 
