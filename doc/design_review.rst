@@ -37,8 +37,10 @@ First review
      - The same-set hold covers lookup to commit, and every issue check is
        exact: the registered searches are corrected with the commit stage's
        allocations and the tables' frees.
-     - ``same_line``; ``dv/unit/tag_pipe`` (issue checks against the
-       tables); planned: Murphi model of a bank's pipeline
+     - ``same_line``, ``seq_fill_write``, ``seq_bypass_write``,
+       ``seq_around_read``, ``seq_wb_aw``, ``seq_wb_w``;
+       ``dv/unit/tag_pipe`` (issue checks against the tables); pipeline
+       model (``model/hs_line_pipe.m``)
    * - 2
      - R1 to L is bypassed and R2, R3 merge onto its MSHR. Replaying R2 as a
        new operation either loops onto the same MSHR or allocates a second
@@ -79,7 +81,7 @@ First review
      - A match at issue pins the entry until the forward has read both
        beats, and a data entry frees only after its W is sent and no forward
        is pending.
-     - ``forward_race``
+     - ``forward_race``, ``seq_wb_w``
    * - 6
      - A correctable data error queues a scrub carrying the corrected row. A
        later write to the row, or a refill of the way, completes first, and
@@ -102,8 +104,9 @@ First review
        places counts in policy order until the sets run out, and the live
        counts are what it placed. Reset counts and minimum are build
        parameters.
-     - ``dv/unit/repl`` (walk clamping); planned: re-seed at extreme counts
-       under traffic, formal leader-count properties (stealing is not built)
+     - ``dv/unit/repl`` (walk clamping); ``steal_reseed`` (re-seeds and
+       minimum writes at extreme counts under traffic); planned: formal
+       leader-count properties
    * - 8
      - A policy register write drains only the tag pipeline. Training still
        queued for the last K commits then runs with the new θ, t_revive, F or
@@ -122,8 +125,8 @@ First review
      - By the end of check the engine has a base sum and one partial sum per
        value of each lookup-dependent feature. Decide selects and adds three.
        If that does not fit, the pipeline gets one more stage.
-     - ``dv/unit/engine`` (all lookup-dependent descriptors); planned:
-       ``make synth`` timing at the full size
+     - ``dv/unit/engine`` and ``desc_lookup`` (all lookup-dependent
+       descriptors); planned: ``make synth`` timing at the full size
    * - 10
      - A WBB entry held from commit to memory's B (about 111 cycles), with
        AWID = WBB index, limits dirty-victim streaming to 16 / 111 = 0.14
@@ -174,7 +177,7 @@ Second review
        remains in the WBB (sent or not) or in the OWT.
      - built
      - message model with the rule weakened to the OWT alone, which finds
-       this case; planned: a directed test of that sequence
+       this case; ``writearound_order``
    * - S2
      - An uncorrectable tag error makes a way match the wrong address, so a
        read returns stale data, and its eviction writes a dirty line to the
@@ -185,8 +188,7 @@ Second review
        access to the set that hits no other way gets SLVERR and allocates
        nothing.
      - built
-     - ``dv/unit/tag_pipe`` (tag error injection); planned: a top-level
-       test
+     - ``dv/unit/tag_pipe`` (tag error injection); ``ecc_tag_ue``
    * - S3
      - A request merges onto an MSHR after its fill has failed. The targets
        present at the error complete, the MSHR frees at its invalidate, and

@@ -2,10 +2,11 @@
 //
 // The model is fed the commit record in commit order and keeps its own tags,
 // dirty bits, recency positions, reuse and lastmiss bits, ownership map,
-// history, predictor tables and samplers. From each record it takes only the
-// order, the request fields, the pending-way mask and the configuration epoch,
-// computes the outcome, victim, every policy's y_out and the new position
-// itself, and reports every field that differs.
+// pair scores, history, predictor tables and samplers. From each record it
+// takes only the order, the request fields, the pending-way mask and the
+// configuration epoch, computes the outcome, victim, set policy, every
+// policy's y_out and the new position itself, and reports every field that
+// differs.
 package hs_model_pkg;
   import hs_pkg::*;
   import hs_tb_regs_pkg::*;
@@ -23,6 +24,14 @@ package hs_model_pkg;
     int unsigned index;
     int          delta;
   } hs_update_t;
+
+  // Configuration that a drain copies in, with the epoch it starts
+  typedef struct {
+    hs_epoch_t epoch;
+    hs_cfg_t   cfg;
+    bit        reseed;
+    bit        min_written;
+  } hs_cfg_step_t;
 
   // Outcome of one commit as the model sees it
   typedef struct packed {
@@ -53,6 +62,28 @@ package hs_model_pkg;
     int unsigned live_leaders[NUM_POLICIES];
     int unsigned dominant;
 
+    // Stealing: every commit is numbered, bank 0 first. Scores are kept for
+    // pairs p < q.
+    longint unsigned commit_number;
+    longint score[NUM_POLICIES][NUM_POLICIES];
+    bit steal_pending;
+    int unsigned steal_loser;
+    int unsigned steal_winner;
+    longint unsigned steal_scheduled_at;
+    bit dominant_waiting;
+    int unsigned dominant_next;
+    longint unsigned dominant_from;
+
+    // Stealing statistics
+    int unsigned steals;
+    int unsigned steals_dropped;
+    int unsigned steals_scheduled;
+    int unsigned steals_by_write;
+    int unsigned steals_by_bypass;
+    int unsigned dominant_changes;
+    int unsigned reseeds;
+    int unsigned last_steal_set;
+
     // Predictor
     int hashed[NUM_POLICIES][NUM_HASHED][HASHED_ENTRIES];
     int pc_table[NUM_POLICIES][PC_TABLES][NUM_PCFEAT][PCFEAT_ENTRIES];
@@ -69,10 +100,14 @@ package hs_model_pkg;
     int smp_y[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS];
     bit [HASHED_IDX_W-1:0] smp_idx[NUM_POLICIES][SAMPLER_SETS][SAMPLER_MAX_WAYS][NUM_HASHED];
 
-    // Configuration: live, and the shadow the register writes go to
+    // Configuration: live, and the shadow the register writes go to. Every
+    // shadowed write starts one drain, so each is queued with the epoch its
+    // copy will start.
     hs_cfg_t cfg;
     hs_cfg_t shadow;
     hs_epoch_t epoch;
+    hs_epoch_t queued_epoch;
+    hs_cfg_step_t cfg_steps[$];
 
     // MSHR ways, for an MSHR's own invalidate
     int unsigned mshr_way[NUM_MSHRS];
@@ -91,9 +126,11 @@ package hs_model_pkg;
     endfunction
 
     function void reset();
-      cfg    = cfg_reset();
-      shadow = cfg;
-      epoch  = '0;
+      cfg          = cfg_reset();
+      shadow       = cfg;
+      epoch        = '0;
+      queued_epoch = '0;
+      cfg_steps.delete();
       for (int s = 0; s < NUM_SETS; s++) begin
         for (int w = 0; w < NUM_WAYS; w++) begin
           valid[s][w]    = 0;
@@ -130,6 +167,16 @@ package hs_model_pkg;
       for (int m = 0; m < NUM_MSHRS; m++) mshr_way[m] = 0;
       for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
       commits = 0;
+      commit_number = 0;
+      steals = 0;
+      steals_dropped = 0;
+      steals_scheduled = 0;
+      steals_by_write = 0;
+      steals_by_bypass = 0;
+      dominant_changes = 0;
+      reseeds = 0;
+      dominant = 0;
+      dominant_waiting = 0;
       place_leaders();
     endfunction
 
@@ -138,6 +185,35 @@ package hs_model_pkg;
       cfg_write(shadow, addr, data);
       if (addr == REG_CNT_CLEAR && (data & CNT_CLEAR_ALL) != 0)
         for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
+      if (is_shadowed(addr)) begin
+        hs_cfg_step_t step;
+        queued_epoch++;
+        step.epoch       = queued_epoch;
+        step.cfg         = shadow;
+        step.reseed      = addr == REG_CTRL && data[CTRL_RESEED];
+        step.min_written = addr == REG_LEADERS_MIN;
+        cfg_steps.push_back(step);
+      end
+    endfunction
+
+    // Drain copy: pending training first, then the new configuration, then a
+    // re-seed walk or the clear that a minimum write asks for
+    function void apply_step(hs_cfg_step_t step);
+      apply_all();
+      cfg   = step.cfg;
+      epoch = step.epoch;
+      if (step.min_written || step.reseed) clear_scores();
+      if (step.reseed) begin
+        if (dominant_waiting) dominant = dominant_next;
+        dominant_waiting = 0;
+        place_leaders();
+        reseeds++;
+      end
+    endfunction
+
+    function void clear_scores();
+      steal_pending = 0;
+      for (int p = 0; p < NUM_POLICIES; p++) for (int q = 0; q < NUM_POLICIES; q++) score[p][q] = 0;
     endfunction
 
     // Leader placement walk
@@ -147,8 +223,19 @@ package hs_model_pkg;
       return r;
     endfunction
 
+    // Most leader sets wins; a tie with the current dominant policy keeps it,
+    // and other ties go to the lowest number
+    function int unsigned pick_dominant(int unsigned current);
+      int unsigned most = 0;
+      for (int p = 0; p < NUM_POLICIES; p++) if (live_leaders[p] > most) most = live_leaders[p];
+      if (live_leaders[current] == most) return current;
+      for (int p = 0; p < NUM_POLICIES; p++) if (live_leaders[p] == most) return p;
+      return current;
+    endfunction
+
     function void place_leaders();
       int unsigned k = 0;
+      clear_scores();
       for (int s = 0; s < NUM_SETS; s++) begin
         leader[s] = 0;
         owner[s]  = 0;
@@ -164,9 +251,102 @@ package hs_model_pkg;
           k++;
         end
       end
-      dominant = 0;
-      for (int p = 1; p < NUM_POLICIES; p++)
-      if (live_leaders[p] > live_leaders[dominant]) dominant = p;
+      dominant = pick_dominant(dominant);
+    endfunction
+
+    function automatic longint saturate_score(longint value, longint delta);
+      longint sum = value + delta;
+      if (delta > 0 && sum < value) return 64'sh7fff_ffff_ffff_ffff;
+      if (delta < 0 && sum > value) return 64'sh8000_0000_0000_0000;
+      return sum;
+    endfunction
+
+    // Stealing at commit m, after the operation itself: a pending steal
+    // executes first, then a demand miss in a leader set scores with the
+    // counts that result and may schedule the next steal.
+    function void steal_step(hs_commit_t rec, int unsigned set, int unsigned p,
+                             hs_outcome_e outcome);
+      longint unsigned m = commit_number;
+      bit crossed[NUM_POLICIES][NUM_POLICIES];
+      bit first_found = 0;
+      int unsigned loser = 0;
+      int unsigned winner = 0;
+
+      if (steal_pending && m >= steal_scheduled_at + TRAIN_DELAY_K && rec.op != OP_FILL_INVAL &&
+          leader[set] && owner[set] == steal_loser) begin
+        steal_pending = 0;
+        if (live_leaders[steal_loser] > cfg.leader_min) begin
+          int unsigned next;
+          owner[set] = steal_winner;
+          live_leaders[steal_loser]--;
+          live_leaders[steal_winner]++;
+          steals++;
+          if (rec.op == OP_WRITE) steals_by_write++;
+          if (outcome == OUT_BYPASS) steals_by_bypass++;
+          last_steal_set = set;
+          if (verbose)
+            $display(
+                "model: commit %0d steals set %0d from policy %0d for %0d",
+                m,
+                set,
+                steal_loser,
+                steal_winner
+            );
+          next = pick_dominant(dominant);
+          if (next != dominant) begin
+            dominant_waiting = 1;
+            dominant_next    = next;
+            dominant_from    = m + TRAIN_DELAY_K;
+          end
+        end else steals_dropped++;
+      end
+
+      if (!(rec.op == OP_READ || rec.op == OP_ATOMIC) || outcome == OUT_HIT || !leader[set]) return;
+
+      for (int q = 0; q < NUM_POLICIES; q++) begin
+        if (q == p) continue;
+        if (p < q) score[p][q] = saturate_score(score[p][q], longint'(live_leaders[q]));
+        else score[q][p] = saturate_score(score[q][p], -longint'(live_leaders[q]));
+      end
+      if (cfg.steal_threshold == 0) return;
+
+      for (int a = 0; a < NUM_POLICIES; a++)
+      for (int b = a + 1; b < NUM_POLICIES; b++) begin
+        crossed[a][b] = 0;
+        if (a != p && b != p) continue;
+        if (score[a][b] >= longint'(cfg.steal_threshold)) begin
+          crossed[a][b] = 1;
+          if (!first_found) begin
+            loser  = a;
+            winner = b;
+          end
+          first_found = 1;
+        end else if (score[a][b] <= -longint'(cfg.steal_threshold)) begin
+          crossed[a][b] = 1;
+          if (!first_found) begin
+            loser  = b;
+            winner = a;
+          end
+          first_found = 1;
+        end
+      end
+      for (int a = 0; a < NUM_POLICIES; a++)
+      for (int b = a + 1; b < NUM_POLICIES; b++) if (crossed[a][b]) score[a][b] = 0;
+      if (first_found && !steal_pending && live_leaders[loser] > cfg.leader_min) begin
+        steal_pending      = 1;
+        steal_loser        = loser;
+        steal_winner       = winner;
+        steal_scheduled_at = m;
+        steals_scheduled++;
+        if (verbose)
+          $display("model: commit %0d schedules a steal from policy %0d for %0d", m, loser, winner);
+      end
+    endfunction
+
+    // Leader sets of one policy in the live map
+    function void leaders_of(int unsigned p, ref int unsigned sets[$]);
+      sets.delete();
+      for (int s = 0; s < NUM_SETS; s++) if (leader[s] && owner[s] == p) sets.push_back(s);
     endfunction
 
     // A test damaged the stored tag of a way beyond correction. The way never
@@ -389,7 +569,7 @@ package hs_model_pkg;
     function void commit(hs_commit_t rec);
       bit [OFFSET_W-1:0] offset = rec.offset;
       int unsigned set = rec.line[SET_W-1:0];
-      int unsigned p = set_policy(set);
+      int unsigned p;
       bit predicted = (rec.op == OP_READ || rec.op == OP_ATOMIC);
       int hit_way = -1;
       int y[NUM_POLICIES];
@@ -399,12 +579,23 @@ package hs_model_pkg;
       hs_way_mask_t candidates;
       hs_resp_e resp = RESP_OKAY;
 
-      // New configuration epoch
+      // New configuration epoch. A drain that the model was not told about
+      // copies the whole shadow.
+      while (cfg_steps.size() > 0 && cfg_steps[0].epoch <= rec.epoch)
+      apply_step(cfg_steps.pop_front());
       if (rec.epoch != epoch) begin
         apply_all();
         cfg   = shadow;
         epoch = rec.epoch;
       end
+
+      // A dominant policy change waits K commits
+      if (dominant_waiting && commit_number >= dominant_from) begin
+        dominant = dominant_next;
+        dominant_waiting = 0;
+        dominant_changes++;
+      end
+      p = set_policy(set);
 
       commits++;
       if (rec.set != hs_set_t'(set)) report(rec, $sformatf("set field %0d", rec.set));
@@ -412,6 +603,7 @@ package hs_model_pkg;
       // An MSHR's own invalidate after a fill error
       if (rec.op == OP_FILL_INVAL) begin
         int unsigned w = mshr_way[rec.mshr];
+        commit_number++;
         count(CNT_FILL_INVAL);
         if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
         if (valid[set][w] && !tag_ue[set][w] && line_of[set][w] == rec.line) begin
@@ -542,6 +734,9 @@ package hs_model_pkg;
         for (int q = 0; q < NUM_POLICIES; q++) train(q, set, rec.line, rec.pc, idx[q], y[q]);
         predicted_commits++;
       end
+
+      steal_step(rec, set, p, res.outcome);
+      commit_number++;
 
       if (rec.resp != resp)
         report(rec, $sformatf("resp %s, model %s", rec.resp.name(), resp.name()));

@@ -88,14 +88,39 @@ module hs_tb_memory
   int unsigned  read_beats;
   int unsigned  writes_accepted;
 
-  // Address and response cycles of every write, for order checks
+  // Address, last W beat and response cycles of every write, and address and
+  // last R beat cycles of every read, for order checks
   typedef struct {
     hs_line_t line;
     longint   aw_cycle;
+    longint   w_cycle;
     longint   b_cycle;
   } write_event_t;
   write_event_t write_log      [$];
   int           write_log_index[int unsigned];
+
+  typedef struct {
+    hs_line_t line;
+    longint   ar_cycle;
+    longint   r_cycle;
+  } read_event_t;
+  read_event_t read_log      [$];
+  int          read_log_index[int unsigned];
+
+  // A read of a line never goes out while a read or write of it is
+  // outstanding, and a write never while another write of it is
+  function automatic void check_line_free(string kind, hs_line_t line, bit check_reads);
+    if (check_reads)
+      foreach (reads[i])
+      if (reads[i].line == line)
+        protocol_error($sformatf("%s of line %h while a read of it is outstanding", kind, line));
+    foreach (writes[i])
+    if (writes[i].line == line)
+      protocol_error($sformatf("%s of line %h while a write of it is outstanding", kind, line));
+    foreach (responses[i])
+    if (responses[i].line == line)
+      protocol_error($sformatf("%s of line %h while a write of it awaits B", kind, line));
+  endfunction
 
   function automatic bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
@@ -174,6 +199,9 @@ module hs_tb_memory
         rd.due  = due_time(read_latency);
         rd.data = mem.read(rd.line);
         rd.beat = 0;
+        check_line_free("read", rd.line, 1);
+        read_log_index[rd.id] = read_log.size();
+        read_log.push_back('{rd.line, cycle, -1});
         for (int b = 0; b < BEATS_PER_LINE; b++) rd.resp[b] = RESP_OKAY;
         if (fail_next_read.exists(rd.line)) begin
           automatic bit [BEATS_PER_LINE-1:0] halves = fail_next_read[rd.line];
@@ -198,7 +226,10 @@ module hs_tb_memory
       if (rvalid_o && rready_i) begin
         read_beats++;
         reads[r_sel].beat++;
-        if (reads[r_sel].beat == BEATS_PER_LINE) reads.delete(r_sel);
+        if (reads[r_sel].beat == BEATS_PER_LINE) begin
+          read_log[read_log_index[reads[r_sel].id]].r_cycle = cycle;
+          reads.delete(r_sel);
+        end
         rvalid_o <= 1'b0;
         r_sel = -1;
       end
@@ -235,9 +266,10 @@ module hs_tb_memory
         wr.strb  = '0;
         wr.beats = 0;
         wr.resp  = chance(write_error_pct) ? RESP_SLVERR : RESP_OKAY;
+        check_line_free("write", wr.line, 0);
         writes.push_back(wr);
         write_log_index[wr.id] = write_log.size();
-        write_log.push_back('{wr.line, cycle, -1});
+        write_log.push_back('{wr.line, cycle, -1, -1});
         writes_accepted++;
       end
 
@@ -260,6 +292,7 @@ module hs_tb_memory
           if (writes[i].beats == BEATS_PER_LINE) begin
             automatic write_t done = writes[i];
             writes.delete(i);
+            write_log[write_log_index[done.id]].w_cycle = cycle;
             if (done.resp == RESP_OKAY) mem.write(done.line, done.data, done.strb);
             sb.mem_write(done.line, done.data, done.strb);
             if (done.resp != RESP_OKAY) sb.writeback_lost(done.line);

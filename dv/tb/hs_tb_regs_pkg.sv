@@ -13,12 +13,17 @@ package hs_tb_regs_pkg;
   localparam bit [11:0] REG_BUILD = 12'(H_BUILD);
   localparam bit [11:0] REG_CTRL = 12'(H_CTRL);
   localparam int unsigned CTRL_FORCE_LRU = $clog2(H_CTRL_FORCE_LRU);
+  localparam int unsigned CTRL_RESEED = $clog2(H_CTRL_RESEED);
+  localparam bit [31:0] BUILD_RESET = H_BUILD_RESET;
   localparam bit [11:0] REG_STATUS = 12'(H_STATUS);
   localparam int unsigned STATUS_INIT_DONE = $clog2(H_STATUS_INIT_DONE);
   localparam int unsigned STATUS_DRAIN = $clog2(H_STATUS_DRAIN);
   localparam bit [11:0] REG_EPOCH = 12'(H_EPOCH);
   localparam bit [11:0] REG_LEADERS_MIN = 12'(H_LEADERS_MIN);
   localparam bit [11:0] REG_LEADERS_BASE = 12'(H_LEADERS_0);
+  localparam bit [11:0] REG_STEAL_THRESHOLD = 12'(H_STEAL_THRESHOLD);
+  localparam bit [31:0] LEADERS_MIN_RESET = H_LEADERS_MIN_RESET;
+  localparam bit [31:0] LEADERS_RESET_VALUE = H_LEADERS_RESET;
   localparam bit [11:0] REG_IRQ_STATUS = 12'(H_IRQ_STATUS);
   localparam bit [11:0] REG_IRQ_ENABLE = 12'(H_IRQ_ENABLE);
   localparam bit [11:0] REG_CNT_CLEAR = 12'(H_CNT_CLEAR);
@@ -81,6 +86,10 @@ package hs_tb_regs_pkg;
 
   function automatic bit [11:0] reg_cnt_lo(int unsigned n);
     return REG_CNT_BASE + 12'(8 * n);
+  endfunction
+
+  function automatic bit [11:0] reg_leaders(int unsigned p);
+    return REG_LEADERS_BASE + 12'(4 * p);
   endfunction
 
   function automatic bit [11:0] reg_pol(int unsigned p, bit [11:0] field);
@@ -146,9 +155,54 @@ package hs_tb_regs_pkg;
       cfg.policy[p]       = policy_reset(p);
       cfg.leader_reset[p] = LEADER_CNT_W'(LEADERS_RESET);
     end
-    cfg.leader_min = LEADER_CNT_W'(LEADERS_MIN);
-    cfg.epoch      = '0;
+    cfg.leader_min      = LEADER_CNT_W'(LEADERS_MIN);
+    cfg.steal_threshold = '0;
+    cfg.epoch           = '0;
     return cfg;
+  endfunction
+
+  // BUILD as the package sizes give it
+  function automatic bit [31:0] build_value();
+    return {1'b0, 7'(NUM_MSHRS), 3'b0, 5'(NUM_WAYS), 4'b0, 4'(SET_W), 4'b0, 4'(NUM_POLICIES)};
+  endfunction
+
+  // A leader count or minimum above the number of sets is stored as the
+  // number of sets
+  function automatic bit [LEADER_CNT_W-1:0] leader_count(bit [31:0] data);
+    return (data[11:0] > NUM_SETS) ? LEADER_CNT_W'(NUM_SETS) : LEADER_CNT_W'(data[11:0]);
+  endfunction
+
+  // Registers whose write starts a configuration drain
+  function automatic bit is_shadowed(bit [11:0] addr);
+    if (addr == REG_CTRL || addr == REG_LEADERS_MIN || addr == REG_STEAL_THRESHOLD) return 1;
+    if (addr >= REG_LEADERS_BASE && addr < REG_LEADERS_BASE + 12'(4 * NUM_POLICIES)) return 1;
+    if (addr >= REG_PART_BASE && addr < REG_PART_BASE + 12'(4 * NUM_PARTS)) return 1;
+    return addr >= REG_POLICY_BASE && addr < REG_POLICY_BASE + 12'(NUM_POLICIES) * POLICY_STRIDE;
+  endfunction
+
+  // Value a register reads back after a write of data, for the shadowed
+  // registers whose read-back the interface fixes
+  function automatic bit [31:0] readback(bit [11:0] addr, bit [31:0] data);
+    bit [11:0] field;
+    if (addr == REG_CTRL) return data & 32'(H_CTRL_FORCE_LRU);
+    if (addr == REG_LEADERS_MIN) return 32'(leader_count(data));
+    if (addr >= REG_LEADERS_BASE && addr < REG_LEADERS_BASE + 12'(4 * NUM_POLICIES))
+      return 32'(leader_count(data));
+    if (addr == REG_STEAL_THRESHOLD) return data;
+    if (addr >= REG_PART_BASE && addr < REG_PART_BASE + 12'(4 * NUM_PARTS))
+      return 32'(data[NUM_WAYS-1:0]);
+    field = (addr - REG_POLICY_BASE) % POLICY_STRIDE;
+    if (field < POL_PC_TABLES) begin
+      bit [31:0] word = data & 32'h8f0f_3f07;
+      if (word[2:0] == 3'd7) word[2:0] = 3'(FEAT_BIAS);
+      return word;
+    end
+    case (field)
+      POL_PC_TABLES: return {31'b0, data[0]};
+      POL_TAU_HIT, POL_TAU_INS: return data & 32'h001f_1f1f;
+      POL_SAMPLE_OFFSET: return data;
+      default: return 32'(signed'(data[YOUT_W-1:0]));
+    endcase
   endfunction
 
   // Effect of one APB write on the configuration; unbuilt policy blocks and
@@ -157,13 +211,20 @@ package hs_tb_regs_pkg;
     int unsigned p;
     bit [11:0] field;
     if (addr == REG_CTRL) cfg.force_lru = data[CTRL_FORCE_LRU];
+    if (addr == REG_LEADERS_MIN) cfg.leader_min = leader_count(data);
+    if (addr >= REG_LEADERS_BASE && addr < REG_LEADERS_BASE + 12'(4 * NUM_POLICIES))
+      cfg.leader_reset[(addr-REG_LEADERS_BASE)/4] = leader_count(data);
+    if (addr == REG_STEAL_THRESHOLD) cfg.steal_threshold = data;
     if (addr >= REG_PART_BASE && addr < REG_PART_BASE + 12'(4 * NUM_PARTS))
       cfg.part_mask[(addr-REG_PART_BASE)/4] = data[NUM_WAYS-1:0];
     if (addr < REG_POLICY_BASE) return;
     p = (addr - REG_POLICY_BASE) / POLICY_STRIDE;
     field = (addr - REG_POLICY_BASE) % POLICY_STRIDE;
     if (p >= NUM_POLICIES) return;
-    if (field < POL_PC_TABLES) cfg.policy[p].feat[field/4] = feat_decode(data);
+    if (field < POL_PC_TABLES) begin
+      cfg.policy[p].feat[field/4] = feat_decode(data);
+      if (data[2:0] == 3'd7) cfg.policy[p].feat[field/4].kind = FEAT_BIAS;
+    end
     case (field)
       POL_PC_TABLES:     cfg.policy[p].pc_tables_en = data[0];
       POL_T_BYPASS:      cfg.policy[p].t_bypass = data[YOUT_W-1:0];

@@ -210,8 +210,8 @@ task automatic test_ecc_data_ce();
   check_counters();
 endtask
 
-// The data array logs the byte address of the line, for a read hit and for
-// a victim readout
+// A data array event names its row by set, way and beat, and ERR_ADDR reads
+// zero, for a read hit and for a victim readout
 task automatic test_ecc_data_log();
   int unsigned set = 125;
   hs_addr_t line_addr = make_addr(17, set);
@@ -226,15 +226,15 @@ task automatic test_ecc_data_log();
   flip_data(set, way, 1, 9);
   void'(read_line(line_addr, 12'h7a, make_user(16'hd010)));
   wait_idle();
-  check_error_log("data CE on a read hit", ERR_DATA_CE, ERR_SRC_DATA, set, way, 1, line, count, 1);
+  check_error_log("data CE on a read hit", ERR_DATA_CE, ERR_SRC_DATA, set, way, 1, '0, count, 1);
   err_count(count);
   flip_data(set, way, 0, 0);
   flip_data(set, way, 0, 1);
   sb.poison[line] = 2'b01;
   void'(read_line(make_addr(18, set), 12'h7b, make_user(16'hd011, 1)));
   wait_idle();
-  check_error_log("data UE on a victim readout", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line,
-                  count, 1);
+  check_error_log("data UE on a victim readout", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, '0, count,
+                  1);
 endtask
 
 // A single-bit error followed at once by a write of the same row, and by an

@@ -30,8 +30,9 @@ task automatic reg_write(bit [11:0] addr, bit [31:0] data);
   bit [31:0] status;
   u_apb.write(addr, data);
   model.reg_write(addr, data);
-  // Let the configuration drain finish before anything else is written
-  do u_apb.read(REG_STATUS, status); while (status[STATUS_DRAIN]);
+  // Let the configuration drain, and a re-seed walk, finish before anything
+  // else is written
+  do u_apb.read(REG_STATUS, status); while (status[STATUS_DRAIN] || !status[STATUS_INIT_DONE]);
 endtask
 
 task automatic reg_read(bit [11:0] addr, output bit [31:0] data);
@@ -192,6 +193,18 @@ task automatic test_smoke();
   bit [31:0] value;
   reg_read(REG_ID, value);
   check(value == REG_ID_RESET, $sformatf("ID reads %h", value));
+  reg_read(REG_BUILD, value);
+  check(value == build_value(), $sformatf("BUILD reads %h, expected %h", value, build_value()));
+  check(NUM_SETS != 2048 || build_value() == BUILD_RESET,
+        "BUILD of the full build matches the header");
+  reg_read(REG_STEAL_THRESHOLD, value);
+  check(value == 0, $sformatf("STEAL_THRESHOLD reads %0d after reset", value));
+  reg_read(REG_LEADERS_MIN, value);
+  check(value == LEADERS_MIN_RESET, $sformatf("LEADERS_MIN reads %0d after reset", value));
+  for (int p = 0; p < NUM_POLICIES; p++) begin
+    reg_read(reg_leaders(p), value);
+    check(value == LEADERS_RESET_VALUE, $sformatf("LEADERS[%0d] reads %0d after reset", p, value));
+  end
   reg_read(reg_pol(0, POL_T_BYPASS), value);
   check(value == 32'd96, $sformatf("t_bypass reads %0d after reset", value));
   reg_read(reg_pol(0, POL_FEAT + 12'h4), value);
@@ -450,7 +463,7 @@ task automatic test_model_random();
     rec.part    = PART_W'($urandom_range(2));
     rec.pending = ($urandom_range(3) == 0) ? hs_way_mask_t'($urandom()) : '0;
     rec.mshr    = MSHR_IDX_W'($urandom_range(NUM_MSHRS - 1));
-    rec.epoch   = (i < 10000) ? 1 : 2;
+    rec.epoch   = (i < 9000) ? 2 : 3;
     rec.offset  = OFFSET_W'($urandom());
     if (i == 9000) model.reg_write(REG_CTRL, 32'h1 << CTRL_FORCE_LRU);
     model.commit(rec);
@@ -696,6 +709,8 @@ task automatic test_reprogram();
 endtask
 
 `include "hs_tb_faults.svh"
+`include "hs_tb_steal.svh"
+`include "hs_tb_sequences.svh"
 
 // Test selection
 initial begin
@@ -743,6 +758,17 @@ initial begin
     "ecc_tag_ue":         test_ecc_tag_ue();
     "fill_error":         test_fill_error();
     "writearound_order":  test_writearound_order();
+    "steal_random":       test_steal_random();
+    "steal_reseed":       test_steal_reseed();
+    "steal_inflight":     test_steal_inflight();
+    "steal_sampled":      test_steal_sampled();
+    "desc_extremes":      test_desc_extremes();
+    "desc_lookup":        test_desc_lookup();
+    "seq_fill_write":     test_seq_fill_write();
+    "seq_bypass_write":   test_seq_bypass_write();
+    "seq_around_read":    test_seq_around_read();
+    "seq_wb_aw":          test_seq_wb_aw();
+    "seq_wb_w":           test_seq_wb_w();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
