@@ -244,9 +244,11 @@ Counterexamples
 
 Each case below is the shortest that the model found, in bank cycles. A
 request "arrives" when the ingress presents it, and it can issue in the next
-cycle. L0 and L1 are two lines of one set with one way. Each is to become a
-directed top-level test run at every offset of the second request around the
-first one's commit.
+cycle. L0 and L1 are two lines of one set with one way. Each is a directed
+top-level test that sweeps the second request around the first one's commit:
+the first case is ``same_line`` (pattern 0), and the others are, in order,
+``seq_fill_write``, ``seq_bypass_write``, ``seq_around_read``, ``seq_wb_aw``
+and ``seq_wb_w``.
 
 .. list-table::
    :header-rows: 1
