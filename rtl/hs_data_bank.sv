@@ -45,8 +45,8 @@ module hs_data_bank
 
   `include "hs_assert.svh"
 
-  localparam int unsigned ScrubCountW = $clog2(SCRUB_QUEUE_DEPTH + 1);
-  localparam int unsigned ErrCountW = $clog2(ERR_QUEUE_DEPTH + 1);
+  localparam int unsigned SCRUB_COUNT_W = $clog2(SCRUB_QUEUE_DEPTH + 1);
+  localparam int unsigned ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
 
   // Work queue
   logic         head_valid;
@@ -71,45 +71,51 @@ module hs_data_bank
   );
 
   // Scrub queue
-  logic                           scrub_push;
-  hs_data_row_t                   scrub_push_row;
-  logic                           scrub_pop;
-  hs_data_row_t                   scrub_row;
-  logic                           scrub_empty;
-  logic         [ScrubCountW-1:0] scrub_count;
+  logic                             scrub_push;
+  hs_data_row_t                     scrub_push_row;
+  logic                             scrub_pop;
+  hs_data_row_t                     scrub_row;
+  logic                             scrub_empty;
+  logic                             scrub_full;
+  logic         [SCRUB_COUNT_W-1:0] scrub_count;
 
-  hs_data_fifo #(
-      .T    (hs_data_row_t),
-      .DEPTH(SCRUB_QUEUE_DEPTH)
+  hs_fifo #(
+      .T         (hs_data_row_t),
+      .DEPTH     (SCRUB_QUEUE_DEPTH),
+      .RESET_DATA(1'b0)
   ) u_scrub_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (scrub_push),
       .data_i (scrub_push_row),
       .pop_i  (scrub_pop),
-      .head_o (scrub_row),
+      .data_o (scrub_row),
       .empty_o(scrub_empty),
+      .full_o (scrub_full),
       .count_o(scrub_count)
   );
 
   // Error queue
-  logic                         err_push;
-  hs_data_err_t                 err_push_evt;
-  hs_data_err_t                 err_head;
-  logic                         err_empty;
-  logic         [ErrCountW-1:0] err_count;
+  logic                           err_push;
+  hs_data_err_t                   err_push_evt;
+  hs_data_err_t                   err_head;
+  logic                           err_empty;
+  logic                           err_full;
+  logic         [ERR_COUNT_W-1:0] err_count;
 
-  hs_data_fifo #(
-      .T    (hs_data_err_t),
-      .DEPTH(ERR_QUEUE_DEPTH)
+  hs_fifo #(
+      .T         (hs_data_err_t),
+      .DEPTH     (ERR_QUEUE_DEPTH),
+      .RESET_DATA(1'b0)
   ) u_err_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (err_push),
       .data_i (err_push_evt),
       .pop_i  (err_pop_i),
-      .head_o (err_head),
+      .data_o (err_head),
       .empty_o(err_empty),
+      .full_o (err_full),
       .count_o(err_count)
   );
 
@@ -495,6 +501,10 @@ module hs_data_bank
   // Error events. The data array does not know the line, so the event names
   // the row by set, way and beat and leaves the line zero.
   assign err_valid_o = !err_empty;
+
+  // Room is checked from the counts, so the full flags go unused
+  logic unused_full;
+  assign unused_full = ^{scrub_full, err_full};
 
   always_comb begin
     err_o      = '0;

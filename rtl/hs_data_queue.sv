@@ -1,9 +1,9 @@
 // Data bank work queue: commit dops and fill beats in arrival order
 //
 // Dops wait in a FIFO sized by the tag pipeline's credits and fills in a short
-// FIFO of their own. Each fill records how many dops arrived before it and
-// goes once those have left, so the bank sees one sequence in arrival order,
-// with a dop taken before a fill that arrives in the same cycle. The head dop
+// FIFO of their own. Each fill records how many dops had arrived by its own
+// cycle and goes once those have left, so the bank sees one sequence in
+// arrival order, with a dop taken before a fill that arrives in the same cycle. The head dop
 // is cut into row steps, victim readout beats first and then its action beats.
 
 module hs_data_queue
@@ -28,93 +28,97 @@ module hs_data_queue
 
   `include "hs_assert.svh"
 
-  localparam int unsigned DopCountW = $clog2(DATA_QUEUE_DEPTH + 1);
-  localparam int unsigned FillPtrW = $clog2(FILL_QUEUE_DEPTH);
-  localparam int unsigned FillCountW = $clog2(FILL_QUEUE_DEPTH + 1);
-  localparam int unsigned NumSteps = 4;
+  localparam int unsigned DOP_COUNT_W = $clog2(DATA_QUEUE_DEPTH + 1);
+  localparam int unsigned FILL_COUNT_W = $clog2(FILL_QUEUE_DEPTH + 1);
+  localparam int unsigned FILL_ENTRY_W = DOP_COUNT_W + $bits(hs_fill_op_t);
+  localparam int unsigned NUM_STEPS = 4;
 
   // Dop FIFO
-  hs_dop_t                 dop_head;
-  logic                    dop_empty;
-  logic    [DopCountW-1:0] dop_count;
-  logic                    dop_pop;
+  hs_dop_t                   dop_head;
+  logic                      dop_empty;
+  logic                      dop_full;
+  logic    [DOP_COUNT_W-1:0] dop_count;
+  logic                      dop_pop;
 
-  hs_data_fifo #(
-      .T    (hs_dop_t),
-      .DEPTH(DATA_QUEUE_DEPTH)
+  hs_fifo #(
+      .T         (hs_dop_t),
+      .DEPTH     (DATA_QUEUE_DEPTH),
+      .RESET_DATA(1'b0)
   ) u_dop_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (dop_valid_i),
       .data_i (dop_i),
       .pop_i  (dop_pop),
-      .head_o (dop_head),
+      .data_o (dop_head),
       .empty_o(dop_empty),
+      .full_o (dop_full),
       .count_o(dop_count)
   );
 
-  // Fill FIFO with the count of older dops per entry
-  hs_fill_op_t                  fill_q       [FILL_QUEUE_DEPTH];
-  logic        [ DopCountW-1:0] ahead_q      [FILL_QUEUE_DEPTH];
-  logic        [ DopCountW-1:0] ahead_d      [FILL_QUEUE_DEPTH];
-  logic        [  FillPtrW-1:0] fill_rd_q;
-  logic        [  FillPtrW-1:0] fill_wr_q;
-  logic        [FillCountW-1:0] fill_count_q;
-  logic                         fill_push;
-  logic                         fill_pop;
-  logic                         fill_first;
-  hs_fill_op_t                  fill_head;
-
-  assign fill_ready_o = (fill_count_q != FillCountW'(FILL_QUEUE_DEPTH));
-  assign fill_push    = fill_valid_i && fill_ready_o;
-  assign fill_head    = fill_q[fill_rd_q];
-  assign fill_first   = (fill_count_q != '0) && (ahead_q[fill_rd_q] == '0);
-
-  always_comb begin
-    for (int unsigned i = 0; i < FILL_QUEUE_DEPTH; i++) begin
-      ahead_d[i] = ahead_q[i];
-      if (dop_pop && (ahead_q[i] != '0)) begin
-        ahead_d[i] = ahead_q[i] - DopCountW'(1);
-      end
-    end
-    if (fill_push) begin
-      ahead_d[fill_wr_q] = dop_count + DopCountW'(dop_valid_i) - DopCountW'(dop_pop);
-    end
-  end
+  // Dop sequence numbers
+  // The counters wrap. A fill is never more than DATA_QUEUE_DEPTH dops
+  // behind, which the count width holds.
+  logic [DOP_COUNT_W-1:0] dop_pushed_q;
+  logic [DOP_COUNT_W-1:0] dop_popped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_rd_q    <= '0;
-      fill_wr_q    <= '0;
-      fill_count_q <= '0;
-      for (int unsigned i = 0; i < FILL_QUEUE_DEPTH; i++) begin
-        ahead_q[i] <= '0;
-      end
+      dop_pushed_q <= '0;
+      dop_popped_q <= '0;
     end else begin
-      if (fill_push) begin
-        fill_wr_q <= fill_wr_q + FillPtrW'(1);
-      end
-      if (fill_pop) begin
-        fill_rd_q <= fill_rd_q + FillPtrW'(1);
-      end
-      fill_count_q <= fill_count_q + FillCountW'(fill_push) - FillCountW'(fill_pop);
-      ahead_q      <= ahead_d;
+      dop_pushed_q <= dop_pushed_q + DOP_COUNT_W'(dop_valid_i);
+      dop_popped_q <= dop_popped_q + DOP_COUNT_W'(dop_pop);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fill_push) begin
-      fill_q[fill_wr_q] <= fill_i;
-    end
-  end
+  // Fill FIFO
+  // Each fill carries the sequence number of the dops pushed up to and
+  // including its own cycle, and goes first once that many dops have left.
+  logic                           fill_push;
+  logic                           fill_pop;
+  logic                           fill_empty;
+  logic                           fill_full;
+  logic        [FILL_COUNT_W-1:0] fill_count;
+  logic        [FILL_ENTRY_W-1:0] fill_entry;
+  logic        [ DOP_COUNT_W-1:0] fill_due;
+  logic        [ DOP_COUNT_W-1:0] fill_ahead;
+  hs_fill_op_t                    fill_head;
+  logic                           fill_first;
+
+  hs_fifo #(
+      .T         (logic [FILL_ENTRY_W-1:0]),
+      .DEPTH     (FILL_QUEUE_DEPTH),
+      .RESET_DATA(1'b0)
+  ) u_fill_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (fill_push),
+      .data_i ({dop_pushed_q + DOP_COUNT_W'(dop_valid_i), fill_i}),
+      .pop_i  (fill_pop),
+      .data_o (fill_entry),
+      .empty_o(fill_empty),
+      .full_o (fill_full),
+      .count_o(fill_count)
+  );
+
+  assign {fill_due, fill_head} = fill_entry;
+  assign fill_ready_o = !fill_full;
+  assign fill_push    = fill_valid_i && fill_ready_o;
+  assign fill_ahead   = fill_due - dop_popped_q;
+  assign fill_first   = !fill_empty && (fill_ahead == '0);
+
+  // The dop count is read by the assertions only
+  logic unused_fifo_flags;
+  assign unused_fifo_flags = ^{dop_full, dop_count, fill_count};
 
   // Row steps of the head dop
-  hs_data_step_e                step_q;
-  hs_data_step_e                step_d;
-  hs_data_step_e                step;
-  logic          [NumSteps-1:0] step_todo;
-  logic                         step_found;
-  logic                         step_more;
+  hs_data_step_e                 step_q;
+  hs_data_step_e                 step_d;
+  hs_data_step_e                 step;
+  logic          [NUM_STEPS-1:0] step_todo;
+  logic                          step_found;
+  logic                          step_more;
 
   always_comb begin
     step_todo[STEP_READOUT0] = dop_head.readout;
@@ -130,7 +134,7 @@ module hs_data_queue
     step_found = 1'b0;
     step_more  = 1'b0;
     step       = step_q;
-    for (int unsigned s = 0; s < NumSteps; s++) begin
+    for (int unsigned s = 0; s < NUM_STEPS; s++) begin
       if ((s >= 32'(step_q)) && step_todo[s]) begin
         if (step_found) begin
           step_more = 1'b1;
@@ -203,10 +207,9 @@ module hs_data_queue
   // still queued.
   `HS_ASSERT(dop_credit, dop_valid_i |-> 32'(dop_count) < DATA_QUEUE_DEPTH)
   `HS_ASSERT(issue_has_head, issue_i |-> head_valid_o)
-  `HS_ASSERT(
-      fill_waits_on_dops,
-      (fill_count_q != '0) && !fill_first |-> !dop_empty && (32'(ahead_q[fill_rd_q]) <= 32'(dop_count)))
-  `HS_ASSERT(dop_pop_fill_ahead, dop_pop && (fill_count_q != '0) |-> ahead_q[fill_rd_q] != '0)
+  `HS_ASSERT(fill_waits_on_dops,
+             !fill_empty && !fill_first |-> !dop_empty && (32'(fill_ahead) <= 32'(dop_count)))
+  `HS_ASSERT(dop_pop_fill_ahead, dop_pop && !fill_empty |-> fill_ahead != '0)
   `HS_ASSERT_KNOWN(head_valid_known, head_valid_o)
 
 endmodule

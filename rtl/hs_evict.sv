@@ -211,8 +211,8 @@ module hs_evict
   assign owt_alloc_wbb_o = aw_idx;
   assign owt_alloc_idx_o = owt_offer_idx;
 
-  hs_mshr_fifo #(
-      .WIDTH(AW_ENTRY_W),
+  hs_fifo #(
+      .T    (logic [AW_ENTRY_W-1:0]),
       .DEPTH(CHAN_DEPTH)
   ) u_aw_fifo (
       .clk_i  (clk_i),
@@ -281,8 +281,8 @@ module hs_evict
   assign fwd_push      = fetch_valid_i && fetch_i.fwd && !fwd_full;
   assign ar_push       = fetch_valid_i && !fetch_i.fwd && !ar_full;
 
-  hs_mshr_fifo #(
-      .WIDTH(AR_ENTRY_W),
+  hs_fifo #(
+      .T    (logic [AR_ENTRY_W-1:0]),
       .DEPTH(CHAN_DEPTH)
   ) u_ar_fifo (
       .clk_i  (clk_i),
@@ -317,8 +317,8 @@ module hs_evict
 
   assign m_rready_o = alive_q && !r_full;
 
-  hs_mshr_fifo #(
-      .WIDTH(R_ENTRY_W),
+  hs_fifo #(
+      .T    (logic [R_ENTRY_W-1:0]),
       .DEPTH(CHAN_DEPTH)
   ) u_r_fifo (
       .clk_i  (clk_i),

@@ -81,8 +81,8 @@ module hs_evict_data
   logic                                w_queue_pop;
   logic        [$clog2(NUM_WBB+1)-1:0] w_queue_count;
 
-  hs_mshr_fifo #(
-      .WIDTH(WBB_IDX_W),
+  hs_fifo #(
+      .T    (logic [WBB_IDX_W-1:0]),
       .DEPTH(NUM_WBB)
   ) u_w_queue (
       .clk_i  (clk_i),
@@ -104,8 +104,8 @@ module hs_evict_data
   logic                         fwd_queue_pop;
   logic         [FWD_CNT_W-1:0] fwd_queue_count;
 
-  hs_mshr_fifo #(
-      .WIDTH(FWD_REQ_W),
+  hs_fifo #(
+      .T    (logic [FWD_REQ_W-1:0]),
       .DEPTH(FWD_DEPTH)
   ) u_fwd_queue (
       .clk_i  (clk_i),
@@ -224,8 +224,8 @@ module hs_evict_data
     ram_rdata[DATA_W-1:0]
   };
 
-  hs_mshr_fifo #(
-      .WIDTH(W_ENTRY_W),
+  hs_fifo #(
+      .T    (logic [W_ENTRY_W-1:0]),
       .DEPTH(W_DEPTH)
   ) u_w_out (
       .clk_i  (clk_i),
@@ -256,8 +256,8 @@ module hs_evict_data
   assign fwd_out_push = rd_valid_q && !rd_to_w_q;
   assign fwd_out_in   = fwd_out_beat;
 
-  hs_mshr_fifo #(
-      .WIDTH(FILL_BEAT_W),
+  hs_fifo #(
+      .T    (logic [FILL_BEAT_W-1:0]),
       .DEPTH(FWD_DEPTH)
   ) u_fwd_out (
       .clk_i  (clk_i),

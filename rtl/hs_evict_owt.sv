@@ -38,7 +38,7 @@ module hs_evict_owt
   logic     [NUM_OWT-1:0] retire_onehot;
 
   // Allocation offer
-  hs_mshr_rsv #(
+  hs_offer #(
       .NUM_ENTRIES(NUM_OWT),
       .NUM_PORTS  (1)
   ) u_rsv (

@@ -102,7 +102,7 @@ module hs_evict_wbb
 
   assign busy = valid_q | reserved_q;
 
-  hs_mshr_rsv #(
+  hs_offer #(
       .NUM_ENTRIES(NUM_WBB),
       .NUM_PORTS  (NUM_TAG_BANKS)
   ) u_rsv (
@@ -124,7 +124,7 @@ module hs_evict_wbb
     end
   end
 
-  hs_mshr_arb #(
+  hs_rr_arb #(
       .NUM_REQ(NUM_WBB)
   ) u_aw_arb (
       .clk_i  (clk_i),

@@ -7,6 +7,9 @@ rtl/hs_ram_1p.sv
 rtl/hs_ram_1r1w.sv
 rtl/hs_secded_enc.sv
 rtl/hs_secded_dec.sv
+rtl/hs_fifo.sv
+rtl/hs_rr_arb.sv
+rtl/hs_offer.sv
 rtl/hs_ingress_skid.sv
 rtl/hs_ingress_rr_arb.sv
 rtl/hs_ingress_rd.sv
@@ -20,11 +23,7 @@ rtl/hs_tag_bank.sv
 rtl/hs_tag_pipe.sv
 rtl/hs_repl_decide.sv
 rtl/hs_repl_update.sv
-rtl/hs_mshr_fifo.sv
-rtl/hs_mshr_arb.sv
-rtl/hs_mshr_rsv.sv
 rtl/hs_mshr_file.sv
-rtl/hs_data_fifo.sv
 rtl/hs_data_queue.sv
 rtl/hs_data_bank.sv
 rtl/hs_data_array.sv

@@ -100,7 +100,7 @@ module hs_mshr_file
 
   assign busy = valid_q | reserved_q;
 
-  hs_mshr_rsv #(
+  hs_offer #(
       .NUM_ENTRIES(NUM_MSHRS),
       .NUM_PORTS  (NUM_TAG_BANKS)
   ) u_rsv (
@@ -119,7 +119,7 @@ module hs_mshr_file
   hs_mshr_idx_t fetch_grant_idx;
   logic         fetch_load;
 
-  hs_mshr_arb #(
+  hs_rr_arb #(
       .NUM_REQ(NUM_MSHRS)
   ) u_fetch_arb (
       .clk_i  (clk_i),
@@ -209,8 +209,8 @@ module hs_mshr_file
     fill_op_in, fill_idx, done_replay_in, done_free_in, done_bresp_in, primary_q[fill_idx].wslot
   };
 
-  hs_mshr_fifo #(
-      .WIDTH(FILL_ENTRY_W),
+  hs_fifo #(
+      .T    (logic [FILL_ENTRY_W-1:0]),
       .DEPTH(FILL_FIFO_DEPTH)
   ) u_fill_fifo (
       .clk_i  (clk_i),
@@ -241,7 +241,7 @@ module hs_mshr_file
   logic         replay_is_inval;
   hs_req_t      replay_next;
 
-  hs_mshr_arb #(
+  hs_rr_arb #(
       .NUM_REQ(NUM_MSHRS)
   ) u_replay_arb (
       .clk_i  (clk_i),

@@ -1,9 +1,9 @@
 +incdir+rtl
 rtl/hs_pkg.sv
 rtl/hs_ram_1r1w.sv
-rtl/hs_mshr_fifo.sv
-rtl/hs_mshr_arb.sv
-rtl/hs_mshr_rsv.sv
+rtl/hs_fifo.sv
+rtl/hs_rr_arb.sv
+rtl/hs_offer.sv
 rtl/hs_mshr_file.sv
 rtl/hs_evict_wbb.sv
 rtl/hs_evict_owt.sv

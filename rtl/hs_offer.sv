@@ -1,6 +1,6 @@
-// Free-index offers to the tag banks, one registered offer per port
+// Free-index offers, one registered offer per port (at most two ports)
 
-module hs_mshr_rsv #(
+module hs_offer #(
     parameter int unsigned NUM_ENTRIES = 64,
     parameter int unsigned NUM_PORTS = 2,
     localparam int unsigned IDX_W = (NUM_ENTRIES > 1) ? $clog2(NUM_ENTRIES) : 1
