@@ -68,55 +68,55 @@ module hs_pred_engine
   } upd_rec_t;
 
   // Table clearing after reset
-  logic                                             clear_q;
-  logic         [      CLEAR_W-1:0]                 clear_row_q;
-  logic                                             init_done_q;
+  logic                                               clear_q;
+  logic         [      CLEAR_W-1:0]                   clear_row_q;
+  logic                                               init_done_q;
 
   // Prediction and lookup stage
-  logic                                             pred_fire;
-  hs_pc_t       [   HIST_SLOTS-1:0]                 hist_pc;
-  logic         [   HIST_SLOTS-1:0][    HIST_W-1:0] hist_tag;
-  logic                                             read_q;
-  hs_pc_t                                           read_pc_q;
-  logic         [       HIST_W-1:0]                 read_tag_q;
-  hs_offset_t                                       read_offset_q;
-  logic         [      TRACK_W-1:0]                 read_slot_q;
-  logic         [   PC_TABLE_W-1:0]                 read_pc_row;
-  hs_feat_idx_t [ NUM_POLICIES-1:0][NUM_HASHED-1:0] read_idx;
+  logic                                               pred_fire;
+  hs_pc_t       [   HIST_SLOTS-1:0]                   hist_pc;
+  logic         [   HIST_SLOTS-1:0][      HIST_W-1:0] hist_tag;
+  logic                                               read_q;
+  hs_pc_t                                             read_pc_q;
+  logic         [       HIST_W-1:0]                   read_tag_q;
+  hs_offset_t                                         read_offset_q;
+  logic         [      TRACK_W-1:0]                   read_slot_q;
+  logic         [   PC_TABLE_W-1:0]                   read_pc_row;
+  hs_feat_idx_t [ NUM_POLICIES-1:0][  NUM_HASHED-1:0] read_idx;
 
   // Tracking buffer
-  pred_rec_t                                        pred_buf_q       [TRACK_DEPTH];
-  train_rec_t                                       train_buf_q      [TRACK_DEPTH];
-  upd_rec_t     [ NUM_POLICIES-1:0]                 upd_buf_q        [TRACK_DEPTH];
-  logic         [  TRACK_DEPTH-1:0]                 upd_any_q;
-  ptr_t                                             pred_ptr_q;
-  ptr_t                                             train_ptr_q;
-  ptr_t                                             sample_ptr_q;
-  ptr_t                                             done_ptr_q;
-  ptr_t                                             head_ptr_q;
-  ptr_t                                             track_count;
+  pred_rec_t    [  TRACK_DEPTH-1:0]                   pred_buf_q;
+  train_rec_t                                         train_buf_q      [TRACK_DEPTH];
+  upd_rec_t     [  TRACK_DEPTH-1:0][NUM_POLICIES-1:0] upd_buf_q;
+  logic         [  TRACK_DEPTH-1:0]                   upd_any_q;
+  ptr_t                                               pred_ptr_q;
+  ptr_t                                               train_ptr_q;
+  ptr_t                                               sample_ptr_q;
+  ptr_t                                               done_ptr_q;
+  ptr_t                                               head_ptr_q;
+  ptr_t                                               track_count;
 
   // Sampler issue
-  pred_rec_t                                        sample_pred;
-  train_rec_t                                       sample_train;
-  logic                                             sample_issue;
-  logic         [ NUM_POLICIES-1:0]                 sample_req;
-  logic         [SAMPLER_SET_W-1:0]                 sample_set;
-  hs_feat_idx_t [ NUM_POLICIES-1:0][NUM_HASHED-1:0] sample_idx;
-  logic                                             sample_hold_q;
-  logic                                             sample_match_q;
-  logic                                             sample_train_q;
-  upd_rec_t     [ NUM_POLICIES-1:0]                 sample_upd;
-  logic         [ NUM_POLICIES-1:0]                 sample_upd_valid;
+  pred_rec_t                                          sample_pred;
+  train_rec_t                                         sample_train;
+  logic                                               sample_issue;
+  logic         [ NUM_POLICIES-1:0]                   sample_req;
+  logic         [SAMPLER_SET_W-1:0]                   sample_set;
+  hs_feat_idx_t [ NUM_POLICIES-1:0][  NUM_HASHED-1:0] sample_idx;
+  logic                                               sample_hold_q;
+  logic                                               sample_match_q;
+  logic                                               sample_train_q;
+  upd_rec_t     [ NUM_POLICIES-1:0]                   sample_upd;
+  logic         [ NUM_POLICIES-1:0]                   sample_upd_valid;
 
   // Training writes
-  logic                                             head_valid;
-  logic                                             head_any;
-  logic                                             head_retire;
-  logic                                             window_open;
-  logic                                             step_start;
-  logic                                             step_write_q;
-  upd_rec_t     [ NUM_POLICIES-1:0]                 head_upd;
+  logic                                               head_valid;
+  logic                                               head_any;
+  logic                                               head_retire;
+  logic                                               window_open;
+  logic                                               step_start;
+  logic                                               step_write_q;
+  upd_rec_t     [ NUM_POLICIES-1:0]                   head_upd;
 
   // Table clearing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,9 +185,6 @@ module hs_pred_engine
   // have been written, so the buffer holds every commit that a future
   // prediction may still have to wait for.
   always_ff @(posedge clk_i) begin
-    if (read_q) begin
-      pred_buf_q[read_slot_q] <= '{pc_row: read_pc_row, idx: read_idx};
-    end
     if (train_valid_i) begin
       train_buf_q[train_ptr_q[TRACK_W-1:0]] <= '{
           set: train_i.set,
@@ -196,8 +193,19 @@ module hs_pred_engine
           yout: train_i.yout
       };
     end
-    if (sample_train_q) begin
-      upd_buf_q[done_ptr_q[TRACK_W-1:0]] <= sample_upd;
+  end
+
+  // Prediction and update records stay in flip-flops with one enable per
+  // entry, because with four policies they are too wide for an array that
+  // synthesis infers.
+  for (genvar e = 0; e < TRACK_DEPTH; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (read_q && (read_slot_q == TRACK_W'(e))) begin
+        pred_buf_q[e] <= '{pc_row: read_pc_row, idx: read_idx};
+      end
+      if (sample_train_q && (done_ptr_q[TRACK_W-1:0] == TRACK_W'(e))) begin
+        upd_buf_q[e] <= sample_upd;
+      end
     end
   end
 
