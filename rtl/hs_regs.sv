@@ -455,7 +455,8 @@ module hs_regs
   logic [IRQ_W-1:0] clear_bits;
 
   assign merged     = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
-  assign clear_bits = write && mapped ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
+  // The clear registers are all mapped, so their decode skips the map check
+  assign clear_bits = write ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
   assign cnt_clear  = write && (paddr_i == ADDR_CNT_CLEAR) && clear_bits[0];
 
   always_comb begin
@@ -613,14 +614,15 @@ module hs_regs
   end
 
   // Error log
-  logic                 err_any;
-  logic [          2:0] err_events;
-  logic [ERR_SRC_W-1:0] err_pick;
-  logic [    IRQ_W-1:0] irq_set;
-  logic [    IRQ_W-1:0] irq_clear;
-  logic [          1:0] err_clear;
-  logic                 err_overflow;
-  logic [ERR_COUNT_W:0] err_count_sum;
+  logic                   err_any;
+  logic [            2:0] err_events;
+  logic [  ERR_SRC_W-1:0] err_pick;
+  logic [      IRQ_W-1:0] irq_set;
+  logic [      IRQ_W-1:0] irq_clear;
+  logic [            1:0] err_clear;
+  logic                   err_overflow;
+  logic [  ERR_COUNT_W:0] err_count_sum;
+  logic [ERR_COUNT_W-1:0] err_count_next;
 
   always_comb begin
     err_any    = 1'b0;
@@ -639,11 +641,15 @@ module hs_regs
     end
   end
 
-  assign err_count_sum = (cnt_clear ? '0 : {1'b0, err_count_q}) + (ERR_COUNT_W + 1)'(err_events);
-  assign irq_clear     = (paddr_i == ADDR_IRQ_STATUS) ? clear_bits : '0;
-  assign irq_status_d  = (irq_status_q & ~irq_clear) | irq_set;
-  assign err_clear     = (paddr_i == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
-  assign err_overflow  = err_any && (err_valid_q || err_events > 3'd1);
+  // Count and clear are worked out side by side so that the register
+  // decode meets only the final select
+  assign err_count_sum = {1'b0, err_count_q} + (ERR_COUNT_W + 1)'(err_events);
+  assign err_count_next = cnt_clear ? ERR_COUNT_W'(err_events) :
+      err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
+  assign irq_clear = (paddr_i == ADDR_IRQ_STATUS) ? clear_bits : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign err_clear = (paddr_i == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
+  assign err_overflow = err_any && (err_valid_q || err_events > 3'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -659,7 +665,7 @@ module hs_regs
       if (write && paddr_i == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= merged[IRQ_W-1:0];
       end
-      err_count_q <= err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
+      err_count_q <= err_count_next;
       if (err_any) begin
         err_evt_q    <= err_i[err_pick];
         err_source_q <= err_pick;
