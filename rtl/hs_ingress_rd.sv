@@ -83,29 +83,49 @@ module hs_ingress_rd
   hs_rdb_row_t [ROWS-1:0] pred_q;
   hs_rdb_row_t [ROWS-1:0] pred_d;
 
-  // Free rows
+  // Free rows. The lowest and highest free rows are found with log-depth
+  // prefix ORs and kept one-hot for the entry writes, because a search loop
+  // over the rows becomes a ripple chain in front of every entry register.
+  function automatic logic [ROWS-1:0] any_below(logic [ROWS-1:0] bits);
+    logic [ROWS-1:0] seen;
+    seen = bits << 1;
+    for (int unsigned step = 1; step < ROWS; step *= 2) begin
+      seen |= seen << step;
+    end
+    return seen;
+  endfunction
+
+  function automatic logic [ROWS-1:0] any_above(logic [ROWS-1:0] bits);
+    logic [ROWS-1:0] seen;
+    seen = bits >> 1;
+    for (int unsigned step = 1; step < ROWS; step *= 2) begin
+      seen |= seen >> step;
+    end
+    return seen;
+  endfunction
+
+  function automatic hs_rdb_row_t encode_row(logic [ROWS-1:0] onehot);
+    hs_rdb_row_t row;
+    row = '0;
+    for (int unsigned i = 0; i < ROWS; i++) begin
+      row |= onehot[i] ? hs_rdb_row_t'(i) : '0;
+    end
+    return row;
+  endfunction
+
+  logic [ROWS-1:0] low_onehot;
+  logic [ROWS-1:0] high_onehot;
   hs_rdb_row_t low_row;
   hs_rdb_row_t high_row;
   logic any_free;
   logic two_free;
 
-  always_comb begin
-    low_row  = '0;
-    high_row = '0;
-    for (int i = ROWS - 1; i >= 0; i--) begin
-      if (free_q[i]) begin
-        low_row = hs_rdb_row_t'(i);
-      end
-    end
-    for (int i = 0; i < ROWS; i++) begin
-      if (free_q[i]) begin
-        high_row = hs_rdb_row_t'(i);
-      end
-    end
-  end
-
+  assign low_onehot = free_q & ~any_below(free_q);
+  assign high_onehot = free_q & ~any_above(free_q);
+  assign low_row = encode_row(low_onehot);
+  assign high_row = encode_row(high_onehot);
   assign any_free = |free_q;
-  assign two_free = any_free && (low_row != high_row);
+  assign two_free = |(free_q & ~low_onehot);
 
   // AR decode
   hs_burst_info_t ar_info;
@@ -173,9 +193,14 @@ module hs_ingress_rd
 
   assign push_bank_o = ar_i.addr[OFFSET_W+:TAG_BANK_W];
 
-  // Newest outstanding entry of the same ID
-  logic [ROWS-1:0] id_match;
+  // Newest outstanding entry of the same ID. Both requesters are matched
+  // side by side and the atomic's valid picks late, because it comes from
+  // the write side's walk. At most one entry per ID is the tail, so the index
+  // is an OR of the matching rows rather than a priority search.
+  logic [ROWS-1:0] ar_tail_match;
+  logic [ROWS-1:0] atom_tail_match;
   logic [ROWS-1:0] tail_match;
+  logic [ROWS-1:0] pick_onehot;
   logic has_pred;
   hs_rdb_row_t pred_index;
   logic pick_fire;
@@ -183,18 +208,24 @@ module hs_ingress_rd
   hs_rdb_row_t pick_index;
 
   always_comb begin
+    for (int e = 0; e < ROWS; e++) begin
+      ar_tail_match[e]   = valid_q[e] && tail_q[e] && (id_q[e] == ar_i.id);
+      atom_tail_match[e] = valid_q[e] && tail_q[e] && (id_q[e] == atom_i.id);
+    end
+  end
+
+  assign tail_match = atom_valid_i ? atom_tail_match : ar_tail_match;
+
+  always_comb begin
     pred_index = '0;
-    for (int e = ROWS - 1; e >= 0; e--) begin
-      id_match[e]   = valid_q[e] && (id_q[e] == alloc_desc.id);
-      tail_match[e] = id_match[e] && tail_q[e];
-      if (tail_match[e]) begin
-        pred_index = hs_rdb_row_t'(e);
-      end
+    for (int e = 0; e < ROWS; e++) begin
+      pred_index |= tail_match[e] ? hs_rdb_row_t'(e) : '0;
     end
   end
 
   // A predecessor already picked is ahead in the R pipeline
-  assign has_pred = (|(tail_match & ~active_q)) && !(pick_fire && (pick_index == pred_index));
+  assign pick_onehot = pick_fire ? (ROWS'(1) << pick_index) : '0;
+  assign has_pred = |(tail_match & ~active_q & ~pick_onehot);
 
   // Pick
   logic [ROWS-1:0] rows_ready;
@@ -316,23 +347,27 @@ module hs_ingress_rd
 
     if (alloc_fire) begin
       tail_d = tail_q & ~tail_match;
-      free_d[low_row] = 1'b0;
-      valid_d[low_row] = 1'b1;
-      tail_d[low_row] = 1'b1;
-      wait_d[low_row] = has_pred;
-      pred_d[low_row] = pred_index;
-      active_d[low_row] = 1'b0;
-      two_d[low_row] = alloc_desc.two;
-      second_done_d[low_row] = 1'b0;
-      id_d[low_row] = alloc_desc.id;
-      if (alloc_desc.two) begin
-        free_d[high_row]   = 1'b0;
-        second_d[high_row] = 1'b1;
-        owner_d[high_row]  = low_row;
-      end
-      if (alloc_desc.error) begin
-        written_d[low_row] = 1'b1;
-        resp_d[low_row] = RESP_SLVERR;
+      for (int e = 0; e < ROWS; e++) begin
+        if (low_onehot[e]) begin
+          free_d[e] = 1'b0;
+          valid_d[e] = 1'b1;
+          tail_d[e] = 1'b1;
+          wait_d[e] = has_pred;
+          pred_d[e] = pred_index;
+          active_d[e] = 1'b0;
+          two_d[e] = alloc_desc.two;
+          second_done_d[e] = 1'b0;
+          id_d[e] = alloc_desc.id;
+        end
+        if (alloc_desc.two && high_onehot[e]) begin
+          free_d[e]   = 1'b0;
+          second_d[e] = 1'b1;
+          owner_d[e]  = low_row;
+        end
+        if (alloc_desc.error && low_onehot[e]) begin
+          written_d[e] = 1'b1;
+          resp_d[e] = RESP_SLVERR;
+        end
       end
     end
 

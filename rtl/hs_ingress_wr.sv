@@ -117,6 +117,7 @@ module hs_ingress_wr
   logic w_fire;
   logic aw_fire;
   logic finish;
+  logic wdb_write;
 
   // The beat count of AW ends the burst, and WLAST is only checked against it
   logic unused_w_last;
@@ -151,6 +152,11 @@ module hs_ingress_wr
   assign w_ready_o = current_valid_q && (!beat_last || last_ok);
   assign w_fire = w_valid_i && w_ready_o;
   assign finish = w_fire && beat_last;
+
+  // Only a write that goes to the tag pipeline fills the WDB, and its last
+  // beat waits for the push grant alone. The enable is built from that
+  // directly to keep the atomic's R-side ready out of the macro's write path.
+  assign wdb_write = current_valid_q && w_valid_i && beat_last && !self_answer && push_grant_i;
 
   assign push_valid_o = current_valid_q && w_valid_i && beat_last && !self_answer;
   assign atom_valid_o = current_valid_q && w_valid_i && beat_last && owes_r;
@@ -257,7 +263,7 @@ module hs_ingress_wr
         .re_i   (wdb_rd_valid_q && (wdb_rd_q.beat == BEAT_W'(h))),
         .raddr_i(wdb_rd_q.slot),
         .rdata_o(wdb_rdata[h]),
-        .we_i   (finish && !self_answer),
+        .we_i   (wdb_write),
         .waddr_i(current_slot_q),
         .wdata_i(wdb_wdata)
     );
@@ -431,6 +437,7 @@ module hs_ingress_wr
              wdb_rd_valid_i |-> !free_q[wdb_rd_i.slot] && pushed_q[wdb_rd_i.slot])
   `HS_ASSERT_KNOWN(push_valid_known, push_valid_o)
   `HS_ASSERT_KNOWN(atom_valid_known, atom_valid_o)
+  `HS_ASSERT(wdb_write_on_finish, wdb_write == (finish && !self_answer))
 
   for (genvar p = 0; p < BRESP_SOURCES; p++) begin : g_bresp
     hs_wslot_t slot;
