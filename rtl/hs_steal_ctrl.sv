@@ -90,14 +90,20 @@ module hs_steal_ctrl
   // low part only step by one: they are formed kept, incremented and
   // decremented beside the low part's add and picked by that add's carry.
   // Overflow can only come from a step at the limit, which is known early.
+  // The steps are written bit by bit from prefix ANDs and ORs, so that
+  // synthesis keeps them apart from the low part's carry.
   function automatic score_t add_saturate(score_t score, delta_t delta);
-    logic [          SCORE_LOW_W:0] low;
-    logic [SCORE_W-SCORE_LOW_W-1:0] high;
-    logic [SCORE_W-SCORE_LOW_W-1:0] high_max;
-    logic [SCORE_W-SCORE_LOW_W-1:0] high_min;
-    logic                           delta_negative;
-    logic                           step_up;
-    logic                           step_down;
+    localparam int unsigned HighW = SCORE_W - SCORE_LOW_W;
+    logic [SCORE_LOW_W:0] low;
+    logic [    HighW-1:0] high;
+    logic [    HighW-1:0] high_up;
+    logic [    HighW-1:0] high_down;
+    logic [    HighW-1:0] high_max;
+    logic [    HighW-1:0] high_min;
+    logic [    HighW-1:0] below;
+    logic                 delta_negative;
+    logic                 step_up;
+    logic                 step_down;
     delta_negative = delta[DELTA_W-1];
     low            = {1'b0, score[SCORE_LOW_W-1:0]} + {1'b0, SCORE_LOW_W'(delta)};
     step_up        = !delta_negative && low[SCORE_LOW_W];
@@ -105,10 +111,17 @@ module hs_steal_ctrl
     high           = score[SCORE_W-1:SCORE_LOW_W];
     high_max       = SCORE_MAX[SCORE_W-1:SCORE_LOW_W];
     high_min       = SCORE_MIN[SCORE_W-1:SCORE_LOW_W];
+    high_up[0]     = !high[0];
+    high_down[0]   = !high[0];
+    for (int unsigned i = 1; i < HighW; i++) begin
+      below        = HighW'((64'(1) << i) - 64'(1));
+      high_up[i]   = high[i] ^ (&(high | ~below));
+      high_down[i] = high[i] ^ !(|(high & below));
+    end
     if (step_up) begin
-      high = score[SCORE_W-1:SCORE_LOW_W] + 1'b1;
+      high = high_up;
     end else if (step_down) begin
-      high = score[SCORE_W-1:SCORE_LOW_W] - 1'b1;
+      high = high_down;
     end
     if (step_up && (score[SCORE_W-1:SCORE_LOW_W] == high_max)) begin
       return SCORE_MAX;
