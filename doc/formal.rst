@@ -15,7 +15,7 @@ assertions and a clocked ``assert property`` of one expression. The harnesses
 therefore write every property as one Boolean expression over the current
 cycle, with small registers where a property looks back in time. The same
 properties are written as ordinary concurrent assertions in
-``formal/hs_props_bind.sv``, which binds them into the units so that every
+``formal/hs_props_bind.sv``, which binds them into the units so that
 simulation checks them too (see `Properties in simulation`_).
 
 Every harness starts from reset in its first cycle and may reset again at any
@@ -37,9 +37,11 @@ further.
      - Harness
      - Engine
      - Result
-   * - A recency update of a set whose positions are a permutation leaves a
-       permutation, the victim is a candidate way, and the accessed line ends at
-       the reported position
+   * - The decision of ``hs_repl_decide`` and the row rewrite of
+       ``hs_repl_update`` together leave a permutation in a set whose positions
+       are a permutation. The victim is a candidate way, the move names the
+       accessed way at its current position, the accessed line ends at the
+       decided position, and a row that is not written stays as it was
      - ``hs_fv_repl``
      - smtbmc (Yices), induction
      - proved for every row, configuration and request
@@ -73,6 +75,12 @@ further.
      - ``hs_fv_evict``
      - abc bmc3
      - bounded, 15 cycles
+   * - The OWT entry that an AW announces to the tag queues
+       (``owt_alloc_*``) is free, its WBB entry is live, and from the next
+       cycle the OWT entry holds that WBB entry's line
+     - ``hs_fv_evict``
+     - abc bmc3
+     - bounded, 15 cycles
    * - In the first cycle after the leader walk each policy holds the count
        the walk rule gives and the map holds exactly those leader sets
      - ``hs_fv_steal``
@@ -88,7 +96,9 @@ further.
      - bounded, 36 cycles
 
 Each harness also has cover statements, run as their own task, which show
-that the interesting states are reached within the depth. In the tag run the
+that the interesting states are reached within the depth. The recency
+harness reaches a promotion, an insertion at the last position and a
+demotion from a position other than 0. In the tag run the
 first miss commits in cycle 9, two MSHRs are live by cycle 10, and a request
 to a line with a live MSHR is queued by cycle 10. The MSHR harness reaches
 four live MSHRs, a partial write's replay and an invalidate after a failed
@@ -103,9 +113,13 @@ The assumptions are the guarantees of the units around the one under proof.
 Anything not listed here is a free input, including the whole configuration
 (except where noted), predictor sums, set owners, and data.
 
-``hs_fv_repl``
+``hs_fv_repl`` (``hs_repl_decide`` and ``hs_repl_update``)
    The row read from the state array is a permutation, and the set's policy is
-   one that is built.
+   one that is built. The two modules sit a cycle apart in the tag bank, which
+   registers the row and the move between them. The bank writes the row only
+   for some of the moves that the decision asks for (never for a bypass, a
+   write replay or a tag error), so the harness gates the rewrite with a free
+   write enable.
 
 ``hs_fv_tag`` (``hs_tag_pipe`` and ``hs_mshr_file`` together)
    The ingress sends only reads and writes, each to its own bank, never marked
@@ -113,8 +127,11 @@ Anything not listed here is a free input, including the whole configuration
    set, which is still more than the 4 ways, and the configuration is held
    constant. A data bank pops only operations that it was given. Fill beats
    arrive only for MSHRs whose fetch was accepted, in beat order, and a beat
-   that is not taken is held. WBB and OWT state, reservations of WBB entries
-   and the fetch and fill-operation handshakes are free.
+   that is not taken is held. WBB and OWT state, the OWT allocations that the
+   memory port announces, reservations of WBB entries and the fetch and
+   fill-operation handshakes are free. Because the queues keep registered OWT
+   flags, free OWT inputs allow every issue order that the memory port could
+   cause, and more.
 
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
@@ -151,18 +168,23 @@ Not proved
 * The whole slice is not run through a proof. The ingress, data array,
   prediction engine and register file have no formal harness.
 * The recency rows, MSHR uniqueness at the pipeline level and the commit
-  timing are bounded at 15 cycles. A 24-cycle run with the same harness had
-  not finished its fifteenth cycle after five minutes. The earliest miss
-  commits in cycle 9, and a second request to its line that issues as soon
+  timing are bounded at 15 cycles. The 15-cycle run takes six to seven
+  minutes of processor time, and each of its last three cycles takes about
+  three times as long as the one before, so a deeper run does not fit in
+  the time that ``make formal`` is given. The earliest miss commits in
+  cycle 9, and a second request to its line that issues as soon
   as the same-set hold allows commits in cycle 14. The runs therefore cover
   that case and a second request issued while the first is in flight, but
   nothing later, and no MSHR replay reaches the pipeline within the depth.
-  A planted fault that drops the MSHR check at issue fails here with a
-  15-cycle trace, so the depth must not go below that.
-* The unbounded recency argument is only partly formal: the update is
-  proved for any row, and the bank writes its state array only with the
-  walk's identity rows and that update, which is seen in the RTL rather
-  than proved.
+  A planted fault that drops the MSHR flag from the queue's issue check
+  fails ``mshr_alloc_line_free`` here with a 15-cycle trace, so the depth
+  must not go below that.
+* The unbounded recency argument is only partly formal. The decision and
+  rewrite are proved for any row, and the bank writes its state array only
+  with the walk's identity rows and the rewrite of the row it read for that
+  operation. Because a set is held from issue to commit, no other write of
+  the set falls between that read and the write. This is seen in the RTL
+  rather than proved.
 * The MSHR bound is checked over 26 cycles, so only an MSHR allocated in
   the first cycles after reset is followed for its whole lifetime. It holds
   only under the environment bounds above. In the slice the tag pipeline
@@ -179,10 +201,28 @@ Properties in simulation
 ------------------------
 
 ``formal/hs_props_bind.sv`` binds one property module into each of
-``hs_tag_bank`` (recency update, recency rows and commit timing),
-``hs_mshr_file``, ``hs_evict_wbb``, ``hs_evict`` and ``hs_steal_ctrl``.
-The modules use the ``HS_ASSERT`` macros, so they are checked whenever the
-testbench runs with assertions on, in every build.
+``hs_tag_bank`` (recency decision and rewrite, recency rows and commit
+timing), ``hs_mshr_file``, ``hs_evict_wbb``, ``hs_evict`` (including the OWT
+announcement) and ``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
+macros, so they are checked in every build that keeps assertions on. The
+recency decision is checked in the decide cycle and the rewrite in the commit
+cycle, on the row and move that the bank registered between them.
+
+The file is not part of the testbench's file list, so a run names it after
+that list, for example::
+
+   poppy sim -f dv/tb.f formal/hs_props_bind.sv --top tb --seed 1 \
+     +incdir+build/gen +TEST=random
+
+With the bind added, the full build passed ``smoke``, ``random``,
+``steal_reseed``, ``steal_inflight``, ``steal_random``, ``fill_error``,
+``writeback_race``, ``partial_writes``, ``seq_wb_aw``,
+``reprogram_inflight`` and ``reset_traffic`` (seed 1 each, four policies).
+A planted assertion that fails on every recency write stopped ``smoke``,
+which shows that the binds reach the banks. Slang and Verilator's lint
+(``-Wall``, assertions on) read the file with each of the three builds.
+Verilator reports only ``SYNCASYNCNET`` on ``rst_ni``, which the RTL's own
+assertions already give in any build with assertions on.
 
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and every state read, which
@@ -202,3 +242,7 @@ Running the proofs
 ``status`` file of that folder and a counterexample trace, if any, under
 ``engine_0/``. One task is run by hand from ``formal/``, for example
 ``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.
+
+With ``make -j3`` the eleven tasks took seven and a half minutes on a shared
+machine. The tag pipeline's bounded run is the longest, at six to seven
+minutes of processor time, followed by the eviction run at about four.

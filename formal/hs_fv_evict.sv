@@ -3,8 +3,9 @@
 // One allocation, chosen freely by the solver, is followed from its commit to
 // the B response of its write: the entry sends exactly one AW before it is
 // released, and that AW leaves the manager port exactly once with the
-// victim's line. Memory answers within READY_BOUND cycles. Forwards and
-// fetches are tied off, so entries are never pinned here.
+// victim's line. Every AW's OWT announcement to the tag queues is checked
+// too. Memory answers within READY_BOUND cycles. Forwards and fetches are
+// tied off, so entries are never pinned here.
 
 module hs_fv_evict
   import hs_pkg::*;
@@ -56,6 +57,9 @@ module hs_fv_evict
   logic          [      NUM_WBB-1:0] wbb_newest;
   logic          [      NUM_OWT-1:0] owt_valid;
   hs_line_t      [      NUM_OWT-1:0] owt_line;
+  logic                              owt_alloc_valid;
+  hs_wbb_idx_t                       owt_alloc_wbb;
+  hs_owt_idx_t                       owt_alloc_idx;
   logic          [NUM_TAG_BANKS-1:0] rsv_valid;
   hs_wbb_idx_t   [NUM_TAG_BANKS-1:0] rsv_idx;
   logic                              fetch_ready;
@@ -65,64 +69,67 @@ module hs_fv_evict
   hs_err_evt_t                       err;
 
   hs_evict u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .m_awid_o      (m_awid),
-      .m_awaddr_o    (m_awaddr),
-      .m_awlen_o     (m_awlen),
-      .m_awsize_o    (m_awsize),
-      .m_awburst_o   (m_awburst),
-      .m_awvalid_o   (m_awvalid),
-      .m_awready_i   (m_awready_i),
-      .m_wdata_o     (m_wdata),
-      .m_wstrb_o     (m_wstrb),
-      .m_wlast_o     (m_wlast),
-      .m_wvalid_o    (m_wvalid),
-      .m_wready_i    (m_wready_i),
-      .m_bid_i       (m_bid_i),
-      .m_bresp_i     (m_bresp_i),
-      .m_bvalid_i    (m_bvalid_i),
-      .m_bready_o    (m_bready),
-      .m_arid_o      (m_arid),
-      .m_araddr_o    (m_araddr),
-      .m_arlen_o     (m_arlen),
-      .m_arsize_o    (m_arsize),
-      .m_arburst_o   (m_arburst),
-      .m_arvalid_o   (m_arvalid),
-      .m_arready_i   (1'b0),
-      .m_rid_i       ('0),
-      .m_rdata_i     ('0),
-      .m_rresp_i     ('0),
-      .m_rlast_i     (1'b0),
-      .m_rvalid_i    (1'b0),
-      .m_rready_o    (m_rready),
-      .wbb_valid_o   (wbb_valid),
-      .wbb_line_o    (wbb_line),
-      .wbb_around_o  (wbb_around),
-      .wbb_newest_o  (wbb_newest),
-      .owt_valid_o   (owt_valid),
-      .owt_line_o    (owt_line),
-      .rsv_valid_o   (rsv_valid),
-      .rsv_idx_o     (rsv_idx),
-      .take_i        (take_i),
-      .alloc_valid_i (alloc_valid_i),
-      .alloc_i       (alloc_i),
-      .unrsv_valid_i (unrsv_valid_i),
-      .unrsv_i       (unrsv_i),
-      .pin_valid_i   ('0),
-      .pin_i         ('0),
-      .unpin_valid_i ('0),
-      .unpin_i       ('0),
-      .wbb_wr_valid_i(wbb_wr_valid_i),
-      .wbb_wr_i      (wbb_wr_i),
-      .fetch_valid_i (1'b0),
-      .fetch_i       ('0),
-      .fetch_ready_o (fetch_ready),
-      .fill_valid_o  (fill_valid),
-      .fill_o        (fill),
-      .fill_ready_i  (1'b1),
-      .err_valid_o   (err_valid),
-      .err_o         (err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .m_awid_o         (m_awid),
+      .m_awaddr_o       (m_awaddr),
+      .m_awlen_o        (m_awlen),
+      .m_awsize_o       (m_awsize),
+      .m_awburst_o      (m_awburst),
+      .m_awvalid_o      (m_awvalid),
+      .m_awready_i      (m_awready_i),
+      .m_wdata_o        (m_wdata),
+      .m_wstrb_o        (m_wstrb),
+      .m_wlast_o        (m_wlast),
+      .m_wvalid_o       (m_wvalid),
+      .m_wready_i       (m_wready_i),
+      .m_bid_i          (m_bid_i),
+      .m_bresp_i        (m_bresp_i),
+      .m_bvalid_i       (m_bvalid_i),
+      .m_bready_o       (m_bready),
+      .m_arid_o         (m_arid),
+      .m_araddr_o       (m_araddr),
+      .m_arlen_o        (m_arlen),
+      .m_arsize_o       (m_arsize),
+      .m_arburst_o      (m_arburst),
+      .m_arvalid_o      (m_arvalid),
+      .m_arready_i      (1'b0),
+      .m_rid_i          ('0),
+      .m_rdata_i        ('0),
+      .m_rresp_i        ('0),
+      .m_rlast_i        (1'b0),
+      .m_rvalid_i       (1'b0),
+      .m_rready_o       (m_rready),
+      .wbb_valid_o      (wbb_valid),
+      .wbb_line_o       (wbb_line),
+      .wbb_around_o     (wbb_around),
+      .wbb_newest_o     (wbb_newest),
+      .owt_valid_o      (owt_valid),
+      .owt_line_o       (owt_line),
+      .owt_alloc_valid_o(owt_alloc_valid),
+      .owt_alloc_wbb_o  (owt_alloc_wbb),
+      .owt_alloc_idx_o  (owt_alloc_idx),
+      .rsv_valid_o      (rsv_valid),
+      .rsv_idx_o        (rsv_idx),
+      .take_i           (take_i),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_i          (alloc_i),
+      .unrsv_valid_i    (unrsv_valid_i),
+      .unrsv_i          (unrsv_i),
+      .pin_valid_i      ('0),
+      .pin_i            ('0),
+      .unpin_valid_i    ('0),
+      .unpin_i          ('0),
+      .wbb_wr_valid_i   (wbb_wr_valid_i),
+      .wbb_wr_i         (wbb_wr_i),
+      .fetch_valid_i    (1'b0),
+      .fetch_i          ('0),
+      .fetch_ready_o    (fetch_ready),
+      .fill_valid_o     (fill_valid),
+      .fill_o           (fill),
+      .fill_ready_i     (1'b1),
+      .err_valid_o      (err_valid),
+      .err_o            (err)
   );
 
   // Reset in the first cycle
@@ -391,6 +398,31 @@ module hs_fv_evict
   assert property (@(posedge clk_i) !rst_ni || !sent_own || (m_awaddr[ADDR_W-1:OFFSET_W] == track_line_q));
   writeback_sent_before_b :
   assert property (@(posedge clk_i) !rst_ni || !retired_own || (track_sent_q == 2'd1));
+
+  // The tag queues take an AW's OWT index from this announcement instead of
+  // comparing lines, so the entry it names must hold the WBB entry's line.
+  logic        owt_alloc_q;
+  hs_owt_idx_t owt_alloc_idx_q;
+  hs_line_t    owt_alloc_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owt_alloc_q      <= 1'b0;
+      owt_alloc_idx_q  <= '0;
+      owt_alloc_line_q <= '0;
+    end else begin
+      owt_alloc_q      <= owt_alloc_valid;
+      owt_alloc_idx_q  <= owt_alloc_idx;
+      owt_alloc_line_q <= wbb_line[owt_alloc_wbb];
+    end
+  end
+
+  owt_alloc_free :
+  assert property (@(posedge clk_i) !rst_ni || !owt_alloc_valid
+                   || (wbb_valid[owt_alloc_wbb] && !owt_valid[owt_alloc_idx]));
+  owt_alloc_line :
+  assert property (@(posedge clk_i) !rst_ni || !owt_alloc_q
+                   || (owt_valid[owt_alloc_idx_q] && (owt_line[owt_alloc_idx_q] == owt_alloc_line_q)));
 
   // Reachability
   victim_done_reached :

@@ -1,4 +1,4 @@
-// Proof harness for hs_repl_decide: a permutation row stays a permutation
+// Proof harness for hs_repl_decide and hs_repl_update: a permutation row stays a permutation
 
 module hs_fv_repl
   import hs_pkg::*;
@@ -12,16 +12,22 @@ module hs_fv_repl
     input hs_way_t                         hit_way_i,
     input logic                            predicted_i,
     input hs_policy_t                      policy_i,
-    input hs_yout_t     [NUM_POLICIES-1:0] yout_i
+    input hs_yout_t     [NUM_POLICIES-1:0] yout_i,
+    input logic                            write_i
 );
 
-  logic         bypass;
-  logic         victim_valid;
-  hs_way_t      victim_way;
-  hs_pos_t      new_pos;
-  hs_repl_row_t row;
+  // Decide
+  logic                       bypass;
+  logic                       victim_valid;
+  hs_way_t                    victim_way;
+  hs_pos_t                    new_pos;
+  logic                       update;
+  hs_way_t                    access_way;
+  hs_pos_t                    access_pos;
+  logic    [NUM_POLICIES-1:0] reuse;
+  logic                       lastmiss;
 
-  hs_repl_decide u_dut (
+  hs_repl_decide u_decide (
       .cfg_i         (cfg_i),
       .row_i         (row_i),
       .valid_i       (valid_i),
@@ -35,7 +41,30 @@ module hs_fv_repl
       .victim_valid_o(victim_valid),
       .victim_way_o  (victim_way),
       .new_pos_o     (new_pos),
-      .row_o         (row)
+      .update_o      (update),
+      .access_way_o  (access_way),
+      .access_pos_o  (access_pos),
+      .reuse_o       (reuse),
+      .lastmiss_o    (lastmiss)
+  );
+
+  // Commit. The tag bank writes the row for only some of the decisions that
+  // ask for a move (never for a bypass, a write replay or a tag error), so
+  // the write enable is a free subset of the decision's own flag.
+  logic         state_write;
+  hs_repl_row_t row;
+
+  assign state_write = update && write_i;
+
+  hs_repl_update u_update (
+      .row_i     (row_i),
+      .update_i  (state_write),
+      .way_i     (access_way),
+      .from_i    (access_pos),
+      .to_i      (new_pos),
+      .reuse_i   (reuse),
+      .lastmiss_i(lastmiss),
+      .row_o     (row)
   );
 
   function automatic logic is_permutation(hs_repl_row_t state);
@@ -60,10 +89,10 @@ module hs_fv_repl
   end
 
   logic    changed;
-  hs_way_t access_way;
+  hs_way_t expected_way;
 
-  assign access_way = hit_i ? hit_way_i : victim_way;
-  assign changed    = row != row_i;
+  assign expected_way = hit_i ? hit_way_i : victim_way;
+  assign changed      = row != row_i;
 
   row_permutation :
   assert property (@(posedge clk_i) is_permutation(row));
@@ -71,15 +100,21 @@ module hs_fv_repl
   assert property (@(posedge clk_i) !victim_valid || cand_i[victim_way]);
   victim_only_on_miss :
   assert property (@(posedge clk_i) !victim_valid || !hit_i);
+  move_when_accessed :
+  assert property (@(posedge clk_i) update == (victim_valid || (hit_i && predicted_i)));
+  move_names_accessed_way :
+  assert property (@(posedge clk_i) !update
+                   || ((access_way == expected_way) && (access_pos == row_i[expected_way].pos)));
   new_pos_written :
-  assert property (@(posedge clk_i) !(victim_valid || (hit_i && predicted_i))
-                   || (row[access_way].pos == new_pos));
+  assert property (@(posedge clk_i) !state_write || (row[access_way].pos == new_pos));
   row_kept_otherwise :
-  assert property (@(posedge clk_i) victim_valid || (hit_i && predicted_i) || !changed);
+  assert property (@(posedge clk_i) state_write || !changed);
 
   move_reached :
-  cover property (@(posedge clk_i) hit_i && predicted_i && (new_pos != row_i[hit_way_i].pos));
+  cover property (@(posedge clk_i) state_write && hit_i && (new_pos != row_i[hit_way_i].pos));
   victim_reached :
-  cover property (@(posedge clk_i) victim_valid && (new_pos == hs_pos_t'(POS_MAX)));
+  cover property (@(posedge clk_i) state_write && victim_valid && (new_pos == hs_pos_t'(POS_MAX)));
+  demote_reached :
+  cover property (@(posedge clk_i) state_write && (new_pos > access_pos) && (access_pos != '0));
 
 endmodule

@@ -6,21 +6,28 @@
 // The property modules live together in this one file beside their binds.
 /* verilator lint_off DECLFILENAME */
 
-// Recency update of one set
-module hs_repl_decide_props
+// Recency decision in decide and row rewrite in commit
+module hs_repl_props
   import hs_pkg::*;
 (
     input logic         clk_i,
     input logic         rst_ni,
-    input hs_repl_row_t row_i,
-    input hs_repl_row_t row_o,
-    input hs_way_mask_t cand_i,
-    input logic         hit_i,
-    input hs_way_t      hit_way_i,
-    input logic         predicted_i,
-    input logic         victim_valid_o,
-    input hs_way_t      victim_way_o,
-    input hs_pos_t      new_pos_o
+    input hs_repl_row_t decide_row,
+    input hs_way_mask_t cand,
+    input logic         hit,
+    input hs_way_t      hit_way,
+    input logic         predicted,
+    input logic         victim_valid,
+    input hs_way_t      victim_way,
+    input logic         update,
+    input hs_way_t      access_way,
+    input hs_pos_t      access_pos,
+    input logic         commit_update,
+    input hs_repl_row_t commit_row,
+    input hs_way_t      commit_way,
+    input hs_pos_t      commit_from,
+    input hs_pos_t      commit_to,
+    input hs_repl_row_t moved_row
 );
 
   `include "hs_assert.svh"
@@ -40,17 +47,23 @@ module hs_repl_decide_props
     return !out_of_range && (seen == '1);
   endfunction
 
-  logic    update;
-  hs_way_t access_way;
+  hs_way_t expected_way;
 
-  assign update     = victim_valid_o || (hit_i && predicted_i);
-  assign access_way = hit_i ? hit_way_i : victim_way_o;
+  assign expected_way = hit ? hit_way : victim_way;
 
-  `HS_ASSERT(row_permutation, is_permutation(row_i) |-> is_permutation(row_o))
-  `HS_ASSERT(victim_is_candidate, victim_valid_o |-> cand_i[victim_way_o])
-  `HS_ASSERT(victim_only_on_miss, victim_valid_o |-> !hit_i)
-  `HS_ASSERT(new_pos_written, update |-> (row_o[access_way].pos == new_pos_o))
-  `HS_ASSERT(row_kept_otherwise, !update |-> (row_o == row_i))
+  // Decide
+  `HS_ASSERT(victim_is_candidate, victim_valid |-> cand[victim_way])
+  `HS_ASSERT(victim_only_on_miss, victim_valid |-> !hit)
+  `HS_ASSERT(move_when_accessed, update == (victim_valid || (hit && predicted)))
+  `HS_ASSERT(
+      move_names_accessed_way,
+      update |-> ((access_way == expected_way) && (access_pos == decide_row[expected_way].pos)))
+
+  // Commit
+  `HS_ASSERT(move_from_current, commit_update |-> (commit_row[commit_way].pos == commit_from))
+  `HS_ASSERT(row_permutation, is_permutation(commit_row) |-> is_permutation(moved_row))
+  `HS_ASSERT(new_pos_written, commit_update |-> (moved_row[commit_way].pos == commit_to))
+  `HS_ASSERT(row_kept_otherwise, !commit_update |-> (moved_row == commit_row))
 
 endmodule
 
@@ -225,7 +238,12 @@ module hs_evict_props
     input logic        [NUM_OWT-1:0] owt_valid_o,
     input hs_line_t    [NUM_OWT-1:0] owt_line_o,
     input logic                      retire,
-    input hs_owt_idx_t               retire_idx
+    input hs_owt_idx_t               retire_idx,
+    input logic        [NUM_WBB-1:0] wbb_valid_o,
+    input hs_line_t    [NUM_WBB-1:0] wbb_line_o,
+    input logic                      owt_alloc_valid_o,
+    input hs_wbb_idx_t               owt_alloc_wbb_o,
+    input hs_owt_idx_t               owt_alloc_idx_o
 );
 
   `include "hs_assert.svh"
@@ -253,6 +271,29 @@ module hs_evict_props
   `HS_ASSERT(writeback_line, aw_take |-> (aw_line == owt_line_o[aw_id]))
   `HS_ASSERT(writeback_sent_before_b,
              retire |-> (sent_q[retire_idx] || (aw_take && (aw_id == retire_idx))))
+
+  // The tag queues take an AW's OWT index from this announcement
+  logic        owt_alloc_q;
+  hs_owt_idx_t owt_alloc_idx_q;
+  hs_line_t    owt_alloc_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owt_alloc_q      <= 1'b0;
+      owt_alloc_idx_q  <= '0;
+      owt_alloc_line_q <= '0;
+    end else begin
+      owt_alloc_q      <= owt_alloc_valid_o;
+      owt_alloc_idx_q  <= owt_alloc_idx_o;
+      owt_alloc_line_q <= wbb_line_o[owt_alloc_wbb_o];
+    end
+  end
+
+  `HS_ASSERT(owt_alloc_free,
+             owt_alloc_valid_o |-> (wbb_valid_o[owt_alloc_wbb_o] && !owt_valid_o[owt_alloc_idx_o]))
+  `HS_ASSERT(
+      owt_alloc_line,
+      owt_alloc_q |-> (owt_valid_o[owt_alloc_idx_q] && (owt_line_o[owt_alloc_idx_q] == owt_alloc_line_q)))
 
 endmodule
 
@@ -342,20 +383,27 @@ module hs_steal_ctrl_props
 
 endmodule
 
-// The replacement decision is combinational, so its properties are bound into
-// the tag bank and sampled on the bank clock.
-bind hs_tag_bank hs_repl_decide_props u_repl_decide_props (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .row_i         (u_decide.u_repl.row_i),
-    .row_o         (u_decide.u_repl.row_o),
-    .cand_i        (u_decide.u_repl.cand_i),
-    .hit_i         (u_decide.u_repl.hit_i),
-    .hit_way_i     (u_decide.u_repl.hit_way_i),
-    .predicted_i   (u_decide.u_repl.predicted_i),
-    .victim_valid_o(u_decide.u_repl.victim_valid_o),
-    .victim_way_o  (u_decide.u_repl.victim_way_o),
-    .new_pos_o     (u_decide.u_repl.new_pos_o)
+// The replacement decision and the row rewrite are combinational, so their
+// properties are bound into the tag bank and sampled on the bank clock.
+bind hs_tag_bank hs_repl_props u_repl_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .decide_row   (u_decide.u_repl.row_i),
+    .cand         (u_decide.u_repl.cand_i),
+    .hit          (u_decide.u_repl.hit_i),
+    .hit_way      (u_decide.u_repl.hit_way_i),
+    .predicted    (u_decide.u_repl.predicted_i),
+    .victim_valid (u_decide.u_repl.victim_valid_o),
+    .victim_way   (u_decide.u_repl.victim_way_o),
+    .update       (u_decide.u_repl.update_o),
+    .access_way   (u_decide.u_repl.access_way_o),
+    .access_pos   (u_decide.u_repl.access_pos_o),
+    .commit_update(u_update.update_i),
+    .commit_row   (u_update.row_i),
+    .commit_way   (u_update.way_i),
+    .commit_from  (u_update.from_i),
+    .commit_to    (u_update.to_i),
+    .moved_row    (u_update.row_o)
 );
 
 bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
@@ -392,18 +440,23 @@ bind hs_evict_wbb hs_evict_wbb_props u_evict_wbb_props (
 );
 
 bind hs_evict hs_evict_props u_evict_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .aw_issue     (aw_issue),
-    .owt_offer_idx(owt_offer_idx),
-    .m_awvalid_o  (m_awvalid_o),
-    .m_awready_i  (m_awready_i),
-    .aw_id        (m_awid_o[hs_pkg::OWT_IDX_W-1:0]),
-    .aw_line      (m_awaddr_o[hs_pkg::ADDR_W-1:hs_pkg::OFFSET_W]),
-    .owt_valid_o  (owt_valid_o),
-    .owt_line_o   (owt_line_o),
-    .retire       (retire),
-    .retire_idx   (retire_idx)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .aw_issue         (aw_issue),
+    .owt_offer_idx    (owt_offer_idx),
+    .m_awvalid_o      (m_awvalid_o),
+    .m_awready_i      (m_awready_i),
+    .aw_id            (m_awid_o[hs_pkg::OWT_IDX_W-1:0]),
+    .aw_line          (m_awaddr_o[hs_pkg::ADDR_W-1:hs_pkg::OFFSET_W]),
+    .owt_valid_o      (owt_valid_o),
+    .owt_line_o       (owt_line_o),
+    .retire           (retire),
+    .retire_idx       (retire_idx),
+    .wbb_valid_o      (wbb_valid_o),
+    .wbb_line_o       (wbb_line_o),
+    .owt_alloc_valid_o(owt_alloc_valid_o),
+    .owt_alloc_wbb_o  (owt_alloc_wbb_o),
+    .owt_alloc_idx_o  (owt_alloc_idx_o)
 );
 
 bind hs_steal_ctrl hs_steal_ctrl_props u_steal_ctrl_props (
