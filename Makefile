@@ -43,8 +43,8 @@ coverage: gen
 	@dv/coverage/run.sh $(BUILD)/coverage $(GEN)
 
 # Formal proofs on the proof build: every task must end in PASS
-FORMAL_RUNS := repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound mshr.cover \
-  evict.bmc evict.cover tag.bmc tag.cover
+FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \
+  mshr.cover evict.bmc evict.cover tag.cover
 
 formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) formal-runs
