@@ -49,7 +49,7 @@ if [ -f "$table" ]; then
   awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $3 }' "$table" >"$tmp/taken"
   awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($4 "\t" $5) in taken)' "$tmp/taken" "$tmp/all" >"$tmp/free"
   mv "$tmp/free" "$tmp/all"
-  first=$(($(grep -o '^m[0-9]*' "$table" | tr -d m | sort -n | tail -1 | sed 's/^0*//') + 1))
+  first=$(($(grep -oE '(^| )m[0-9]+' "$table" | tr -d ' m' | sed 's/^0*//' | sort -n | tail -1) + 1))
 else
   {
     echo "# Deliberate test bugs: each row is a one-line fault planted in a copy of the RTL, never in rtl/, to check that the named test catches it. Rows were drawn by dv/mutants/draw.sh; later draws only add rows."
