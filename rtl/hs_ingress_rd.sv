@@ -241,16 +241,15 @@ module hs_ingress_rd
   assign eligible   = valid_q & rows_ready & ~wait_q & ~active_q;
   assign pick_fire  = pick_valid && (!pending_valid_q || pending_take);
 
-  hs_ingress_rr_arb #(
-      .N    (ROWS),
-      .IDX_W(RDB_ROW_W)
+  hs_rr_arb #(
+      .NUM_REQ(ROWS)
   ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(eligible),
-      .take_i   (pick_fire),
-      .valid_o  (pick_valid),
-      .index_o  (pick_index)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (eligible),
+      .take_i (pick_fire),
+      .valid_o(pick_valid),
+      .idx_o  (pick_index)
   );
 
   // Descriptors, read when the entry is picked

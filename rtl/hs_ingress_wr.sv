@@ -307,16 +307,15 @@ module hs_ingress_wr
   assign b_eligible = ~free_q & done_q & ~wait_q;
   assign b_fire = b_pick_valid && b_in_ready;
 
-  hs_ingress_rr_arb #(
-      .N    (SLOTS),
-      .IDX_W(WSLOT_W)
+  hs_rr_arb #(
+      .NUM_REQ(SLOTS)
   ) u_b_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(b_eligible),
-      .take_i   (b_fire),
-      .valid_o  (b_pick_valid),
-      .index_o  (b_pick_index)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (b_eligible),
+      .take_i (b_fire),
+      .valid_o(b_pick_valid),
+      .idx_o  (b_pick_index)
   );
 
   // The pick may change while the buffer is full

@@ -11,7 +11,6 @@ rtl/hs_fifo.sv
 rtl/hs_rr_arb.sv
 rtl/hs_offer.sv
 rtl/hs_ingress_skid.sv
-rtl/hs_ingress_rr_arb.sv
 rtl/hs_ingress_rd.sv
 rtl/hs_ingress_wr.sv
 rtl/hs_ingress.sv
