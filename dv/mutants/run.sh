@@ -40,7 +40,7 @@ locate() {
 make_copy() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r Makefile tools rtl dv sw "$1"/
+  cp -r Makefile tools rtl dv sw formal "$1"/
 }
 
 # Run one test in a copy through the Makefile's own target for that test
