@@ -118,11 +118,14 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-
-This is a run of all 30 rows, one at a time, which took 44 seconds. There were
-23 kills, 4 survivors and 3 rows not run. The data array changed after the
-draw, so rows m01 and m02 were found at lines 130 and 165 instead of the drawn
-123 and 152.
+The table below is the run of ``make mutants`` in the CI run of the landed
+tree: 28 rows killed and the two waived rows surviving, as their status says.
+Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
+gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
+pipeline, the WBB release and the ingress read pick rewrote the others), and
+rows m35 to m38 were drawn in their place. Before its line went, m20 was
+proved equivalent by ``prove.sh m20``. Line numbers are those of the draw;
+``run.sh`` follows a row's text when lines above it move.
 
 ====  ===========================  ====  =======  =============  ========
 id    file                         line  kind     test           result
@@ -130,23 +133,18 @@ id    file                         line  kind     test           result
 m01   rtl/hs_data_array.sv         123   data     unit_data      killed
 m02   rtl/hs_data_array.sv         152   control  unit_data      killed
 m03   rtl/hs_data_bank.sv          384   control  unit_data      killed
-m04   rtl/hs_data_fifo.sv          38    control  unit_data      killed
 m05   rtl/hs_data_queue.sv         131   data     unit_data      killed
-m06   rtl/hs_evict.sv              372   control  random         survived
-m07   rtl/hs_evict_wbb.sv          222   data     random         survived
-m08   rtl/hs_evict_wbb.sv          241   control  random         killed
+m06   rtl/hs_evict.sv              372   control  unit_mshr      killed
+m07   rtl/hs_evict_wbb.sv          222   data     unit_mshr      killed
 m09   rtl/hs_ingress_rd.sv         210   data     random         killed
 m10   rtl/hs_ingress_rd.sv         264   data     random         killed
-m11   rtl/hs_ingress_rd.sv         334   data     random         killed
 m12   rtl/hs_ingress_rd.sv         387   control  random         killed
 m13   rtl/hs_ingress_wr.sv         355   control  random         killed
-m14   rtl/hs_mshr_file.sv          182   data     unit_mshr      not-run
-m15   rtl/hs_mshr_file.sv          275   control  unit_mshr      not-run
-m16   rtl/hs_mshr_rsv.sv           93    control  unit_mshr      not-run
+m14   rtl/hs_mshr_file.sv          182   data     unit_mshr      killed
+m15   rtl/hs_mshr_file.sv          277   control  unit_mshr      killed
+m16   rtl/hs_offer.sv              93    control  unit_mshr      killed
 m17   rtl/hs_regs.sv               211   data     unit_regs      killed
 m18   rtl/hs_regs.sv               281   control  unit_regs      killed
-m19   rtl/hs_regs.sv               590   data     unit_regs      killed
-m20   rtl/hs_repl_decide.sv        223   control  unit_repl      survived
 m21   rtl/hs_sampler.sv            137   control  unit_engine    killed
 m22   rtl/hs_sampler.sv            160   data     unit_engine    killed
 m23   rtl/hs_sampler.sv            191   data     unit_engine    survived
@@ -155,38 +153,31 @@ m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe  killed
 m26   rtl/hs_tag_bank.sv           248   data     unit_tag_pipe  killed
 m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe  killed
 m28   rtl/hs_tag_decide.sv         211   control  unit_tag_pipe  killed
-m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe  killed
+m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe  survived
 m30   rtl/hs_tag_queue.sv          198   control  unit_tag_pipe  killed
+m31   rtl/hs_data_array.sv         195   control  unit_data      killed
+m35   rtl/hs_data_bank.sv          253   control  unit_data      killed
+m36   rtl/hs_steal_ctrl.sv         638   data     unit_repl      killed
+m37   rtl/hs_tag_decide.sv         230   control  unit_tag_pipe  killed
+m38   rtl/hs_tag_queue.sv          199   control  unit_tag_pipe  killed
 ====  ===========================  ====  =======  =============  ========
 
-The kill of m11 came from the testbench's cycle watchdog, which counts as a
-kill. The three MSHR rows did not run because the
-MSHR file has no unit testbench yet.
+The kills of m11 (before it left) and m38 came from the testbenches' own
+progress checks, which count as kills. The miss-path unit test
+(``unit_mshr``) was written for the survivors of the first run: it kills m06,
+the fill arbiter that stops alternating, by bounding how long a waiting fill
+source can be passed over, and m07, the writeback that is never released, by
+holding AWREADY low while a line is evicted twice.
 
-The survivors:
+The two waived rows:
 
-* m06 changes ``if (!r_empty && fwd_beat_valid)`` to its inverse in the fill
-  arbiter of ``hs_evict``. The round-robin bit then toggles only when one
-  source is waiting, so when memory read beats and forwarded beats wait
-  together the same source always wins. Data stays correct, which is why
-  ``random`` passes. It needs a test or assertion that bounds how long a
-  waiting fill source can be passed over.
-* m07 stops a waiting writeback in ``hs_evict_wbb`` from moving its wait from
-  the older WBB entry to that entry's OWT index when the older one sends its
-  AW, so it is never released. The line matters only when a second dirty
-  victim of one line enters the WBB before the first has sent its AW. Neither
-  ``random`` nor ``writeback_race`` (seed 1) produces that case with the
-  present testbench, and both pass with the mutant. It needs a test that holds
-  AWREADY low while the same line is evicted twice.
-* m20 changes ``target > access_pos`` to ``target >= access_pos`` in
-  ``hs_repl_decide``. When the target equals the current position the range
-  of lines that move is empty, so nothing changes. ``prove.sh m20`` proved the
-  mutated module equivalent to the RTL with eqy at the full size (16 ways, 450
-  partitions).
 * m23 changes the reset value of ``train_q`` in ``hs_sampler`` from 0 to 1.
   The register loads ``payload_rd`` on the first clock edge after reset, so
   the sampler's update outputs differ only before that edge. The prediction
   engine, the sampler's only user, takes those outputs only when its own
-  ``sample_train_q`` is set, and that register is reset. The change is
-  therefore invisible at the engine's ports. This has not been proved with a
-  tool.
+  ``sample_train_q`` is set, and that register is reset, so the change is
+  invisible at the engine's ports. This has not been proved with a tool.
+* m29 changes the reset value of the bank priority in ``hs_tag_issue``. It
+  only picks which bank takes the first contested predicted issue after
+  reset, an order the specification leaves free, and every later contest
+  alternates.

@@ -2,11 +2,12 @@
 
 Halstead-LLC is one slice of a last-level cache: 2 MB, 16 ways, 64-byte lines,
 64 MSHRs, an AXI5 subordinate port, an AXI4 manager port and APB registers.
-Tags and data carry SECDED. Replacement is decided by a perceptron reuse
-predictor with its sampler, following *Dynamic Set Stealing to Improve Cache
-Performance*. Every replacement decision is taken when an operation commits in
-the tag pipeline, so a transaction-level model fed in commit order agrees with
-the RTL on every hit, miss, bypass, victim and counter.
+Tags and data carry SECDED. Replacement is decided by four perceptron reuse
+predictors with their samplers, which compete for leader sets by set stealing,
+following *Dynamic Set Stealing to Improve Cache Performance*. Every
+replacement decision is taken when an operation commits in the tag pipeline,
+so a transaction-level model fed in commit order agrees with the RTL on every
+hit, miss, bypass, victim and counter.
 
 ```
              AXI5 subordinate (256-bit, 12-bit ID, AxUSER pc/partition)
@@ -17,11 +18,11 @@ the RTL on every hit, miss, bypass, victim and counter.
                         bank 0 |       | bank 1
                   +-----------------------------+      +---------------------+
   APB --> regs -->|  tag pipeline (two banks):  |<---->| prediction engine,  |
-     cfg, counters|  issue, lookup, check,      |      | samplers, training  |
-                  |  decide, commit             |<---->| set ownership map   |
+     cfg, counters|  issue, lookup, check,      |      | 4 samplers, training|
+                  |  decide, commit             |<---->| set-stealing control|
                   +-----------------------------+      +---------------------+
                      |            |           |
-              data ops|   MSHR alloc|    WBB alloc|
+             data ops|  MSHR alloc|  WBB alloc|
                      v            v           v
                +------------+ +-----------+ +---------------------+
                | data array | | MSHR file |-| WBB, outstanding    |--> AXI4 manager
@@ -29,9 +30,10 @@ the RTL on every hit, miss, bypass, victim and counter.
                +------------+ +-----------+ +---------------------+
 ```
 
-## Features
+The design is described in `doc/specification.rst`, its ports and registers
+in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 
-The slice as built:
+## Features
 
 * AXI5 subordinate with INCR, WRAP and single-beat FIXED bursts of any size up
   to 256 bits inside one line, per-ID ordering of R and B, exclusives answered
@@ -39,38 +41,44 @@ The slice as built:
 * Two tag-pipeline banks of five stages that never stall after issue, with
   exact MSHR, writeback-buffer and outstanding-write checks at issue.
 * 64 MSHRs with bypassed and no-allocation fills, fill-error handling and
-  write replays after a fill. A second request to a line with an MSHR waits
-  at issue (no merging yet).
+  write replays after a fill.
 * Four data banks of single-port SRAM with SECDED per 64-bit word,
   indivisible read-modify-write below a row, and correct-and-scrub.
+  Uncorrectable tags are contained: the way never matches, is never evicted
+  and is never written back.
 * A 16-entry writeback buffer that forwards to later misses, a 64-entry
   outstanding-write table, and writebacks of one line sent in commit order.
-* One perceptron policy: ten hashed tables and seven per-PC tables, a
-  16-entry history, a 20-way sampler, training with exact visibility after
-  16 predicted commits, bypass, insertion and promotion thresholds, and a
-  force-LRU mode.
+* Four perceptron policies, each with ten hashed tables, seven per-PC tables
+  and a sampler (20 ways, 32 for the third policy), a 16-entry history,
+  training with exact visibility after 16 predicted commits, bypass,
+  insertion and promotion thresholds, and a force-LRU mode.
+* Set stealing between the four policies: six 64-bit pair scores weighted by
+  each policy's leader count, a steal threshold (0, stealing off, at reset),
+  one pending steal, a minimum of leader sets, and re-seeding under traffic.
 * Way partitioning by AxUSER partition ID, with an all-zero mask making a
   partition uncached.
-* APB registers for every threshold, feature descriptor and partition mask,
-  applied at a configuration drain, plus event counters, an error log and an
-  interrupt. The software header is `sw/hs_llc_regs.h`.
-
-Not built yet: the other three policies with set stealing, MSHR merging,
-atomics (answered SLVERR with no effect), maintenance operations and
-replacement-state parity.
+* APB registers for every threshold, feature descriptor, partition mask and
+  leader count, applied at a configuration drain, plus event counters, an
+  error log and an interrupt. The software header is `sw/hs_llc_regs.h`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Idle read hit, AR handshake to first R beat | 20 cycles | 14 cycles | `make test` (`fig_hit_latency`) |
+| Idle read hit, AR handshake to first R beat | 20 cycles | 15 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
-| Streaming misses, 32-byte reads | 90% | 98% | `make test` (`fig_stream32`) |
+| Streaming misses, 32-byte reads | 90% | 93% | `make test` (`fig_stream32`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
+| Line coverage of `rtl/` | 90% | 97.2% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` |
+| Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
 
-All figures are from the full 2 MB build in the simulator, seed 1.
+The test figures are from the full 2 MB build in the simulator, seed 1, with
+four policies and stealing off. The coverage figures were measured before
+four policies and set stealing were tested at the top level and are to be
+read as a lower bound of that run only.
 
 ## Using it
 
@@ -80,26 +88,45 @@ All figures are from the full 2 MB build in the simulator, seed 1.
 | `make test` | unit testbenches, the top-level list `dv/tests.list` on the full build and `dv/tests_pnr.list` on the 256-set build |
 | `make elab` | synthesis reads the whole slice and refuses latches, loops and undriven or multiply driven nets |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its catching test |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator, and the test plan's cover points |
+| `make formal` | SymbiYosys proofs on the proof build (`doc/formal.rst`) |
+| `make model` | the Murphi models of the line protocol (`doc/models.rst`, outside CI) |
 | `make synth` | synthesis of the full slice at the slow corner, with a timing report (outside CI) |
-| `make model` | the Murphi models of the line protocol (outside CI) |
 
-`make ci` (lint, test, elab and mutants) is the test command, and `.ci/run` runs it on a clean
-clone. The tools behind each step and their versions are in
-`tools/README.rst`.
+`make ci` (lint, test, elab, mutants, coverage and formal) is the test
+command, and `.ci/run` runs it on a clean clone. The tools behind each step
+and their versions are in `tools/README.rst`.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL and its file list `hs_llc.f` |
-| `dv/` | reference model, testbench, top-level tests, unit testbenches |
-| `doc/` | specification, interface, design review |
+| `rtl/` | the RTL and its file lists (`hs_llc.f`, `hs_llc_pnr.f`, `hs_llc_formal.f`) |
+| `dv/` | reference model, testbench, top-level tests, unit testbenches, coverage, mutants |
+| `formal/` | proof harnesses and the bind module of the proved properties |
 | `model/` | Murphi models of the line protocol |
+| `doc/` | specification, interface, design review, models, formal, mutants |
 | `sw/` | register header |
-| `syn/` | constraints |
+| `syn/` | constraints and the layout configuration |
 | `tools/` | tool commands and versions |
 
 ## Known issues
 
-* Three policies, set stealing, MSHR merging, atomics and maintenance
-  operations are not built.
-* Line and branch coverage, formal proofs and mutants are not yet part of CI.
-* Timing at 384 MHz has not been closed for the whole slice.
+* MSHR merging is not built. A second request to a line with an MSHR waits
+  at issue, and the tag request queues hold 32 requests each so that 32-byte
+  streaming still reaches its figure.
+* Atomics are answered SLVERR with no effect, and maintenance operations
+  (clean and invalidate by address or by set and way, full flush) are not
+  built.
+* The replacement state array has no parity.
+* A data array error event gives set, way and beat but no address
+  (`ERR_ADDR` reads zero for it).
+* Timing is not closed. The last `make synth` of the full slice (470,522
+  cells) meets 2,604 ps by synthesis's estimate of the layout with 4 ps to
+  spare, but on ideal clocks before any repair its worst slack is -236 ps,
+  on the ingress read pick (`u_ingress.u_rd.wait_q`) and the event counters.
+  Layout (`make pnr`), equivalence of the routed netlist and gate-level
+  simulation have not been run.
+* The scan-and-reuse figure is set for the full build. On the 256-set build
+  the same trace gives 15% fewer misses than force-LRU.
+* Formal proofs of the tag pipeline and the writeback path are bounded at
+  15 cycles, and re-seeds are assumed off in the stealing proof
+  (`doc/formal.rst`).
