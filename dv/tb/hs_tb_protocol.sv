@@ -118,7 +118,7 @@ module hs_tb_protocol
   // No port accepts a transfer while the slice is in reset. The first edge
   // of a reset is skipped because at time zero the flops may not have seen
   // the reset yet.
-  logic in_reset_q;
+  logic in_reset_q = 1'b0;
 
   always @(posedge clk_i) begin
     if (!rst_ni && in_reset_q) begin

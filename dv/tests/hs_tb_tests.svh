@@ -525,6 +525,18 @@ task automatic test_writeback_race();
     hs_addr_t victim = make_addr(1, set);
     void'(write_line(victim, 12'h20, make_user(16'h7000, 1)));
     wait_responses();
+    // In odd rounds memory holds AWREADY low and two writebacks of other lines
+    // fill the manager port's AW queue first, so the victim's writeback stays
+    // in the WBB while the line is forwarded, dirtied and evicted again.
+    if (round % 2 == 1) begin
+      u_mem.awready_pct = 0;
+      for (int k = 0; k < 2; k++) begin
+        void'(write_line(make_addr(5, set + 400 + 2 * k), 12'h27, make_user(16'h7002, 1)));
+        wait_responses();
+        void'(read_line(make_addr(6, set + 400 + 2 * k), 12'h28, make_user(16'h7003, 1)));
+        wait_responses();
+      end
+    end
     void'(read_line(make_addr(2, set), 12'h21, make_user(16'h7001, 1)));
     wait_responses();
     void'(read_line(victim, 12'h22, make_user(16'h7000, 1)));
@@ -534,6 +546,7 @@ task automatic test_writeback_race();
     void'(read_line(make_addr(3, set), 12'h24, make_user(16'h7001, 1)));
     wait_responses();
     cycles($urandom_range(40));
+    u_mem.awready_pct = 100;
     void'(read_line(victim, 12'h25, make_user(16'h7000, 1)));
     wait_responses();
     void'(read_line(make_addr(4, set), 12'h26, make_user(16'h7001, 1)));
