@@ -71,14 +71,13 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Streaming misses, 32-byte reads | 90% | 93% | `make test` (`fig_stream32`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
-| Line coverage of `rtl/` | 90% | 97.2% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 97.0% | `make coverage` |
+| Line coverage of `rtl/` | 90% | 99.1% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.6% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
-four policies and stealing off. The coverage figures were measured before
-four policies and set stealing were tested at the top level and are to be
-read as a lower bound of that run only.
+four policies and stealing off. Coverage is measured in Verilator over every
+top-level and unit test.
 
 ## Using it
 
@@ -125,6 +124,11 @@ and their versions are in `tools/README.rst`.
   on the ingress read pick (`u_ingress.u_rd.wait_q`) and the event counters.
   Layout (`make pnr`), equivalence of the routed netlist and gate-level
   simulation have not been run.
+* Two cover points of the test plan, a leader set stolen with a fill or
+  writeback in flight and a re-seed with a steal pending, have no cover
+  property yet. The tests `steal_inflight` and `steal_reseed` drive both cases
+  with the model checking every commit, but `make coverage` does not count
+  them.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
 * Formal proofs of the tag pipeline and the writeback path are bounded at
