@@ -42,7 +42,9 @@ built=$(date +%s)
 jobs_file="$OUT/logs/jobs"
 : > "$jobs_file"
 for unit in "${units[@]}"; do
-  echo "unit_$unit unit_$unit 1 - " >> "$jobs_file"
+  tag=-
+  grep -qx "unit_$unit" dv/coverage/known.txt && tag=known
+  echo "unit_$unit unit_$unit 1 $tag" >> "$jobs_file"
 done
 while read -r name seed tag; do
   case "$name" in '' | \#*) continue ;; esac
@@ -71,7 +73,8 @@ ran=$(date +%s)
 
 fail=0
 grep -q "^FAIL" "$OUT/logs/runs" && fail=1
-expected=$(wc -l < "$jobs_file")
+# A known-issue run that stops on its failure writes no data
+expected=$(( $(wc -l < "$jobs_file") - $(grep -c '^KNOWN-ISSUE' "$OUT/logs/runs") ))
 found=$(find "$OUT/data" -name '*.dat' -size +0 | wc -l)
 if [ "$found" -ne "$expected" ]; then
   echo "coverage: $found of $expected runs wrote coverage data"
