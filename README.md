@@ -130,9 +130,9 @@ and their versions are in `tools/README.rst`.
   with the model checking every commit, but `make coverage` does not count
   them.
 * The tag pipeline's unit testbench fails on some seeds (seed 3 in the
-  simulator, seed 1 in Verilator): after about 12,000 cycles of random
-  traffic with injected tag errors and fill errors, a data-queue credit of
-  tag bank 1 rises above its depth (assertion `credit_in_range` in
+  simulator, seed 1 in Verilator): late in a run of random traffic with
+  injected tag errors and fill errors, a data-queue credit of a tag bank
+  rises above its depth (assertion `credit_in_range` in
   `hs_tag_bank`). `make test` runs seed 1 in the simulator, which passes, and
   `make coverage` lists the Verilator run as a known issue
   (`dv/coverage/known.txt`). The cause, a credit returned twice or a data
