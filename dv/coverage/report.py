@@ -163,7 +163,9 @@ def main():
         if kind == "user":
             users.append((extra[1], comment, count, name, line))
             continue
-        if not name.startswith("rtl/"):
+        # The macro models under rtl/macros/ stand in for the RAM macros in
+        # the wrapper test only; they are not part of the slice's RTL.
+        if not name.startswith("rtl/") or name.startswith("rtl/macros/"):
             continue
         if name not in sources:
             errors.append(f"{name} has coverage but is not in {args.files}")

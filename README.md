@@ -71,8 +71,8 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Streaming misses, 32-byte reads | 90% | 93% | `make test` (`fig_stream32`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
-| Line coverage of `rtl/` | 90% | 99.1% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.6% | `make coverage` |
+| Line coverage of `rtl/` | 90% | 99.3% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 98.9% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
