@@ -208,13 +208,9 @@ macros, so they are checked in every build that keeps assertions on. The
 recency decision is checked in the decide cycle and the rewrite in the commit
 cycle, on the row and move that the bank registered between them.
 
-The file is not part of the testbench's file list, so a run names it after
-that list, for example::
-
-   poppy sim -f dv/tb.f formal/hs_props_bind.sv --top tb --seed 1 \
-     +incdir+build/gen +TEST=random
-
-With the bind added, the full build passed ``smoke``, ``random``,
+The file is in the testbench's file list (``dv/tb.f``), so every top-level
+test of ``make test`` and ``make coverage`` checks these properties. With the
+bind added, the full build passed ``smoke``, ``random``,
 ``steal_reseed``, ``steal_inflight``, ``steal_random``, ``fill_error``,
 ``writeback_race``, ``partial_writes``, ``seq_wb_aw``,
 ``reprogram_inflight`` and ``reset_traffic`` (seed 1 each, four policies).

@@ -118,8 +118,7 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-The table below is the run of ``make mutants`` in the CI run of the landed
-tree: 28 rows killed and the two waived rows surviving, as their status says.
+The table below is the run of ``make mutants`` on the committed tree: 28 rows killed and the two waived rows surviving, as their status says.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
