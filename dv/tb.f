@@ -1,4 +1,5 @@
 -f rtl/hs_llc.f
+formal/hs_fv_pkg.sv
 formal/hs_props_bind.sv
 +incdir+dv/tests
 dv/tb/hs_tb_regs_pkg.sv

@@ -8,6 +8,7 @@
 
 module hs_fv_mshr
   import hs_pkg::*;
+  import hs_fv_pkg::*;
 #(
     parameter int unsigned READY_BOUND = 3,
     parameter int unsigned FREE_BOUND  = 24
@@ -254,19 +255,8 @@ module hs_fv_mshr
   end
 
   // No two MSHRs hold one line
-  logic line_shared;
-
-  always_comb begin
-    line_shared = 1'b0;
-    for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
-      for (int unsigned j = i + 1; j < NUM_MSHRS; j++) begin
-        line_shared |= mshr_valid[i] && mshr_valid[j] && (mshr_line[i] == mshr_line[j]);
-      end
-    end
-  end
-
   mshr_line_unique :
-  assert property (@(posedge clk_i) !rst_ni || !line_shared);
+  assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 
   // Every MSHR frees within FREE_BOUND cycles of its allocation
 `ifdef HS_FV_BOUND

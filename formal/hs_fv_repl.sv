@@ -2,6 +2,7 @@
 
 module hs_fv_repl
   import hs_pkg::*;
+  import hs_fv_pkg::*;
 (
     input logic                            clk_i,
     input hs_cfg_t                         cfg_i,
@@ -67,20 +68,6 @@ module hs_fv_repl
       .row_o     (row)
   );
 
-  function automatic logic is_permutation(hs_repl_row_t state);
-    logic [NUM_WAYS-1:0] seen;
-    logic                out_of_range;
-    seen         = '0;
-    out_of_range = 1'b0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (32'(state[w].pos) >= NUM_WAYS) begin
-        out_of_range = 1'b1;
-      end else begin
-        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    return !out_of_range && (seen == '1);
-  endfunction
 
   // The tag pipeline reads a permutation and names a policy that is built
   always_comb begin

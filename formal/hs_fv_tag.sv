@@ -8,6 +8,7 @@
 
 module hs_fv_tag
   import hs_pkg::*;
+  import hs_fv_pkg::*;
   import hs_tag_pkg::*;
 (
     input logic                                  clk_i,
@@ -291,35 +292,10 @@ module hs_fv_tag
   end
 
   // Properties
-  function automatic logic is_permutation(hs_repl_row_t state);
-    logic [NUM_WAYS-1:0] seen;
-    logic                out_of_range;
-    seen         = '0;
-    out_of_range = 1'b0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (32'(state[w].pos) >= NUM_WAYS) begin
-        out_of_range = 1'b1;
-      end else begin
-        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    return !out_of_range && (seen == '1);
-  endfunction
 
   // No two MSHRs hold one line
-  logic mshr_line_shared;
-
-  always_comb begin
-    mshr_line_shared = 1'b0;
-    for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
-      for (int unsigned j = i + 1; j < NUM_MSHRS; j++) begin
-        mshr_line_shared |= mshr_valid[i] && mshr_valid[j] && (mshr_line[i] == mshr_line[j]);
-      end
-    end
-  end
-
   mshr_line_unique :
-  assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared);
+  assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
     logic [NUM_MSHRS-1:0] held;

@@ -9,6 +9,7 @@
 // Recency decision in decide and row rewrite in commit
 module hs_repl_props
   import hs_pkg::*;
+  import hs_fv_pkg::*;
 (
     input logic         clk_i,
     input logic         rst_ni,
@@ -32,22 +33,8 @@ module hs_repl_props
 
   `include "hs_assert.svh"
 
-  function automatic logic is_permutation(hs_repl_row_t state);
-    logic [NUM_WAYS-1:0] seen;
-    logic                out_of_range;
-    seen         = '0;
-    out_of_range = 1'b0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (32'(state[w].pos) >= NUM_WAYS) begin
-        out_of_range = 1'b1;
-      end else begin
-        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    return !out_of_range && (seen == '1);
-  endfunction
 
-  hs_way_t expected_way;
+hs_way_t expected_way;
 
   assign expected_way = hit ? hit_way : victim_way;
 
@@ -70,6 +57,7 @@ endmodule
 // Recency rows of a tag bank and its issue-to-commit timing
 module hs_tag_bank_props
   import hs_pkg::*;
+  import hs_fv_pkg::*;
 (
     input logic         clk_i,
     input logic         rst_ni,
@@ -88,20 +76,6 @@ module hs_tag_bank_props
 
   localparam int unsigned DELAY = PIPE_STAGES - 1;
 
-  function automatic logic is_permutation(hs_repl_row_t state);
-    logic [NUM_WAYS-1:0] seen;
-    logic                out_of_range;
-    seen         = '0;
-    out_of_range = 1'b0;
-    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      if (32'(state[w].pos) >= NUM_WAYS) begin
-        out_of_range = 1'b1;
-      end else begin
-        seen[state[w].pos[WAY_W-1:0]] = 1'b1;
-      end
-    end
-    return !out_of_range && (seen == '1);
-  endfunction
 
   // Every row is written by the walk before the first lookup, so checking
   // each write and each lookup covers every row that is ever used.
@@ -130,6 +104,7 @@ endmodule
 // One MSHR per line, and a bounded MSHR lifetime
 module hs_mshr_file_props
   import hs_pkg::*;
+  import hs_fv_pkg::*;
 #(
     // The proof's bound holds only for its environment (see doc/formal.rst);
     // a testbench sets this from its memory model's latency.
@@ -147,18 +122,7 @@ module hs_mshr_file_props
 
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
 
-  logic line_shared;
-
-  always_comb begin
-    line_shared = 1'b0;
-    for (int unsigned i = 0; i < NUM_MSHRS; i++) begin
-      for (int unsigned j = i + 1; j < NUM_MSHRS; j++) begin
-        line_shared |= valid_q[i] && valid_q[j] && (line_q[i] == line_q[j]);
-      end
-    end
-  end
-
-  `HS_ASSERT(mshr_line_unique, !line_shared)
+  `HS_ASSERT(mshr_line_unique, !mshr_line_shared(valid_q, line_q))
 
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
     logic [NUM_MSHRS-1:0] held;

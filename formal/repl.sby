@@ -14,7 +14,7 @@ cover: depth 2
 smtbmc yices
 
 [script]
-read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_repl_decide.sv rtl/hs_repl_update.sv hs_fv_repl.sv --top hs_fv_repl
+read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_repl_decide.sv rtl/hs_repl_update.sv hs_fv_pkg.sv hs_fv_repl.sv --top hs_fv_repl
 prep -top hs_fv_repl
 
 [files]
@@ -22,4 +22,5 @@ rtl/hs_assert.svh ../rtl/hs_assert.svh
 rtl/hs_pkg.sv ../rtl/hs_pkg.sv
 rtl/hs_repl_decide.sv ../rtl/hs_repl_decide.sv
 rtl/hs_repl_update.sv ../rtl/hs_repl_update.sv
+hs_fv_pkg.sv
 hs_fv_repl.sv
