@@ -252,6 +252,21 @@ package hs_pkg;
     hs_epoch_t                 epoch;
   } hs_cfg_t;
 
+  // Maintenance operations. By address, the request's line names the line.
+  // By set and way, its set bits name the set and way the way.
+  typedef enum logic [1:0] {
+    MAINT_NONE  = 2'd0,
+    MAINT_CLEAN = 2'd1,
+    MAINT_INVAL = 2'd2,
+    MAINT_CINV  = 2'd3   // clean and invalidate
+  } hs_maint_kind_e;
+
+  typedef struct packed {
+    hs_maint_kind_e            kind;
+    logic                      by_way;
+    hs_way_t                   way;
+  } hs_maint_t;
+
   // Ingress to the tag pipeline, one entry of a bank's request queue. Replays
   // from the MSHR file use the same type.
   typedef struct packed {
@@ -266,6 +281,7 @@ package hs_pkg;
     hs_part_t                  part;
     logic                      replay;    // issued by its MSHR
     hs_mshr_idx_t              mshr;      // MSHR of a replay
+    hs_maint_t                 maint;     // OP_MAINT only
   } hs_req_t;
 
   // Data array operation from a commit. A victim readout, when present, is
@@ -276,7 +292,8 @@ package hs_pkg;
     DACT_WRITE    = 3'd2,  // WDB slot into the line, read-modify-write below a row
     DACT_AROUND   = 3'd3,  // WDB slot copied into a write-around WBB entry
     DACT_INVAL    = 3'd4,  // nothing to move; keeps bank order for maintenance
-    DACT_ERROR    = 3'd5   // SLVERR beats to the RDB rows, no array access
+    DACT_ERROR    = 3'd5,  // SLVERR beats to the RDB rows, no array access
+    DACT_ATOMIC   = 3'd6   // read-modify-write through the near-data ALU
   } hs_dact_e;
 
   typedef struct packed {
@@ -461,6 +478,7 @@ package hs_pkg;
     hs_mshr_idx_t              mshr;
     hs_wbb_idx_t               wbb;
     hs_resp_e                  resp;
+    hs_maint_t                 maint;     // OP_MAINT only
     hs_epoch_t                 epoch;
   } hs_commit_t;
 

@@ -281,6 +281,7 @@ module hs_tag_decide
     commit_o.rec.mshr         = mshr_idx;
     commit_o.rec.wbb          = op_i.wbb_rsv;
     commit_o.rec.resp         = tag_error ? RESP_SLVERR : RESP_OKAY;
+    commit_o.rec.maint        = req.maint;
     commit_o.rec.epoch        = cfg_i.epoch;
   end
 
