@@ -10,7 +10,10 @@ killed. One that leaves the test passing has found a hole in our verification.
 The mutants live in one table, ``dv/mutants/mutants.tsv``. Its rows were drawn
 once by ``dv/mutants/draw.sh`` and the table is committed before any run. A row
 leaves the table only if it does not build or its line is gone, and later draws
-only add rows (``draw.sh N`` appends N new ones).
+only add rows (``draw.sh N`` appends N new ones). When a change adds RTL,
+``draw.sh N BASE`` appends N rows drawn only from the logic lines that the
+work tree added since commit ``BASE``, so new code gets its own share of
+faults without redrawing the old lines.
 
 The table
 ---------

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
-# Draw one-line RTL mutants into mutants.tsv: "draw.sh" once, "draw.sh N" adds N rows
+# Draw one-line RTL mutants into mutants.tsv: "draw.sh" once, "draw.sh N" adds N
+# rows, "draw.sh N BASE" adds N rows drawn only from lines added since commit BASE
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 count=${1:-30}
+base=${2:-}
 
 # Unit of a file and the test that should catch its faults. The RAM wrappers
 # are left out: their simulation body is a plain array and the macro grid is
@@ -38,14 +40,35 @@ candidates() {
   done
 }
 
+# Line numbers that the work tree added since a commit, as file and line
+added_since() {
+  git diff -U0 "$1" -- 'rtl/hs_*.sv' | awk '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ {
+      split($3, a, ",")
+      start = substr(a[1], 2) + 0
+      n = (a[2] == "") ? 1 : a[2] + 0
+      for (i = 0; i < n; i++) print file "\t" start + i
+    }'
+}
+
 tmp=$(mktemp -d)
 trap 'rm -rf "$tmp"' EXIT
 candidates >"$tmp/all"
 
+if [ -n "$base" ]; then
+  git rev-parse --verify -q "$base^{commit}" >/dev/null || { echo "draw.sh: no commit $base"; exit 1; }
+  added_since "$base" >"$tmp/added"
+  awk -F'\t' 'NR == FNR { added[$1 "\t" $2] = 1; next } ($4 "\t" $5) in added' \
+    "$tmp/added" "$tmp/all" >"$tmp/new"
+  mv "$tmp/new" "$tmp/all"
+  [ -s "$tmp/all" ] || { echo "draw.sh: no logic line added since $base"; exit 1; }
+fi
+
 # Later draws skip lines already in the table and continue its numbering
 first=1
 if [ -f "$table" ]; then
-  [ $# -eq 1 ] || { echo "draw.sh: $table exists; give the number of rows to add"; exit 1; }
+  [ $# -ge 1 ] || { echo "draw.sh: $table exists; give the number of rows to add"; exit 1; }
   awk -F'\t' '$1 ~ /^m[0-9]+$/ { print $2 "\t" $3 }' "$table" >"$tmp/taken"
   awk -F'\t' 'NR == FNR { taken[$0] = 1; next } !(($4 "\t" $5) in taken)' "$tmp/taken" "$tmp/all" >"$tmp/free"
   mv "$tmp/free" "$tmp/all"
