@@ -4,6 +4,7 @@ module tb;
   import hs_pkg::*;
 
   localparam int unsigned RUN_CYCLES = 12000;
+  localparam int unsigned SETTLE_CYCLES = 10;
   localparam int unsigned DRAIN_EVERY = 1500;
   localparam int unsigned USED_SETS = 8;
   localparam int unsigned USED_TAGS = 24;
@@ -853,10 +854,21 @@ module tb;
     end
   endtask
 
+  function automatic logic traffic_left();
+    logic queued;
+    queued = 1'b0;
+    for (int k = 0; k < NUM_DATA_BANKS; k++) begin
+      queued |= (dq_count[k] != 0) || dq_pop_next[k];
+    end
+    return (cycle < RUN_CYCLES) || (outstanding.size() != 0) || (replay_q.size() != 0)
+        || (inflight[0].size() != 0) || (inflight[1].size() != 0) || queued;
+  endfunction
+
   // Main loop
   initial begin
     int unsigned drain_cycles;
     int unsigned idle_wait;
+    int unsigned settle;
     errors = 0;
     cycle = 0;
     next_id = 1;
@@ -965,8 +977,8 @@ module tb;
 
     drain_cycles = 0;
     idle_wait    = 0;
-    while ((cycle < RUN_CYCLES) || (outstanding.size() != 0) || (replay_q.size() != 0)
-           || (inflight[0].size() != 0) || (inflight[1].size() != 0)) begin
+    settle       = 0;
+    while (settle < SETTLE_CYCLES) begin
       @(negedge clk);
       cycle++;
       owner_init_done = cycle > 20;
@@ -1024,13 +1036,30 @@ module tb;
         end
       end
 
+      // The models keep driving until the data queues are empty and then a
+      // few cycles more. A pop left asserted after the run would return
+      // credits that were never taken.
+      if (traffic_left()) begin
+        settle = 0;
+      end else begin
+        settle++;
+      end
+
       if (cycle > RUN_CYCLES + 20000) begin
         fail($sformatf("%0d requests never committed", outstanding.size()));
         break;
       end
     end
 
-    repeat (10) @(negedge clk);
+    // Every data-queue credit is back
+    for (int k = 0; k < 2; k++) begin
+      if ((32'(dut.g_bank[0].u_bank.credit_q[k]) != DATA_QUEUE_DEPTH)
+          || (32'(dut.g_bank[1].u_bank.credit_q[k]) != DATA_QUEUE_DEPTH)) begin
+        fail($sformatf("data-queue credits %0d and %0d of queue %0d at the end, expected %0d",
+                       dut.g_bank[0].u_bank.credit_q[k], dut.g_bank[1].u_bank.credit_q[k], k,
+                       DATA_QUEUE_DEPTH));
+      end
+    end
 
     if (!init_done) begin
       fail("initialisation walk did not finish");
