@@ -226,6 +226,24 @@ arrival order.
 A set row is rewritten at commit whenever a tag, valid or dirty bit changes
 or a corrected tag must be scrubbed.
 
+Data queue credits
+~~~~~~~~~~~~~~~~~~
+
+Each tag bank keeps one credit count for each of the two data banks it
+feeds, starting at the depth of a data bank's queue (8 operations). Every
+read, write and atomic takes one credit at issue, and its commit does exactly
+one of two things with it. Either it sends one data operation to the bank (a
+hit's beats, a victim readout, a full-line write, a write-around copy, or the
+SLVERR beats of a read that misses beside an uncorrectable tag), or it
+returns the credit at once (a miss that only fetches, a bypass, or a write
+that misses beside an uncorrectable tag, whose B carries the SLVERR). A data
+operation's credit comes back one cycle after the bank takes it off the
+queue, and the bank reports nothing else as a pop, fills included. An MSHR's
+invalidate after a failed fill takes no credit and sends no data operation.
+The credits out of a count therefore always equal the accesses between issue
+and commit plus the data operations still queued, and an assertion checks
+that every cycle.
+
 Forwarding pins
 ~~~~~~~~~~~~~~~
 

@@ -651,6 +651,44 @@ module hs_tag_bank
   `HS_ASSERT(split_compare_exact, valid_c_q |-> (match == full_match))
   `HS_ASSERT(pending_exact, valid_d_q |-> (commit_d.rec.pending == full_pending))
 
+  // Credit conservation. Every credit out of a data queue's count is held
+  // either by an access between issue and commit or by a data operation sent
+  // and not yet popped, so a credit returned twice, a data operation sent
+  // without one, or a pop with nothing queued fails on the cycle it happens.
+  logic [BANK_DQ-1:0][CREDIT_W-1:0] dop_queued_q;
+  logic [BANK_DQ-1:0][         2:0] took_in_flight;
+  logic                             took_m_q;
+
+  always_comb begin
+    for (int k = 0; k < BANK_DQ; k++) begin
+      took_in_flight[k] = 3'(valid_l_q && op_l_q.data_took && (line_dq(op_l_q.req.line) == 1'(k))) +
+          3'(valid_c_q && op_c_q.data_took && (line_dq(op_c_q.req.line) == 1'(k))) +
+          3'(valid_d_q && op_d_q.data_took && (line_dq(op_d_q.req.line) == 1'(k))) +
+          3'(valid_m_q && took_m_q && (line_dq(commit_m_q.rec.line) == 1'(k)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dop_queued_q <= '0;
+      took_m_q     <= 1'b0;
+    end else begin
+      if (valid_d_q) begin
+        took_m_q <= op_d_q.data_took;
+      end
+      for (int k = 0; k < BANK_DQ; k++) begin
+        dop_queued_q[k] <= dop_queued_q[k] + CREDIT_W'(dop_valid_o && (dop_o.set[1] == 1'(k))) -
+            CREDIT_W'(dq_pop_i[k]);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_conserved
+    `HS_ASSERT(pop_has_dop, dq_pop_i[k] |-> (dop_queued_q[k] != '0))
+    `HS_ASSERT(credit_conserved,
+               32'(credit_q[k]) + 32'(took_in_flight[k]) + 32'(dop_queued_q[k]) == DATA_QUEUE_DEPTH)
+  end
+
   // Every position is held by exactly one way after a state write
   logic [(1 << POS_W)-1:0] positions_seen;
 
