@@ -732,3 +732,106 @@ task automatic test_reprogram_inflight();
   check_counters();
   model.check_permutations();
 endtask
+
+// Random traffic with tag errors and fill errors while the data banks' queues
+// run full. Each tag bank sends all its work to one of its two data banks, the
+// requester keeps many transfers outstanding, and memory answers slowly, out
+// of order and with read and write errors. Between phases one set at a time
+// takes an uncorrectable tag, so its misses answer SLVERR from then on, and
+// the other sets take single-bit faults in mid-traffic. R is back-pressured
+// only lightly, because a held R channel holds RDB rows and so takes work
+// away from the data banks.
+task automatic test_random_pressure(int unsigned count = 2400, int unsigned phases = 4);
+  localparam int unsigned HOT_SETS = 12;
+  int unsigned sets[HOT_SETS];
+  int unsigned fault_sets[8];
+  int unsigned ue_sets[$];
+  int unsigned full_cycles = 0;
+  int unsigned busy_cycles = 0;
+  int unsigned start = commit_log.size();
+  int unsigned invals = 0;
+  int unsigned tag_errors = 0;
+
+  // Set 4i+2 is tag bank 0's data bank 2, and 4i+1 tag bank 1's data bank 1
+  for (int i = 0; i < HOT_SETS; i++)
+    sets[i] = 4 * ((i * 53 + 7) % (NUM_SETS / 4)) + ((i % 2) ? 1 : 2);
+  for (int i = 0; i < HOT_SETS; i++) begin
+    if (i % 4 == 0 && ue_sets.size() < phases - 1) ue_sets.push_back(sets[i]);
+    else if (i - ue_sets.size() < 8) fault_sets[i-ue_sets.size()] = sets[i];
+  end
+
+  u_mem.reorder = 1;
+  u_mem.jitter = 40;
+  u_mem.read_error_pct = 5;
+  u_mem.write_error_pct = 5;
+  set_backpressure(10);
+  u_req.addr_gap_pct = 0;
+  u_req.data_gap_pct = 0;
+  u_req.rready_pct = 90;
+  u_mem.rgap_pct = 30;
+  reg_write(reg_part(1), 32'h0000_00f0);
+  reg_write(reg_part(2), 32'h0000_0001);
+  reg_write(reg_part(3), 32'h0000_0000);
+
+  for (int phase = 0; phase < phases; phase++) begin
+    bit done = 0;
+
+    // Uncorrectable tag in a quiet set, once the invalidates of failed fills
+    // have committed
+    if (phase > 0) begin
+      int unsigned set = ue_sets[phase-1];
+      int unsigned way = $urandom_range(NUM_WAYS - 1);
+      wait_idle();
+      cycles(20);
+      flip_tag(set, way, TAG_BIT_TAG);
+      flip_tag(set, way, TAG_BIT_TAG + 1);
+      model.inject_tag_ue(set, way);
+      $display("random_pressure: uncorrectable tag in set %0d way %0d", set, way);
+    end
+
+    fork
+      begin
+        for (int i = 0; i < count / phases; i++) begin
+          hs_addr_t addr = make_addr($urandom_range(20), sets[$urandom_range(HOT_SETS - 1)]);
+          sid_t id = sid_t'($urandom_range(15));
+          bit [S_USER_W-1:0] user = make_user(
+              16'h6000 + $urandom_range(7) * 16'h0111,
+              ($urandom_range(9) < 8) ? 0 : $urandom_range(3)
+          );
+          int unsigned kind = $urandom_range(99);
+          if (kind < 50) void'(read_line(addr, id, user));
+          else if (kind < 70) void'(write_line(addr, id, user));
+          else void'(random_burst(kind < 85, addr, id, user, 2));
+          wait_transfers(96);
+        end
+        done = 1;
+      end
+      inject_random_faults(fault_sets, done);
+
+      // Cycles in which a tag bank had no credit left for its busy data bank
+      while (!done) begin
+        @(posedge clk);
+        busy_cycles++;
+        if (dut.u_tag_pipe.g_bank[0].u_bank.credit_q[1] == '0 ||
+            dut.u_tag_pipe.g_bank[1].u_bank.credit_q[0] == '0)
+          full_cycles++;
+      end
+    join
+  end
+  wait_idle();
+  cycles(20);
+
+  for (int i = start; i < commit_log.size(); i++) begin
+    if (commit_log[i].op == OP_FILL_INVAL) invals++;
+    else if (commit_log[i].outcome == OUT_NOALLOC && commit_log[i].resp == RESP_SLVERR)
+      tag_errors++;
+  end
+  $display(
+      "random_pressure: %0d of %0d cycles with a data queue out of credits, %0d tag-error commits, %0d invalidates",
+      full_cycles, busy_cycles, tag_errors, invals);
+  check(full_cycles * 4 >= busy_cycles, "a data queue was out of credits for a quarter of the run");
+  check(tag_errors > 0, "accesses met an uncorrectable tag");
+  check(invals > 0, "failed fills invalidated their ways");
+  check_counters();
+  model.check_permutations();
+endtask

@@ -746,6 +746,7 @@ initial begin
     "random":             test_random();
     "random_errors":      test_random(2000, 5);
     "random_faults":      test_random(2000, 0, 1);
+    "random_pressure":    test_random_pressure();
     "fig_hit_latency":    test_fig_hit_latency();
     "fig_hit_rate":       test_fig_hit_rate();
     "fig_stream":         test_fig_stream(0);
