@@ -75,13 +75,17 @@ $(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
 # Tests: unit testbenches, then the top-level lists of the full and the
 # 256-set builds. Lines of a list are "name seed [known]"; a known-issue test
 # runs and reports but does not fail. Each test is its own target, so they
-# run in parallel, and each leaves one result line.
+# run in parallel, and each leaves one result line. A unit testbench runs on
+# seed 1 as unit.NAME, and on each further seed of its own list
+# (dv/unit/NAME/seeds, one a line) as unit.NAME.SEED.
 JOBS        ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 RESULTS     := $(BUILD)/test/results
 UNIT_TESTS  := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+UNIT_SEEDS   = $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null | awk 'NF && $$1 != 1 { print $$1 }')
+UNIT_RUNS   := $(foreach u,$(UNIT_TESTS),unit.$(u) $(addprefix unit.$(u).,$(call UNIT_SEEDS,$(u))))
 LIST_TESTS  := $(shell awk '!/^\#/ && NF { b = (FILENAME ~ /_pnr/) ? "pnr" : "full"; \
                  print b "." $$1 "." $$2 }' $(TEST_LIST) $(TEST_LIST_PNR))
-ALL_RESULTS := $(addprefix $(RESULTS)/unit.,$(UNIT_TESTS)) $(addprefix $(RESULTS)/,$(LIST_TESTS))
+ALL_RESULTS := $(addprefix $(RESULTS)/,$(UNIT_RUNS)) $(addprefix $(RESULTS)/,$(LIST_TESTS))
 
 test: gen
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
@@ -96,10 +100,12 @@ test: gen
 	[ $$fail -eq 0 ] && [ $$((pass + known)) -eq $(words $(ALL_RESULTS)) ]
 
 $(RESULTS)/unit.%:
-	@log=$(BUILD)/test/unit_$*.log; \
-	if $(call unit_run,dv/unit/$*/files.f,tb,1,+incdir+$(GEN),$$log) && grep -q "^TEST PASSED" $$log; then \
-	  echo "PASS unit_$*" | tee $@; \
-	else echo "FAIL unit_$* ($$log)" | tee $@; fi
+	@id=$*; name=$${id%%.*}; seed=1; run=unit_$$name; \
+	if [ "$$id" != "$$name" ]; then seed=$${id#*.}; run="unit_$$name seed $$seed"; fi; \
+	log=$(BUILD)/test/unit_$$id.log; \
+	if $(call unit_run,dv/unit/$$name/files.f,tb,$$seed,+incdir+$(GEN),$$log) && grep -q "^TEST PASSED" $$log; then \
+	  echo "PASS $$run" | tee $@; \
+	else echo "FAIL $$run ($$log)" | tee $@; fi
 
 # One top-level test: full.NAME.SEED or pnr.NAME.SEED
 define list_test

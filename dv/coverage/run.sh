@@ -44,7 +44,9 @@ jobs_file="$OUT/logs/jobs"
 for unit in "${units[@]}"; do
   tag=-
   grep -qx "unit_$unit" dv/coverage/known.txt && tag=known
-  echo "unit_$unit unit_$unit 1 $tag" >> "$jobs_file"
+  for seed in 1 $(sed -e 's/#.*//' "dv/unit/$unit/seeds" 2>/dev/null | awk 'NF && $1 != 1 { print $1 }'); do
+    echo "unit_$unit unit_$unit $seed $tag" >> "$jobs_file"
+  done
 done
 while read -r name seed tag; do
   case "$name" in '' | \#*) continue ;; esac
