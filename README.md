@@ -84,7 +84,7 @@ top-level and unit test.
 | Command | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full, 256-set and proof builds |
-| `make test` | unit testbenches, the top-level list `dv/tests.list` on the full build and `dv/tests_pnr.list` on the 256-set build |
+| `make test` | unit testbenches (seed 1 and the seeds in a unit's own `seeds` file), the top-level list `dv/tests.list` on the full build and `dv/tests_pnr.list` on the 256-set build |
 | `make elab` | synthesis reads the whole slice and refuses latches, loops and undriven or multiply driven nets |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its catching test |
 | `make coverage` | line and branch coverage of `rtl/` in Verilator, and the test plan's cover points |
@@ -129,14 +129,6 @@ and their versions are in `tools/README.rst`.
   property yet. The tests `steal_inflight` and `steal_reseed` drive both cases
   with the model checking every commit, but `make coverage` does not count
   them.
-* The tag pipeline's unit testbench fails on some seeds (seed 3 in the
-  simulator, seed 1 in Verilator): late in a run of random traffic with
-  injected tag errors and fill errors, a data-queue credit of a tag bank
-  rises above its depth (assertion `credit_in_range` in
-  `hs_tag_bank`). `make test` runs seed 1 in the simulator, which passes, and
-  `make coverage` lists the Verilator run as a known issue
-  (`dv/coverage/known.txt`). The cause, a credit returned twice or a data
-  operation sent without one, has not been found.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
 * Formal proofs of the tag pipeline and the writeback path are bounded at
