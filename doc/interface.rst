@@ -815,13 +815,38 @@ describe it, ``ERR_STATUS.VALID`` says that they hold an event, and
 sets ``OVERFLOW`` when it arrives while ``VALID`` is set (also in the cycle in
 which software clears ``VALID``) or together with another event. Fields
 that do not apply to an event (the beat of a tag error, the way of a fill)
-hold whatever the reporting unit sent. A data array event gives the set, way
-and beat, and its ``ERR_ADDR_*`` read zero. The sources are the tag pipeline
+hold whatever the reporting unit sent. The sources are the tag pipeline
 (0), the data array (1), the MSHR file (2) and the eviction unit (3). When
 several sources report in one cycle, the log keeps the one with the highest
 source number and ``ERR_COUNT`` grows by the number of events. A new event
 and a write-one-to-clear of the same status bit in one cycle leave the bit
 set.
+
+The line in ``ERR_ADDR_*`` depends on the source:
+
+.. list-table:: Line of an event
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Line in ``ERR_ADDR_*``
+   * - Tag error
+     - the line of the operation whose lookup found it
+   * - Data error on a read hit or under a partial write
+     - the line that was read or written
+   * - Data error on a victim readout
+     - the evicted line, not the line that replaces it
+   * - Data error found by a scrub
+     - the line of the read that queued the scrub
+   * - Fill error
+     - the line of the MSHR
+   * - Writeback error
+     - the line written back
+
+A data event also names its row by set, way and beat in ``ERR_INFO``. For
+example, a double-bit error met by the readout of dirty line 0x221F40 in way 0
+of set 125, evicted by a miss to another line, logs kind 2, source 1, set 125,
+way 0, beat 0 and address 0x221F40.
 
 The tag pipeline can drop a tag error event when both of its banks report in
 quick succession (``specification.rst`` gives the rule). A dropped event

@@ -71,16 +71,16 @@ module hs_data_bank
   );
 
   // Scrub queue
-  logic                             scrub_push;
-  hs_data_row_t                     scrub_push_row;
-  logic                             scrub_pop;
-  hs_data_row_t                     scrub_row;
-  logic                             scrub_empty;
-  logic                             scrub_full;
-  logic         [SCRUB_COUNT_W-1:0] scrub_count;
+  logic                                  scrub_push;
+  hs_data_line_row_t                     scrub_push_row;
+  logic                                  scrub_pop;
+  hs_data_line_row_t                     scrub_row;
+  logic                                  scrub_empty;
+  logic                                  scrub_full;
+  logic              [SCRUB_COUNT_W-1:0] scrub_count;
 
   hs_fifo #(
-      .T         (hs_data_row_t),
+      .T         (hs_data_line_row_t),
       .DEPTH     (SCRUB_QUEUE_DEPTH),
       .RESET_DATA(1'b0)
   ) u_scrub_fifo (
@@ -141,6 +141,7 @@ module hs_data_bank
   hs_resp_e     s2_resp_q;
   hs_err_kind_e s2_err_q;
   hs_data_row_t s2_row_q;
+  hs_tag_t      s2_tag_q;
   hs_rdb_row_t  s2_rdb_row_q;
   hs_wbb_idx_t  s2_wbb_q;
   hs_wslot_t    s2_wslot_q;
@@ -169,7 +170,8 @@ module hs_data_bank
     if (!scrub_empty) begin
       cand      = '0;
       cand.kind = UOP_SCRUB;
-      cand.row  = scrub_row;
+      cand.row  = scrub_row.row;
+      cand.tag  = scrub_row.tag;
     end
   end
 
@@ -453,6 +455,7 @@ module hs_data_bank
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_row_q     <= s1_uop_q.row;
+      s2_tag_q     <= s1_uop_q.tag;
       s2_rdb_row_q <= s1_uop_q.rdb_row;
       s2_wbb_q     <= s1_uop_q.wbb;
       s2_wslot_q   <= s1_uop_q.wslot;
@@ -479,10 +482,14 @@ module hs_data_bank
   assign bresp_valid_o = s2_valid_q && s2_bresp_q;
   assign bresp_o = '{slot: s2_wslot_q, resp: (s2_fail_q || wr_fail_q) ? RESP_SLVERR : RESP_OKAY};
 
+  // Scrubs and error events name the row and the line it held
+  hs_data_line_row_t s2_at;
+
+  assign s2_at = '{row: s2_row_q, tag: s2_tag_q};
   assign scrub_push = s2_valid_q && s2_scrub_q;
-  assign scrub_push_row = s2_row_q;
+  assign scrub_push_row = s2_at;
   assign err_push = s2_valid_q && (s2_err_q != ERR_NONE);
-  assign err_push_evt = '{kind: s2_err_q, row: s2_row_q};
+  assign err_push_evt = '{kind: s2_err_q, at: s2_at};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,8 +505,7 @@ module hs_data_bank
 
   assign dq_pop_o = dq_pop_q;
 
-  // Error events. The data array does not know the line, so the event names
-  // the row by set, way and beat and leaves the line zero.
+  // Error events
   assign err_valid_o = !err_empty;
 
   // Room is checked from the counts, so the full flags go unused
@@ -509,9 +515,10 @@ module hs_data_bank
   always_comb begin
     err_o      = '0;
     err_o.kind = err_empty ? ERR_NONE : err_head.kind;
-    err_o.set  = set_of(err_head.row, BANK_W'(BANK));
-    err_o.way  = hs_way_t'(err_head.row >> BEAT_W);
-    err_o.beat = err_head.row[BEAT_W-1:0];
+    err_o.set  = set_of(err_head.at.row, BANK_W'(BANK));
+    err_o.way  = hs_way_t'(err_head.at.row >> BEAT_W);
+    err_o.beat = err_head.at.row[BEAT_W-1:0];
+    err_o.line = {err_head.at.tag, err_o.set};
   end
 
   // Assertions

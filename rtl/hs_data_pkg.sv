@@ -46,6 +46,7 @@ package hs_data_pkg;
   typedef struct packed {
     hs_uop_kind_e kind;
     hs_data_row_t row;
+    hs_tag_t      tag;
     hs_rdb_row_t  rdb_row;
     hs_wbb_idx_t  wbb;
     hs_wslot_t    wslot;
@@ -55,9 +56,15 @@ package hs_data_pkg;
     hs_resp_e     fill_resp;
   } hs_data_uop_t;
 
+  // A row and the tag of the line it held when it was read
   typedef struct packed {
-    hs_err_kind_e kind;
     hs_data_row_t row;
+    hs_tag_t      tag;
+  } hs_data_line_row_t;
+
+  typedef struct packed {
+    hs_err_kind_e      kind;
+    hs_data_line_row_t at;
   } hs_data_err_t;
 
   // Row {set[SET_W-1:2], way, beat}. The set is widened before the shift

@@ -161,6 +161,7 @@ module hs_data_queue
       head_o.fill_resp  = fill_head.resp;
     end else begin
       head_o.row   = row_of(dop_head.set, dop_head.way, step[0]);
+      head_o.tag   = dop_head.tag;
       head_o.wbb   = dop_head.wbb;
       head_o.wslot = dop_head.wslot;
       head_o.last  = !step_more;

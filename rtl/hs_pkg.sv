@@ -296,9 +296,12 @@ package hs_pkg;
     DACT_ATOMIC   = 3'd6   // read-modify-write through the near-data ALU
   } hs_dact_e;
 
+  // The tag is the victim's when there is a readout, since the action then
+  // never reads the old row, and the request's otherwise.
   typedef struct packed {
     hs_set_t                   set;
     hs_way_t                   way;
+    hs_tag_t                   tag;       // line of the rows read, for the error log
     logic                      readout;   // dirty victim beats to WBB first
     hs_wbb_idx_t               wbb;
     hs_dact_e                  act;

@@ -607,6 +607,12 @@ module hs_tag_bank
       write_replay_hits,
       (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
 
+  // A dop carries one tag, the victim's when it has a readout, so the action
+  // behind a readout must not read the old row
+  `HS_ASSERT(
+      readout_action_blind,
+      dop_valid_o && dop_o.readout |-> (dop_o.act inside {DACT_NONE, DACT_INVAL}) || ((dop_o.act == DACT_WRITE) && commit_m_q.mshr_alloc.primary.full_line))
+
   for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
     `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)
     `HS_ASSERT(credit_taken_when_free,

@@ -7,10 +7,9 @@ function automatic int unsigned data_row(int unsigned set, int unsigned way, int
   return ((set >> 2) * NUM_WAYS + way) * BEATS_PER_LINE + beat;
 endfunction
 
-task automatic flip_data(int unsigned set, int unsigned way, int unsigned beat,
-                         int unsigned bit_index);
+task automatic flip_data_now(int unsigned set, int unsigned way, int unsigned beat,
+                             int unsigned bit_index);
   int unsigned row = data_row(set, way, beat);
-  @(negedge clk);
   case (set % NUM_DATA_BANKS)
     0:
     dut.u_data_array.g_bank[0].u_bank.u_ram.g_flops.mem_q[row][bit_index] =
@@ -25,6 +24,27 @@ task automatic flip_data(int unsigned set, int unsigned way, int unsigned beat,
     dut.u_data_array.g_bank[3].u_bank.u_ram.g_flops.mem_q[row][bit_index] =
         ~dut.u_data_array.g_bank[3].u_bank.u_ram.g_flops.mem_q[row][bit_index];
   endcase
+endtask
+
+task automatic flip_data(int unsigned set, int unsigned way, int unsigned beat,
+                         int unsigned bit_index);
+  @(negedge clk);
+  flip_data_now(set, way, beat, bit_index);
+endtask
+
+// Waits for the falling edge at which the data bank of the set queues a scrub.
+// The scrub's read of the row is at least a cycle later.
+task automatic wait_scrub_queued(int unsigned set);
+  bit queued;
+  do begin
+    @(negedge clk);
+    case (set % NUM_DATA_BANKS)
+      0: queued = dut.u_data_array.g_bank[0].u_bank.scrub_push;
+      1: queued = dut.u_data_array.g_bank[1].u_bank.scrub_push;
+      2: queued = dut.u_data_array.g_bank[2].u_bank.scrub_push;
+      default: queued = dut.u_data_array.g_bank[3].u_bank.scrub_push;
+    endcase
+  end while (!queued);
 endtask
 
 // A tag code is {overall parity, check bits, tag, valid, dirty}, way 0 in the
@@ -201,7 +221,7 @@ task automatic test_ecc_data_ce();
     void'(read_line(line_addr, 12'h71, make_user(16'hd000)));
     wait_idle();
     check_error_log($sformatf("data CE beat %0d", beat), ERR_DATA_CE, ERR_SRC_DATA, set, way, beat,
-                    line, count, 1, 0);
+                    line, count, 1);
     err_count(count);
     void'(read_line(line_addr, 12'h72, make_user(16'hd000)));
     wait_idle();
@@ -210,11 +230,14 @@ task automatic test_ecc_data_ce();
   check_counters();
 endtask
 
-// A data array event names its row by set, way and beat, and ERR_ADDR reads
-// zero, for a read hit and for a victim readout
+// A data array event gives the address of the line that its row held, from
+// every source: a read hit, a partial write's read-modify-write, a scrub that
+// finds the row worse than its read did, and a victim readout, which names the
+// victim's line and not the line that replaces it
 task automatic test_ecc_data_log();
   int unsigned set = 125;
   hs_addr_t line_addr = make_addr(17, set);
+  hs_addr_t other_addr = make_addr(18, set);
   hs_line_t line = line_at(line_addr);
   int way;
   int unsigned count;
@@ -222,19 +245,58 @@ task automatic test_ecc_data_log();
   void'(write_line(line_addr, 12'h79, make_user(16'hd010, 1)));
   wait_idle();
   way = model.find_way(line);
+  check(way == 0, "line is in way 0 for the error log test");
+
+  // Read hit
   err_count(count);
   flip_data(set, way, 1, 9);
   void'(read_line(line_addr, 12'h7a, make_user(16'hd010)));
   wait_idle();
-  check_error_log("data CE on a read hit", ERR_DATA_CE, ERR_SRC_DATA, set, way, 1, '0, count, 1);
+  check_error_log("data CE on a read hit", ERR_DATA_CE, ERR_SRC_DATA, set, way, 1, line, count, 1);
+
+  // Partial write, corrected in the merge
+  err_count(count);
+  flip_data(set, way, 0, 100);
+  void'(write_bytes(line_addr + 8, 3, 12'h7c, make_user(16'hd010)));
+  wait_idle();
+  check_error_log("data CE under a partial write", ERR_DATA_CE, ERR_SRC_DATA, set, way, 0, line,
+                  count, 1);
+
+  // Scrub: the read logs the single-bit error, a second flip in the same word
+  // lands before the scrub's read, and the scrub logs the double-bit error
+  err_count(count);
+  flip_data(set, way, 1, 0);
+  void'(read_line(line_addr, 12'h7d, make_user(16'hd010)));
+  wait_scrub_queued(set);
+  flip_data_now(set, way, 1, 1);
+  sb.poison[line] = 2'b10;
+  wait_idle();
+  cycles(20);
+  check_error_log("data UE found by a scrub", ERR_DATA_UE, ERR_SRC_DATA, set, way, 1, line, count,
+                  2);
+  void'(write_half(line_addr + 32, 12'h7e, make_user(16'hd010)));
+  wait_idle();
+  check(sb.poison[line] == '0, "the full-row write replaced the row the scrub left");
+
+  // Victim readouts, correctable and then uncorrectable
+  err_count(count);
+  flip_data(set, way, 0, 5);
+  void'(read_line(other_addr, 12'h7b, make_user(16'hd011, 1)));
+  wait_idle();
+  check_error_log("data CE on a victim readout", ERR_DATA_CE, ERR_SRC_DATA, set, way, 0, line,
+                  count, 1);
+  void'(write_line(line_addr, 12'h79, make_user(16'hd010, 1)));
+  wait_idle();
+  check(model.find_way(line) == way, "line is back in its way");
   err_count(count);
   flip_data(set, way, 0, 0);
   flip_data(set, way, 0, 1);
   sb.poison[line] = 2'b01;
-  void'(read_line(make_addr(18, set), 12'h7b, make_user(16'hd011, 1)));
+  void'(read_line(other_addr, 12'h7f, make_user(16'hd011, 1)));
   wait_idle();
-  check_error_log("data UE on a victim readout", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, '0, count,
-                  1);
+  check_error_log("data UE on a victim readout", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line,
+                  count, 1);
+  check_counters();
 endtask
 
 // A single-bit error followed at once by a write of the same row, and by an
@@ -290,7 +352,7 @@ task automatic test_ecc_data_ue();
   err_count(count);
   t = read_line(line_addr, 12'h81, make_user(16'hd200));
   wait_idle();
-  check_error_log("data UE on a read", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line, count, 1, 0);
+  check_error_log("data UE on a read", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line, count, 1);
 
   // Partial write of the damaged half: SLVERR, nothing written
   err_count(count);
@@ -298,7 +360,7 @@ task automatic test_ecc_data_ue();
   wait_idle();
   check(t.expect_error, "the partial write of the damaged row expects SLVERR");
   check_error_log("data UE under a partial write", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line,
-                  count, 1, 0);
+                  count, 1);
 
   // Partial write of both halves: the good half is written
   err_count(count);
@@ -306,7 +368,7 @@ task automatic test_ecc_data_ue();
   void'(read_half(line_addr + 32, 12'h84, make_user(16'hd200)));
   wait_idle();
   check_error_log("data UE under a two-half write", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line,
-                  count, 1, 0);
+                  count, 1);
 
   // Every strobe of the damaged half: the row is replaced
   err_count(count);
@@ -356,7 +418,7 @@ task automatic test_ecc_poison_victim();
     check_error_log($sformatf("poisoned victim, round %0d", round),
                     (round == 0) ? ERR_DATA_UE : ERR_FILL,
                     (round == 0) ? ERR_SRC_DATA : ERR_SRC_MSHR, set, (round == 0) ? way : -1,
-                    (round == 0) ? 1 : -1, line, count, -1, round == 1);
+                    (round == 0) ? 1 : -1, line, count, -1);
     void'(read_line(line_addr, 12'h93, make_user(16'hd300)));
     wait_idle();
   end

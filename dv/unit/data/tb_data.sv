@@ -165,6 +165,12 @@ module tb;
     return int'(set) % NUM_DATA_BANKS;
   endfunction
 
+  // Every dop of a row carries the same tag, so an event's line names the row
+  // it came from
+  function automatic hs_tag_t row_tag(hs_set_t set, hs_way_t way);
+    return hs_tag_t'(32'h5a3c_96e1 ^ (32'(set) * 32'd77) ^ (32'(way) << 20));
+  endfunction
+
   function automatic hs_data_t random_data();
     hs_data_t d;
     for (int i = 0; i < DATA_W / 32; i++) begin
@@ -399,6 +405,7 @@ module tb;
 
     d.set     = desc.set;
     d.way     = desc.way;
+    d.tag     = row_tag(desc.set, desc.way);
     d.readout = desc.readout;
     d.act     = desc.act;
     d.beats   = desc.beats;
@@ -567,6 +574,10 @@ module tb;
     if (err_valid) begin
       int k = key_of(bank_of(err.set), row_of(err.set, err.way, err.beat));
       init_counts(k);
+      if (err.line != {row_tag(err.set, err.way), err.set}) begin
+        $error("error event of set %0d way %0d names line %h", err.set, err.way, err.line);
+        errors++;
+      end
       if (err.kind == ERR_DATA_CE) begin
         ce_logged++;
         ce_seen[k]++;

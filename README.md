@@ -116,8 +116,6 @@ and their versions are in `tools/README.rst`.
   (clean and invalidate by address or by set and way, full flush) are not
   built.
 * The replacement state array has no parity.
-* A data array error event gives set, way and beat but no address
-  (`ERR_ADDR` reads zero for it).
 * Timing is not closed. The last `make synth` of the full slice (470,522
   cells) meets 2,604 ps by synthesis's estimate of the layout with 4 ps to
   spare, but on ideal clocks before any repair its worst slack is -236 ps,
