@@ -37,16 +37,19 @@ further.
      - Harness
      - Engine
      - Result
-   * - The decision of ``hs_repl_decide`` and the row rewrite of
-       ``hs_repl_update`` together leave a permutation in a set whose positions
-       are a permutation. The victim is a candidate way, the move names the
-       accessed way at its current position, the accessed line ends at the
-       decided position, and a row that is not written stays as it was
+   * - Whatever the stored row and parity bits, ``hs_repl_guard`` passes a
+       good row unchanged, replaces any other by the reset row, and so hands
+       decide a permutation. The decision of ``hs_repl_decide`` and the row
+       rewrite of ``hs_repl_update`` then leave a permutation. The victim is a
+       candidate way, the move names the accessed way at its current
+       position, the accessed line ends at the decided position, and a row
+       that is not written stays as it was. Decide fed the stored row
+       directly, without the check, still names only a candidate victim
      - ``hs_fv_repl``
      - smtbmc (Yices), induction
      - proved for every row, configuration and request
-   * - Every recency row of both tag banks is a permutation once the bank's
-       walk is done
+   * - Every recency row of both tag banks is a permutation with good parity
+       once the bank's walk is done
      - ``hs_fv_tag``
      - abc bmc3
      - bounded, 15 cycles
@@ -97,8 +100,9 @@ further.
 
 Each harness also has cover statements, run as their own task, which show
 that the interesting states are reached within the depth. The recency
-harness reaches a promotion, an insertion at the last position and a
-demotion from a position other than 0. In the tag run the
+harness reaches a promotion, an insertion at the last position, a
+demotion from a position other than 0 and a repair of a row whose parity
+holds. In the tag run the
 first miss commits in cycle 9, two MSHRs are live by cycle 10, and a request
 to a line with a live MSHR is queued by cycle 10. The MSHR harness reaches
 four live MSHRs, a partial write's replay and an invalidate after a failed
@@ -113,9 +117,9 @@ The assumptions are the guarantees of the units around the one under proof.
 Anything not listed here is a free input, including the whole configuration
 (except where noted), predictor sums, set owners, and data.
 
-``hs_fv_repl`` (``hs_repl_decide`` and ``hs_repl_update``)
-   The row read from the state array is a permutation, and the set's policy is
-   one that is built. The two modules sit a cycle apart in the tag bank, which
+``hs_fv_repl`` (``hs_repl_guard``, ``hs_repl_decide`` and ``hs_repl_update``)
+   The stored row and its parity bits are free, and the set's policy is one
+   that is built. The two modules sit a cycle apart in the tag bank, which
    registers the row and the move between them. The bank writes the row only
    for some of the moves that the decision asks for (never for a bypass, a
    write replay or a tag error), so the harness gates the rewrite with a free
@@ -181,8 +185,8 @@ Not proved
   must not go below that.
 * The unbounded recency argument is only partly formal. The decision and
   rewrite are proved for any row, and the bank writes its state array only
-  with the walk's identity rows and the rewrite of the row it read for that
-  operation. Because a set is held from issue to commit, no other write of
+  with the walk's identity rows and the rewrite of the row it read (repaired
+  if need be) for that operation. Because a set is held from issue to commit, no other write of
   the set falls between that read and the write. This is seen in the RTL
   rather than proved.
 * The MSHR bound is checked over 26 cycles, so only an MSHR allocated in
@@ -221,8 +225,9 @@ Verilator reports only ``SYNCASYNCNET`` on ``rst_ni``, which the RTL's own
 assertions already give in any build with assertions on.
 
 A few checks are phrased for a live slice rather than a free environment. The
-recency rows are checked at every state write and every state read, which
-covers every row that is used. The leader checks leave out the map, and the
+recency rows are checked at every state write and, after the check stage's
+repair, at every state read, which covers every row that is used. The row as
+stored is not checked, because the fault tests change it. The leader checks leave out the map, and the
 minimum is the lower of the value at the walk and the live register, because
 software may lower it later and steals then follow the new value. The MSHR
 lifetime uses the parameter ``FREE_BOUND`` (4,096 cycles

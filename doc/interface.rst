@@ -808,6 +808,10 @@ while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
    * - 6
      - 5
      - writeback answered SLVERR or DECERR by memory (``WRITEBACK``)
+   * - 7
+     - 6
+     - replacement state row repaired after a parity or permutation error
+       (``STATE``)
 
 The error log keeps the most recent event. ``ERR_INFO`` and ``ERR_ADDR_*``
 describe it, ``ERR_STATUS.VALID`` says that they hold an event, and
@@ -830,7 +834,7 @@ The line in ``ERR_ADDR_*`` depends on the source:
 
    * - Event
      - Line in ``ERR_ADDR_*``
-   * - Tag error
+   * - Tag error or state error
      - the line of the operation whose lookup found it
    * - Data error on a read hit or under a partial write
      - the line that was read or written
@@ -843,7 +847,9 @@ The line in ``ERR_ADDR_*`` depends on the source:
    * - Writeback error
      - the line written back
 
-A data event also names its row by set, way and beat in ``ERR_INFO``. For
+A data event also names its row by set, way and beat in ``ERR_INFO``. A
+state error gives the lowest way whose parity failed, or way 0 when only the
+positions were wrong (``specification.rst``, "State faults"). For
 example, a double-bit error met by the readout of dirty line 0x221F40 in way 0
 of set 125, evicted by a miss to another line, logs kind 2, source 1, set 125,
 way 0, beat 0 and address 0x221F40.

@@ -258,7 +258,51 @@ the victim at its position c and then moves the new line to t.
 For example, with positions A=0, B=1, C=2, D=3, moving D to 1 gives A=0, D=1,
 B=2, C=3, and moving A to 2 gives B=0, C=1, A=2, D=3.
 
-The state array has no parity in this build.
+State faults
+~~~~~~~~~~~~
+
+The state array has one even parity bit per way, over that way's position,
+reuse and lastmiss bits. The check stage tests every way's parity and that
+the row's positions form a permutation. A row that fails either test is
+replaced, before anything uses it, by the reset row: way w at position w and
+every reuse and lastmiss bit clear. The operation then decides from the
+repaired row exactly as from a stored one, and its commit writes the repaired
+row back, with its own move applied if it makes one. Every operation that
+commits in the set does this, whether it moves a line or not (a write hit, a
+bypass, an invalidate after a failed fill). The repair is logged as a state
+error (kind 7).
+
+.. list-table:: What flipped bits in one row do
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Flipped bits
+     - Effect
+   * - One bit of a way (position, a reuse bit, lastmiss or the parity bit)
+     - Repaired and logged at the next commit in the set, with the way in the
+       log. The set loses its recency order and reuse history.
+   * - Two bits of one way's position, or one position bit and that way's
+       parity bit
+     - Parity holds but two ways share a position, so the permutation test
+       repairs the row. The log names way 0.
+   * - Two bits among one way's reuse and lastmiss bits
+     - Not detected. The row is still a permutation and is used as stored, so
+       a victim choice or the lastmiss feature can differ from the undamaged
+       row's.
+   * - Bits of several ways
+     - Each way with an odd number of flips fails parity, and the row is
+       repaired if any does.
+
+For example, if bit 0 of way 3's position flips while way 3 is at position
+12, the next read of that set logs kind 7 with way 3, finds every way at the
+position equal to its number with no reuse bit set, and inserts or promotes
+its line from there.
+
+No row value can corrupt data or hang the slice. A victim is only ever
+chosen among the candidate ways, which the partition mask, the pending ways
+and the uncorrectable tags define without the row. The row only orders the
+candidates, and because decide only sees permutations, a miss with a
+candidate always allocates one.
 
 Set policy
 ~~~~~~~~~~
@@ -292,9 +336,9 @@ the commit record), minus ways with an uncorrectable tag. A candidate is dead
 if it is invalid or its reuse bit for policy p is 0. The victim is the dead
 candidate with the highest position, or if none is dead the candidate with
 the highest position. Under ``force_lru`` the victim is the candidate with the
-highest position. Two ways never share a position, and assertions check the
-permutation. If a row ever repeated a position, the lowest-numbered way would
-win the tie.
+highest position. Two ways never share a position, because the check stage
+repairs any row in which they would (see "State faults"), and assertions
+check the permutation.
 
 A hit may be in any way, whatever the partition mask. An all-zero mask makes
 every miss of that partition a ``NOALLOC``.
@@ -596,8 +640,11 @@ BRESP SLVERR. Such a commit has outcome ``NOALLOC`` and resp SLVERR. A read of
 this kind is still a predicted operation (insert = 1), so it pushes the
 history and trains the samplers like any other.
 
-Each commit reports at most one tag error event: the worst kind it met
-(uncorrectable before correctable) at the lowest-numbered way with that kind.
+Each commit reports at most one event from the tag pipeline: an
+uncorrectable tag if it met one, else a repaired state row, else a
+correctable tag. A tag event names the lowest-numbered way with that kind. A
+lesser error in the same commit is not logged, although a correctable tag is
+still corrected and scrubbed and a state row still repaired.
 Each bank buffers one event on its way to the error log, and the two banks
 take turns. An event that a bank raises while its buffer is still full is
 dropped. That can only happen while the other bank's event is being logged,

@@ -1,12 +1,15 @@
-// Proof harness for hs_repl_decide and hs_repl_update: a permutation row stays a permutation
+// Proof harness for hs_repl_guard, hs_repl_decide and hs_repl_update: any stored row is used as a
+// permutation and stays one
 
 module hs_fv_repl
   import hs_pkg::*;
   import hs_fv_pkg::*;
+  import hs_tag_pkg::*;
 (
     input logic                            clk_i,
     input hs_cfg_t                         cfg_i,
-    input hs_repl_row_t                    row_i,
+    input hs_repl_row_t                    stored_i,
+    input hs_way_mask_t                    parity_i,
     input hs_way_mask_t                    valid_i,
     input hs_way_mask_t                    cand_i,
     input logic                            hit_i,
@@ -16,6 +19,19 @@ module hs_fv_repl
     input hs_yout_t     [NUM_POLICIES-1:0] yout_i,
     input logic                            write_i
 );
+
+  // Check: any stored value, faults included
+  hs_repl_row_t row_i;
+  logic         state_error;
+  hs_way_t      state_error_way;
+
+  hs_repl_guard u_guard (
+      .row_i      (stored_i),
+      .parity_i   (parity_i),
+      .row_o      (row_i),
+      .error_o    (state_error),
+      .error_way_o(state_error_way)
+  );
 
   // Decide
   logic                       bypass;
@@ -49,6 +65,32 @@ module hs_fv_repl
       .lastmiss_o    (lastmiss)
   );
 
+  // Decide on the stored row as it is, as if the check were missing: a row
+  // that is not a permutation can still only ever name a candidate victim
+  logic    raw_victim_valid;
+  hs_way_t raw_victim_way;
+
+  hs_repl_decide u_decide_raw (
+      .cfg_i         (cfg_i),
+      .row_i         (stored_i),
+      .valid_i       (valid_i),
+      .cand_i        (cand_i),
+      .hit_i         (hit_i),
+      .hit_way_i     (hit_way_i),
+      .predicted_i   (predicted_i),
+      .policy_i      (policy_i),
+      .yout_i        (yout_i),
+      .bypass_o      (),
+      .victim_valid_o(raw_victim_valid),
+      .victim_way_o  (raw_victim_way),
+      .new_pos_o     (),
+      .update_o      (),
+      .access_way_o  (),
+      .access_pos_o  (),
+      .reuse_o       (),
+      .lastmiss_o    ()
+  );
+
   // Commit. The tag bank writes the row for only some of the decisions that
   // ask for a move (never for a bypass, a write replay or a tag error), so
   // the write enable is a free subset of the decision's own flag.
@@ -69,11 +111,16 @@ module hs_fv_repl
   );
 
 
-  // The tag pipeline reads a permutation and names a policy that is built
+  // The tag pipeline names a policy that is built
   always_comb begin
-    assume (is_permutation(row_i));
     assume (32'(policy_i) < NUM_POLICIES);
   end
+
+  logic         stored_good;
+  hs_way_mask_t parity_bad;
+
+  assign parity_bad  = repl_parity(stored_i) ^ parity_i;
+  assign stored_good = is_permutation(stored_i) && (parity_bad == '0);
 
   logic    changed;
   hs_way_t expected_way;
@@ -81,8 +128,20 @@ module hs_fv_repl
   assign expected_way = hit_i ? hit_way_i : victim_way;
   assign changed      = row != row_i;
 
+  checked_permutation :
+  assert property (@(posedge clk_i) is_permutation(row_i));
+  good_row_kept :
+  assert property (@(posedge clk_i) stored_good == !state_error);
+  good_row_used :
+  assert property (@(posedge clk_i) !stored_good || (row_i == stored_i));
+  bad_row_reset :
+  assert property (@(posedge clk_i) stored_good || (row_i == repl_reset_row()));
+  error_way_fails :
+  assert property (@(posedge clk_i) (parity_bad == '0) || parity_bad[state_error_way]);
   row_permutation :
   assert property (@(posedge clk_i) is_permutation(row));
+  raw_victim_is_candidate :
+  assert property (@(posedge clk_i) !raw_victim_valid || (cand_i[raw_victim_way] && !hit_i));
   victim_is_candidate :
   assert property (@(posedge clk_i) !victim_valid || cand_i[victim_way]);
   victim_only_on_miss :
@@ -101,6 +160,8 @@ module hs_fv_repl
   cover property (@(posedge clk_i) state_write && hit_i && (new_pos != row_i[hit_way_i].pos));
   victim_reached :
   cover property (@(posedge clk_i) state_write && victim_valid && (new_pos == hs_pos_t'(POS_MAX)));
+  repair_reached :
+  cover property (@(posedge clk_i) state_error && (parity_bad == '0));
   demote_reached :
   cover property (@(posedge clk_i) state_write && (new_pos > access_pos) && (access_pos != '0));
 

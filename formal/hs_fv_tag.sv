@@ -306,14 +306,17 @@ module hs_fv_tag
         held[m] = mshr_valid[m] && (mshr_line[m] == mshr_alloc[b].line);
       end
       for (int unsigned r = 0; r < BANK_SETS; r++) begin
-        row_ok[r] = is_permutation(u_pipe.g_bank[b].u_bank.u_state.g_flops.mem_q[r]);
+        logic [STATE_W-1:0] stored;
+        stored = u_pipe.g_bank[b].u_bank.u_state.g_flops.mem_q[r];
+        row_ok[r] = is_permutation(hs_repl_row_t'(stored))
+            && (stored[STATE_W-1-:NUM_WAYS] == repl_parity(hs_repl_row_t'(stored)));
       end
     end
 
     mshr_alloc_line_free :
     assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || (held == '0));
 
-    // Recency rows, once the bank's walk has written them
+    // Recency rows, with good parity, once the bank's walk has written them
     state_rows_permutation :
     assert property (@(posedge clk_i) !rst_ni || !u_pipe.g_bank[b].u_bank.init_done_o
                      || (row_ok == '1));

@@ -65,7 +65,7 @@ module hs_tag_bank_props
     input logic         state_we,
     input hs_repl_row_t state_wdata,
     input logic         valid_c_q,
-    input hs_repl_row_t state_rdata,
+    input hs_repl_row_t state_row,
     input logic         issue,
     input hs_line_t     issue_line,
     input logic         commit_valid_o,
@@ -78,9 +78,10 @@ module hs_tag_bank_props
 
 
   // Every row is written by the walk before the first lookup, so checking
-  // each write and each lookup covers every row that is ever used.
+  // each write and each checked lookup covers every row that is ever used.
+  // The row as stored is not checked, because a fault can change it.
   `HS_ASSERT(state_write_permutation, state_we |-> is_permutation(state_wdata))
-  `HS_ASSERT(state_read_permutation, (valid_c_q && !walk_q) |-> is_permutation(state_rdata))
+  `HS_ASSERT(state_read_permutation, (valid_c_q && !walk_q) |-> is_permutation(state_row))
 
   // Issue history since reset
   logic     [DELAY-1:0] issued_q;
@@ -377,7 +378,7 @@ bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
     .state_we      (state_we),
     .state_wdata   (state_wdata),
     .valid_c_q     (valid_c_q),
-    .state_rdata   (state_rdata),
+    .state_row     (state_row),
     .issue         (issue),
     .issue_line    (issue_req.line),
     .commit_valid_o(commit_valid_o),

@@ -1,4 +1,4 @@
-# Recency decision and row rewrite of one set (hs_repl_decide, hs_repl_update)
+# Recency row check, decision and row rewrite of one set (hs_repl_guard, hs_repl_decide, hs_repl_update)
 
 [tasks]
 prove
@@ -14,12 +14,14 @@ cover: depth 2
 smtbmc yices
 
 [script]
-read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_repl_decide.sv rtl/hs_repl_update.sv hs_fv_pkg.sv hs_fv_repl.sv --top hs_fv_repl
+read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_tag_pkg.sv rtl/hs_repl_guard.sv rtl/hs_repl_decide.sv rtl/hs_repl_update.sv hs_fv_pkg.sv hs_fv_repl.sv --top hs_fv_repl
 prep -top hs_fv_repl
 
 [files]
 rtl/hs_assert.svh ../rtl/hs_assert.svh
 rtl/hs_pkg.sv ../rtl/hs_pkg.sv
+rtl/hs_tag_pkg.sv ../rtl/hs_tag_pkg.sv
+rtl/hs_repl_guard.sv ../rtl/hs_repl_guard.sv
 rtl/hs_repl_decide.sv ../rtl/hs_repl_decide.sv
 rtl/hs_repl_update.sv ../rtl/hs_repl_update.sv
 hs_fv_pkg.sv

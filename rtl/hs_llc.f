@@ -21,6 +21,7 @@ rtl/hs_tag_issue.sv
 rtl/hs_tag_bank.sv
 rtl/hs_tag_pipe.sv
 rtl/hs_repl_decide.sv
+rtl/hs_repl_guard.sv
 rtl/hs_repl_update.sv
 rtl/hs_mshr_file.sv
 rtl/hs_data_queue.sv

@@ -441,7 +441,8 @@ package hs_pkg;
     ERR_TAG_CE      = 3'd3,
     ERR_TAG_UE      = 3'd4,
     ERR_FILL        = 3'd5,
-    ERR_WRITEBACK   = 3'd6
+    ERR_WRITEBACK   = 3'd6,
+    ERR_STATE       = 3'd7   // replacement state row repaired
   } hs_err_kind_e;
 
   typedef struct packed {

@@ -126,7 +126,7 @@ module hs_regs
   localparam int unsigned CNT_INDEX_W = 5;
 
   // Error log
-  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_W = 7;
   localparam int unsigned ERR_SRC_W = 2;
   localparam int unsigned ERR_COUNT_W = 32;
 
@@ -634,7 +634,7 @@ module hs_regs
         err_any    = 1'b1;
         err_events = err_events + 1'b1;
         err_pick   = ERR_SRC_W'(s);
-        if (err_i[s].kind != ERR_NONE && int'(err_i[s].kind) <= IRQ_W) begin
+        if (err_i[s].kind != ERR_NONE) begin
           irq_set[int'(err_i[s].kind)-1] = 1'b1;
         end
       end
@@ -723,7 +723,7 @@ module hs_regs
     `HS_ASSERT(err_kind_valid,
                err_valid_i[s] |-> err_i[s].kind inside {
                                  ERR_DATA_CE, ERR_DATA_UE, ERR_TAG_CE, ERR_TAG_UE,
-                                 ERR_FILL, ERR_WRITEBACK})
+                                 ERR_FILL, ERR_WRITEBACK, ERR_STATE})
   end
 
   // PPROT carries no meaning here

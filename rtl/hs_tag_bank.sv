@@ -346,22 +346,17 @@ module hs_tag_bank
       .wr_raw_i  (tag_wr_raw)
   );
 
-  hs_repl_row_t                  state_rdata;
+  // Replacement state, one parity bit per way above the row
+  logic         [   STATE_W-1:0] state_rdata;
+  hs_repl_row_t                  state_stored;
+  hs_way_mask_t                  state_parity;
   logic                          state_we;
   logic         [BANK_SET_W-1:0] state_wrow;
   hs_repl_row_t                  state_wdata;
-  hs_repl_row_t                  identity_row;
-
-  always_comb begin
-    identity_row = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      identity_row[w].pos = hs_pos_t'(w);
-    end
-  end
 
   hs_ram_1r1w #(
       .DEPTH(BANK_SETS),
-      .WIDTH($bits(hs_repl_row_t))
+      .WIDTH(STATE_W)
   ) u_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -370,7 +365,7 @@ module hs_tag_bank
       .rdata_o(state_rdata),
       .we_i   (state_we),
       .waddr_i(state_wrow),
-      .wdata_i(state_wdata)
+      .wdata_i({repl_parity(state_wdata), state_wdata})
   );
 
   assign owner_rd_valid_o = valid_l_q;
@@ -387,6 +382,9 @@ module hs_tag_bank
   hs_way_mask_t                                 lastmiss;
   logic                                         clean_dirty;
   hs_tag_check_t                                check;
+  hs_repl_row_t                                 state_row;
+  logic                                         state_error;
+  hs_way_t                                      state_error_way;
   logic                                         may_write;
   logic          [NUM_MSHRS-1:0]                in_set_hold;
   logic          [ NUM_WAYS-1:0][NUM_MSHRS-1:0] holds;
@@ -401,6 +399,17 @@ module hs_tag_bank
     end
   end
 
+  // A damaged state row is replaced before anything reads it
+  assign {state_parity, state_stored} = state_rdata;
+
+  hs_repl_guard u_guard (
+      .row_i      (state_stored),
+      .parity_i   (state_parity),
+      .row_o      (state_row),
+      .error_o    (state_error),
+      .error_way_o(state_error_way)
+  );
+
   always_comb begin
     check       = '0;
     clean_dirty = 1'b0;
@@ -409,8 +418,8 @@ module hs_tag_bank
       raw_match[w]   = tag_raw[w].valid && (tag_raw[w].tag == line_tag(op_c_q.req.line));
       clean_match[w] = raw_match[w] && !tag_ce[w] && !tag_ue[w];
       fix_match[w]   = tag_ce[w] && entry[w].valid && (entry[w].tag == line_tag(op_c_q.req.line));
-      pos_zero[w]    = state_rdata[w].pos == '0;
-      lastmiss[w]    = state_rdata[w].lastmiss;
+      pos_zero[w]    = state_row[w].pos == '0;
+      lastmiss[w]    = state_row[w].lastmiss;
       if (clean_match[w]) begin
         check.hit_way |= hs_way_t'(w);
         clean_dirty |= tag_raw[w].dirty;
@@ -430,7 +439,9 @@ module hs_tag_bank
     check.fix_bits.lastmiss = (fix_match & lastmiss) != '0;
     check.ce                = tag_ce;
     check.ue                = tag_ue;
-    check.state             = state_rdata;
+    check.state             = state_row;
+    check.state_error       = state_error;
+    check.state_error_way   = state_error_way;
     check.policy            = owner_i.owner;
 
     // Ways of this set that an MSHR holds, and the MSHR holding each
@@ -539,7 +550,7 @@ module hs_tag_bank
 
   hs_repl_update u_update (
       .row_i     (commit_m_q.state),
-      .update_i  (commit_m_q.state_write),
+      .update_i  (commit_m_q.state_move),
       .way_i     (commit_m_q.move.way),
       .from_i    (commit_m_q.move.from),
       .to_i      (commit_m_q.move.to),
@@ -550,7 +561,7 @@ module hs_tag_bank
 
   assign state_we           = walk_q || (valid_m_q && commit_m_q.state_write);
   assign state_wrow         = walk_q ? walk_row_q : line_row(commit_m_q.rec.line);
-  assign state_wdata        = walk_q ? identity_row : moved_row;
+  assign state_wdata        = walk_q ? repl_reset_row() : moved_row;
 
   // Commit: tables, data array, responses, training, record
   assign mshr_alloc_valid_o = valid_m_q && commit_m_q.mshr_alloc_valid;
@@ -613,6 +624,8 @@ module hs_tag_bank
       readout_action_blind,
       dop_valid_o && dop_o.readout |-> (dop_o.act inside {DACT_NONE, DACT_INVAL}) || ((dop_o.act == DACT_WRITE) && commit_m_q.mshr_alloc.primary.full_line))
 
+  `HS_COVER(cover_state_repair, valid_c_q && state_error)
+
   for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
     `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)
     `HS_ASSERT(credit_taken_when_free,
@@ -667,9 +680,8 @@ module hs_tag_bank
     end
   end
 
-  `HS_ASSERT(
-      state_permutation,
-      (valid_m_q && commit_m_q.state_write) |-> (32'(positions_seen) == (32'(1) << NUM_WAYS) - 1))
+  `HS_ASSERT(state_permutation,
+             (valid_m_q && state_we) |-> (32'(positions_seen) == (32'(1) << NUM_WAYS) - 1))
 
   // The issue history is only meaningful once the pipeline has run a full
   // depth since reset, so the order check waits that long.

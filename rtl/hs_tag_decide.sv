@@ -209,7 +209,8 @@ module hs_tag_decide
     commit_o.tag_way            = way;
     commit_o.tag_entry          = tag_entry;
 
-    commit_o.state_write        = access && (alloc || (hit && op_i.predicted));
+    commit_o.state_move         = access && (alloc || (hit && op_i.predicted));
+    commit_o.state_write        = commit_o.state_move || check_i.state_error;
     commit_o.state              = check_i.state;
     commit_o.move               = move;
 
@@ -245,12 +246,17 @@ module hs_tag_decide
     commit_o.train.bits         = bits;
     commit_o.train.yout         = yout;
 
-    // Report the worst error of the row, at its lowest way
+    // Report the worst error of the set: an uncorrectable tag, a repaired
+    // state row, a correctable tag. Tag errors name their lowest way.
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (check_i.ce[w]) begin
         commit_o.err.kind = ERR_TAG_CE;
         commit_o.err.way  = hs_way_t'(w);
       end
+    end
+    if (check_i.state_error) begin
+      commit_o.err.kind = ERR_STATE;
+      commit_o.err.way  = check_i.state_error_way;
     end
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (check_i.ue[w]) begin
@@ -258,7 +264,7 @@ module hs_tag_decide
         commit_o.err.way  = hs_way_t'(w);
       end
     end
-    commit_o.err_valid        = (check_i.ce | check_i.ue) != '0;
+    commit_o.err_valid        = ((check_i.ce | check_i.ue) != '0) || check_i.state_error;
     commit_o.err.set          = set;
     commit_o.err.line         = req.line;
 

@@ -45,7 +45,9 @@ package hs_tag_pkg;
     hs_lookup_bits_t             fix_bits;
     hs_way_mask_t                ce;
     hs_way_mask_t                ue;
-    hs_repl_row_t                state;
+    hs_repl_row_t                state;            // as checked, repaired on error
+    logic                        state_error;
+    hs_way_t                     state_error_way;
     hs_policy_t                  policy;
     hs_way_mask_t                pending;
     hs_mshr_idx_t [NUM_WAYS-1:0] holder;
@@ -68,6 +70,7 @@ package hs_tag_pkg;
     hs_way_t        tag_way;
     hs_tag_entry_t  tag_entry;
     logic           state_write;
+    logic           state_move;        // apply the move, else write the row as checked
     hs_repl_row_t   state;
     hs_repl_move_t  move;
     logic           dop_valid;
@@ -87,6 +90,26 @@ package hs_tag_pkg;
     logic           err_valid;
     hs_err_evt_t    err;
   } hs_tag_commit_t;
+
+  // Replacement state: parity of each way, and the row the walk writes
+  localparam int unsigned STATE_W = $bits(hs_repl_row_t) + NUM_WAYS;
+
+  function automatic hs_way_mask_t repl_parity(hs_repl_row_t row);
+    hs_way_mask_t parity;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      parity[w] = ^row[w];
+    end
+    return parity;
+  endfunction
+
+  function automatic hs_repl_row_t repl_reset_row();
+    hs_repl_row_t row;
+    row = '0;
+    for (int unsigned w = 0; w < NUM_WAYS; w++) begin
+      row[w].pos = hs_pos_t'(w);
+    end
+    return row;
+  endfunction
 
   // Fields of a line address. Each helper reads only part of its argument.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -60,7 +60,8 @@
 #define HS_LLC_IRQ_TAG_UE              0x00000008u
 #define HS_LLC_IRQ_FILL                0x00000010u
 #define HS_LLC_IRQ_WRITEBACK           0x00000020u
-#define HS_LLC_IRQ_ALL                 0x0000003Fu
+#define HS_LLC_IRQ_STATE               0x00000040u
+#define HS_LLC_IRQ_ALL                 0x0000007Fu
 #define HS_LLC_IRQ_STATUS_RESET        0x00000000u
 #define HS_LLC_IRQ_ENABLE_RESET        0x00000000u
 
@@ -91,6 +92,7 @@
 #define HS_LLC_ERR_KIND_TAG_UE         4u
 #define HS_LLC_ERR_KIND_FILL           5u
 #define HS_LLC_ERR_KIND_WRITEBACK      6u
+#define HS_LLC_ERR_KIND_STATE          7u
 #define HS_LLC_ERR_SOURCE_TAG_PIPE     0u
 #define HS_LLC_ERR_SOURCE_DATA_ARRAY   1u
 #define HS_LLC_ERR_SOURCE_MSHR_FILE    2u

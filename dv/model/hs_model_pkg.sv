@@ -56,6 +56,13 @@ package hs_model_pkg;
     // Ways whose stored tag has an uncorrectable error
     bit tag_ue[NUM_SETS][NUM_WAYS];
 
+    // Ways of a state row whose parity a test has broken, and the repairs
+    // that the next commit to each set made
+    bit [NUM_WAYS-1:0] state_parity_bad[NUM_SETS];
+    int unsigned state_repairs;
+    int unsigned state_repair_set;
+    int unsigned state_repair_way;
+
     // Ownership map
     bit leader[NUM_SETS];
     int unsigned owner[NUM_SETS];
@@ -141,7 +148,11 @@ package hs_model_pkg;
           tag_ue[s][w]   = 0;
           for (int p = 0; p < NUM_POLICIES; p++) reuse[s][w][p] = 0;
         end
+        state_parity_bad[s] = '0;
       end
+      state_repairs = 0;
+      state_repair_set = 0;
+      state_repair_way = 0;
       for (int p = 0; p < NUM_POLICIES; p++) begin
         for (int f = 0; f < NUM_HASHED; f++)
         for (int i = 0; i < HASHED_ENTRIES; i++) hashed[p][f][i] = 0;
@@ -353,6 +364,43 @@ package hs_model_pkg;
     // matches and is never a victim until reset.
     function void inject_tag_ue(int unsigned set, int unsigned way);
       tag_ue[set][way] = 1;
+    endfunction
+
+    // A test flipped one stored bit of a state row. Bits are numbered as in
+    // hs_repl_way_t (lastmiss, then the reuse bits, then the position), and
+    // the next number is the way's parity bit.
+    function void inject_state_flip(int unsigned set, int unsigned way, int unsigned bit_index);
+      localparam int unsigned REUSE_AT = 1;
+      localparam int unsigned POS_AT = REUSE_AT + NUM_POLICIES;
+      localparam int unsigned PARITY_AT = POS_AT + POS_W;
+      state_parity_bad[set][way] = !state_parity_bad[set][way];
+      if (bit_index == 0) lastmiss[set][way] = !lastmiss[set][way];
+      else if (bit_index < POS_AT)
+        reuse[set][way][bit_index-REUSE_AT] = !reuse[set][way][bit_index-REUSE_AT];
+      else if (bit_index < PARITY_AT) pos[set][way] = pos[set][way] ^ (1 << (bit_index - POS_AT));
+    endfunction
+
+    // The state row as the check stage sees it: a row that fails parity in
+    // any way, or whose positions are not a permutation, is reset to the
+    // identity with reuse and lastmiss clear, and written back by the commit
+    function void check_state_row(int unsigned set);
+      bit [NUM_WAYS-1:0] seen = '0;
+      bit in_range = 1;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (pos[set][w] >= NUM_WAYS) in_range = 0;
+        else seen[pos[set][w]] = 1;
+      end
+      if (state_parity_bad[set] == '0 && in_range && seen == '1) return;
+      state_repairs++;
+      state_repair_set = set;
+      state_repair_way = 0;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) if (state_parity_bad[set][w]) state_repair_way = w;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        pos[set][w] = w;
+        lastmiss[set][w] = 0;
+        for (int p = 0; p < NUM_POLICIES; p++) reuse[set][w][p] = 0;
+      end
+      state_parity_bad[set] = '0;
     endfunction
 
     function bit set_has_tag_ue(int unsigned set);
@@ -599,6 +647,7 @@ package hs_model_pkg;
 
       commits++;
       if (rec.set != hs_set_t'(set)) report(rec, $sformatf("set field %0d", rec.set));
+      check_state_row(set);
 
       // An MSHR's own invalidate after a fill error
       if (rec.op == OP_FILL_INVAL) begin

@@ -26,6 +26,7 @@ package hs_tb_regs_pkg;
   localparam bit [31:0] LEADERS_RESET_VALUE = H_LEADERS_RESET;
   localparam bit [11:0] REG_IRQ_STATUS = 12'(H_IRQ_STATUS);
   localparam bit [11:0] REG_IRQ_ENABLE = 12'(H_IRQ_ENABLE);
+  localparam bit [31:0] IRQ_ALL = H_IRQ_ALL;
   localparam bit [11:0] REG_CNT_CLEAR = 12'(H_CNT_CLEAR);
   localparam bit [31:0] CNT_CLEAR_ALL = H_CNT_CLEAR_ALL;
   localparam bit [11:0] REG_ERR_COUNT = 12'(H_ERR_COUNT);

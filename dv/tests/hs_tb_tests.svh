@@ -222,7 +222,8 @@ task automatic test_smoke();
 endtask
 
 // Mixed random traffic over a few sets with backpressure and reordering
-task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0, bit faults = 0);
+task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0, bit faults = 0,
+                          bit state_faults = 0);
   int unsigned sets[8];
   bit done = 0;
   for (int i = 0; i < 8; i++) sets[i] = (i * 37 + 1) % NUM_SETS;
@@ -249,8 +250,10 @@ task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0
       done = 1;
     end
     if (faults) inject_random_faults(sets, done);
+    if (state_faults) inject_state_faults(sets, done);
   join
   wait_idle();
+  if (state_faults) finish_state_faults(sets);
   check_counters();
   model.check_permutations();
 endtask
@@ -722,6 +725,7 @@ task automatic test_reprogram();
 endtask
 
 `include "hs_tb_faults.svh"
+`include "hs_tb_state.svh"
 `include "hs_tb_steal.svh"
 `include "hs_tb_sequences.svh"
 
@@ -746,6 +750,7 @@ initial begin
     "random":             test_random();
     "random_errors":      test_random(2000, 5);
     "random_faults":      test_random(2000, 0, 1);
+    "random_state":       test_random(2000, 0, 0, 1);
     "fig_hit_latency":    test_fig_hit_latency();
     "fig_hit_rate":       test_fig_hit_rate();
     "fig_stream":         test_fig_stream(0);
@@ -769,6 +774,7 @@ initial begin
     "ecc_poison_victim":  test_ecc_poison_victim();
     "ecc_tag_ce":         test_ecc_tag_ce();
     "ecc_tag_ue":         test_ecc_tag_ue();
+    "state_parity":       test_state_parity();
     "fill_error":         test_fill_error();
     "writearound_order":  test_writearound_order();
     "steal_random":       test_steal_random();

@@ -584,6 +584,23 @@ module tb;
     hs_err_evt_t writeback;
     hs_err_evt_t tag_ue;
     logic [ADDR_W-1:0] addr;
+    logic [31:0] info;
+    hs_err_kind_e kinds[7] = '{
+        ERR_DATA_CE, ERR_DATA_UE, ERR_TAG_CE, ERR_TAG_UE, ERR_FILL, ERR_WRITEBACK, ERR_STATE
+    };
+    logic [31:0] irq_bits[7] = '{
+        H_IRQ_DATA_CE, H_IRQ_DATA_UE, H_IRQ_TAG_CE, H_IRQ_TAG_UE, H_IRQ_FILL, H_IRQ_WRITEBACK,
+        H_IRQ_STATE
+    };
+    logic [31:0] kind_numbers[7] = '{
+        H_ERR_KIND_DATA_CE,
+        H_ERR_KIND_DATA_UE,
+        H_ERR_KIND_TAG_CE,
+        H_ERR_KIND_TAG_UE,
+        H_ERR_KIND_FILL,
+        H_ERR_KIND_WRITEBACK,
+        H_ERR_KIND_STATE
+    };
 
     data_ce = '{
         kind: ERR_DATA_CE,
@@ -667,6 +684,31 @@ module tb;
     err_valid = '0;
     expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_FILL);
     expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+
+    // Every kind sets the header's IRQ bit and reads back as the header's
+    // kind number
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
+    write_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    foreach (kinds[i]) begin
+      @(negedge clk);
+      err_valid = 4'b0001;
+      err[0]    = '{kind: kinds[i], set: SET_W'(i), way: WAY_W'(i), beat: 1'b0, line: LINE_W'(i)};
+      @(negedge clk);
+      err_valid = '0;
+      expect_reg(APB_ADDR_W'(H_IRQ_STATUS), irq_bits[i]);
+      read_reg(APB_ADDR_W'(H_ERR_INFO), info);
+      check($sformatf("kind %0d in ERR_INFO", kind_numbers[i]),
+            (info & H_ERR_INFO_KIND_MASK) >> H_ERR_INFO_KIND_SHIFT, kind_numbers[i]);
+      write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
+    end
+    write_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_STATE);
+    @(negedge clk);
+    err_valid = 4'b0001;
+    err[0]    = '{kind: ERR_STATE, set: '0, way: '0, beat: 1'b0, line: '0};
+    @(negedge clk);
+    err_valid = '0;
+    @(negedge clk);
+    check("irq from a state error", 32'(irq), 1);
 
     write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
     expect_reg(APB_ADDR_W'(H_ERR_COUNT), 0);

@@ -8,6 +8,7 @@ rtl/hs_secded_dec.sv
 rtl/hs_pred_adder_tree.sv
 rtl/hs_pred_finish.sv
 rtl/hs_repl_decide.sv
+rtl/hs_repl_guard.sv
 rtl/hs_repl_update.sv
 rtl/hs_tag_queue.sv
 rtl/hs_tag_array.sv

@@ -357,6 +357,10 @@ module tb;
     pred_ready = $urandom_range(0, 9) != 0;
     pred_idle = 1'b1;
     pred_partial[0] = make_partial();
+    // Every policy's reuse bit is stored, so every policy needs a known sum
+    for (int p = 1; p < NUM_POLICIES; p++) begin
+      pred_partial[p] = pred_partial[0];
+    end
     drain_req = drain_next;
   endtask
 

@@ -45,7 +45,9 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 * Four data banks of single-port SRAM with SECDED per 64-bit word,
   indivisible read-modify-write below a row, and correct-and-scrub.
   Uncorrectable tags are contained: the way never matches, is never evicted
-  and is never written back.
+  and is never written back. Every data error is logged with the address of
+  its line. The replacement state has parity per way and a permutation check,
+  and a damaged row is reset, written back and logged.
 * A 16-entry writeback buffer that forwards to later misses, a 64-entry
   outstanding-write table, and writebacks of one line sent in commit order.
 * Four perceptron policies, each with ten hashed tables, seven per-PC tables
@@ -115,7 +117,6 @@ and their versions are in `tools/README.rst`.
 * Atomics are answered SLVERR with no effect, and maintenance operations
   (clean and invalidate by address or by set and way, full flush) are not
   built.
-* The replacement state array has no parity.
 * Timing is not closed. The last `make synth` of the full slice (470,522
   cells) meets 2,604 ps by synthesis's estimate of the layout with 4 ps to
   spare, but on ideal clocks before any repair its worst slack is -236 ps,
