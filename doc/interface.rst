@@ -841,18 +841,18 @@ The line in ``ERR_ADDR_*`` depends on the source:
    * - Data error on a victim readout
      - the evicted line, not the line that replaces it
    * - Data error found by a scrub
-     - the line of the read that queued the scrub
+     - the line of the read or readout that queued the scrub
    * - Fill error
      - the line of the MSHR
    * - Writeback error
      - the line written back
 
-A data event also names its row by set, way and beat in ``ERR_INFO``. A
-state error gives the lowest way whose parity failed, or way 0 when only the
-positions were wrong (``specification.rst``, "State faults"). For
-example, a double-bit error met by the readout of dirty line 0x221F40 in way 0
-of set 125, evicted by a miss to another line, logs kind 2, source 1, set 125,
-way 0, beat 0 and address 0x221F40.
+A data event also names its row by set, way and beat in ``ERR_INFO``. For
+example, a double-bit error met by the readout of the dirty line at 0x221F40,
+held in way 0 of set 125 and evicted by a miss to another line, logs kind 2,
+source 1, set 125, way 0, beat 0 and address 0x221F40. A state error gives
+the lowest way whose parity failed, or way 0 when only the positions were
+wrong (``specification.rst``, "State faults").
 
 The tag pipeline can drop a tag error event when both of its banks report in
 quick succession (``specification.rst`` gives the rule). A dropped event

@@ -301,8 +301,8 @@ its line from there.
 No row value can corrupt data or hang the slice. A victim is only ever
 chosen among the candidate ways, which the partition mask, the pending ways
 and the uncorrectable tags define without the row. The row only orders the
-candidates, and because decide only sees permutations, a miss with a
-candidate always allocates one.
+candidates, and because decide only sees permutations, a miss that is not
+bypassed and has a candidate always allocates one.
 
 Set policy
 ~~~~~~~~~~
