@@ -48,6 +48,12 @@ module hs_cover
     input hs_set_t   [NUM_TAG_BANKS-1:0] owner_rd_set_i,
     input hs_owner_t [NUM_TAG_BANKS-1:0] owner_i,
 
+    // Steals: executed at a commit of the given bank, pending, and re-seeds
+    input logic steal_exec_i,
+    input logic steal_bank_i,
+    input logic steal_pending_i,
+    input logic reseed_i,
+
     // Errors to the error log
     input logic        [ERR_SOURCES-1:0] err_valid_i,
     input hs_err_evt_t [ERR_SOURCES-1:0] err_i,
@@ -76,6 +82,10 @@ module hs_cover
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic hs_line_t addr_line(hs_addr_t addr);
     return addr[ADDR_W-1:OFFSET_W];
+  endfunction
+
+  function automatic hs_set_t line_set(hs_line_t line);
+    return line[SET_W-1:0];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -132,6 +142,7 @@ module hs_cover
   // Writebacks outstanding per line, from the commit that makes them to
   // the manager's B, and the line of each write ID on the manager port
   int unsigned     wb_count        [hs_line_t];
+  int unsigned     wb_set_count    [hs_set_t];
   longint unsigned forward_cycle   [hs_line_t];
   hs_line_t        m_aw_line       [1<<M_ID_W];
   int unsigned     m_outstanding_q;
@@ -179,6 +190,7 @@ module hs_cover
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_count.delete();
+      wb_set_count.delete();
       forward_cycle.delete();
       m_outstanding_q <= 0;
     end else begin
@@ -187,11 +199,15 @@ module hs_cover
           if (commit_i[b].victim_valid && commit_i[b].victim_dirty) begin
             wb_count[commit_i[b].victim_line] = wb_count.exists(commit_i[b].victim_line) ?
                 wb_count[commit_i[b].victim_line] + 1 : 1;
+            wb_set_count[commit_i[b].set] = wb_set_count.exists(commit_i[b].set) ?
+                wb_set_count[commit_i[b].set] + 1 : 1;
           end
           if (commit_i[b].op == OP_WRITE && commit_i[b].outcome == OUT_NOALLOC &&
               commit_i[b].resp == RESP_OKAY) begin
             wb_count[commit_i[b].line] = wb_count.exists(commit_i[b].line) ?
                 wb_count[commit_i[b].line] + 1 : 1;
+            wb_set_count[commit_i[b].set] = wb_set_count.exists(commit_i[b].set) ?
+                wb_set_count[commit_i[b].set] + 1 : 1;
           end
           if (commit_i[b].op == OP_READ && commit_i[b].outcome != OUT_HIT && wb_count.exists(
                   commit_i[b].line
@@ -204,7 +220,10 @@ module hs_cover
       if (m_b_fire) begin
         hs_line_t line;
         line = m_aw_line[m_bid_i];
-        if (wb_count.exists(line) && wb_count[line] != 0) wb_count[line] = wb_count[line] - 1;
+        if (wb_count.exists(line) && wb_count[line] != 0) begin
+          wb_count[line] = wb_count[line] - 1;
+          wb_set_count[line_set(line)] = wb_set_count[line_set(line)] - 1;
+        end
       end
       m_outstanding_q <= m_outstanding_q + 32'(m_aw_fire) - 32'(m_b_fire);
     end
@@ -500,6 +519,23 @@ module hs_cover
     end
   end
 
+  // Steals of a set with a fill (an MSHR of one of its lines) or a writeback
+  // (a dirty victim or write-around without its B) in flight, made before
+  // the stealing commit
+  hs_set_t steal_set;
+  logic    steal_fill_in_flight;
+  logic    steal_wb_in_flight;
+
+  assign steal_set = commit_i[steal_bank_i].set;
+
+  always_comb begin
+    steal_fill_in_flight = 1'b0;
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (mshr_valid_i[m] && line_set(mshr_line_i[m]) == steal_set) steal_fill_in_flight = 1'b1;
+    end
+    steal_wb_in_flight = wb_set_count.exists(steal_set) && wb_set_count[steal_set] != 0;
+  end
+
   // Tag errors answered at commit
   logic tag_ue_slverr;
 
@@ -519,6 +555,7 @@ module hs_cover
   `HS_COVER(cov_noalloc_pending, noalloc_pending)
   `HS_COVER(cov_train_then_read, train_then_read)
   `HS_COVER(cov_train_read_saturated, train_read_saturated)
+  `HS_COVER(cov_steal_in_flight, steal_exec_i && (steal_fill_in_flight || steal_wb_in_flight))
 
   // Design review cases
   `HS_COVER(cov_same_line_close, same_line_close)
@@ -534,6 +571,7 @@ module hs_cover
   `HS_COVER(cov_all_lookup_dependent, all_lookup_dependent)
   `HS_COVER(cov_writes_beyond_wbb, m_outstanding_q > NUM_WBB)
   `HS_COVER(cov_tag_ue_slverr, tag_ue_slverr)
+  `HS_COVER(cov_reseed_with_steal, reseed_i && steal_pending_i)
 
   // Resets. The reset cover is sampled with the reset itself, so it is not
   // disabled by it.
@@ -571,6 +609,10 @@ bind hs_llc hs_cover u_cover (
     .owner_rd_valid_i(owner_rd_valid),
     .owner_rd_set_i(owner_rd_set),
     .owner_i(owner),
+    .steal_exec_i(u_steal_ctrl.exec_move),
+    .steal_bank_i(u_steal_ctrl.exec_bank),
+    .steal_pending_i(u_steal_ctrl.pending_q),
+    .reseed_i(reseed),
     .err_valid_i(err_valid),
     .err_i(err),
     .pred_idle_i(pred_idle),

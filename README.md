@@ -123,11 +123,6 @@ and their versions are in `tools/README.rst`.
   on the ingress read pick (`u_ingress.u_rd.wait_q`) and the event counters.
   Layout (`make pnr`), equivalence of the routed netlist and gate-level
   simulation have not been run.
-* Two cover points of the test plan, a leader set stolen with a fill or
-  writeback in flight and a re-seed with a steal pending, have no cover
-  property yet. The tests `steal_inflight` and `steal_reseed` drive both cases
-  with the model checking every commit, but `make coverage` does not count
-  them.
 * The tag pipeline's unit testbench fails on some seeds (seed 3 in the
   simulator, seed 1 in Verilator): late in a run of random traffic with
   injected tag errors and fill errors, a data-queue credit of a tag bank
