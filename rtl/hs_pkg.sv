@@ -296,9 +296,12 @@ package hs_pkg;
     DACT_ATOMIC   = 3'd6   // read-modify-write through the near-data ALU
   } hs_dact_e;
 
+  // The tag is the victim's when there is a readout, since the action then
+  // never reads the old row, and the request's otherwise.
   typedef struct packed {
     hs_set_t                   set;
     hs_way_t                   way;
+    hs_tag_t                   tag;       // line of the rows read, for the error log
     logic                      readout;   // dirty victim beats to WBB first
     hs_wbb_idx_t               wbb;
     hs_dact_e                  act;
@@ -438,7 +441,8 @@ package hs_pkg;
     ERR_TAG_CE      = 3'd3,
     ERR_TAG_UE      = 3'd4,
     ERR_FILL        = 3'd5,
-    ERR_WRITEBACK   = 3'd6
+    ERR_WRITEBACK   = 3'd6,
+    ERR_STATE       = 3'd7   // replacement state row repaired
   } hs_err_kind_e;
 
   typedef struct packed {
