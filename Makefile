@@ -145,7 +145,8 @@ define model_check
 endef
 
 # The pipeline model with its search bypass removed must still find the
-# stale issue of the design review's first case.
+# stale issue of the design review's first case, and with an MSHR free that
+# misses the append of its cycle, the lost target.
 model:
 	@mkdir -p $(MODEL_BUILD)
 	$(call model_check,hs_line_msg,model/hs_line_msg.m,stuck)
@@ -156,8 +157,16 @@ model:
 	rumur --threads 2 --output $(MODEL_BUILD)/hs_line_pipe_nobypass.c $(MODEL_BUILD)/hs_line_pipe_nobypass.m > /dev/null
 	gcc -O2 -mcx16 -o $(MODEL_BUILD)/hs_line_pipe_nobypass $(MODEL_BUILD)/hs_line_pipe_nobypass.c -lpthread
 	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_nobypass > $(MODEL_BUILD)/hs_line_pipe_nobypass.log 2>&1
-	@grep -q "request issued while an MSHR holds its line" $(MODEL_BUILD)/hs_line_pipe_nobypass.log
+	@grep -q -E "request issued while an MSHR holds its line|appended to an MSHR that no longer holds its line" \
+	  $(MODEL_BUILD)/hs_line_pipe_nobypass.log
 	@echo "model: hs_line_pipe without the search bypass finds the stale issue"
+	@sed -E 's/^(  FREE_SEES_APPEND +: )1;/\10;/' model/hs_line_pipe.m > $(MODEL_BUILD)/hs_line_pipe_lostappend.m
+	@grep -q "^  FREE_SEES_APPEND : 0;" $(MODEL_BUILD)/hs_line_pipe_lostappend.m
+	rumur --threads 2 --output $(MODEL_BUILD)/hs_line_pipe_lostappend.c $(MODEL_BUILD)/hs_line_pipe_lostappend.m > /dev/null
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/hs_line_pipe_lostappend $(MODEL_BUILD)/hs_line_pipe_lostappend.c -lpthread
+	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_lostappend > $(MODEL_BUILD)/hs_line_pipe_lostappend.log 2>&1
+	@grep -q "request appended to an MSHR that freed in the same cycle" $(MODEL_BUILD)/hs_line_pipe_lostappend.log
+	@echo "model: hs_line_pipe with a free that misses the append finds the lost target"
 
 clean:
 	rm -rf $(BUILD)

@@ -3,13 +3,14 @@ Protocol models
 
 Two Murphi models check the line protocol at the smallest sizes where
 requests meet on one line. The message model (``model/hs_line_msg.m``) takes
-every commit as one atomic step and checks what the MSHRs, the writeback
-buffer and the outstanding writes do with it. The pipeline model
-(``model/hs_line_pipe.m``) runs one tag-pipeline bank cycle by cycle and
-checks that the issue checks, which read registered copies of those tables,
-never let a request issue against stale state. ``make model`` generates both
-verifiers with Rumur, compiles them and runs them outside CI. Any error, and
-any run longer than five minutes, fails the target.
+every commit as one atomic step and checks what the MSHRs, their target
+lists, the writeback buffer and the outstanding writes do with it. The
+pipeline model (``model/hs_line_pipe.m``) runs one tag-pipeline bank cycle by
+cycle and checks that the issue checks and the appends to target lists,
+which read registered copies of those tables, never act on stale state.
+``make model`` generates both verifiers with Rumur, compiles them and runs
+them outside CI. Any error, and any run longer than five minutes, fails the
+target.
 
 Data is abstract in both. A line starts with a value of its own, each write
 stores its own number, and any write sets the whole line.
@@ -18,26 +19,39 @@ Message model
 -------------
 
 The message model has one set of one way, two lines, two requesters with
-three requests between them, two MSHRs, two WBB entries, two OWT entries and
-one fill error. Memory serves reads and writes in any order. It checks that
-a read returns the last write before it in commit order, that no line has
-two MSHRs or two outstanding writes, that responses leave in order per
-requester, and that memory and cache agree with the last write once
-everything is idle. It leaves the pipeline timing to the pipeline model. On
-two threads it explores 11.7 million states in 109 s and finds no error.
+three requests between them, two MSHRs of two targets each, two WBB entries,
+two OWT entries and one fill error. Memory serves reads and writes in any
+order. A request to a line with an MSHR is appended to its list while there
+is room. After a fill the MSHR replays its targets into the filled way,
+serves the reads ahead of the first write from the fill, answers the fill's
+targets with SLVERR and invalidates its way, or re-arms with its first
+remaining target, as the specification says. The model checks that a read
+returns the last write before it in commit order, that the accesses to one
+line commit in arrival order, that no line has two MSHRs or two outstanding
+writes, that an MSHR frees only with an empty list, that every waiting
+request is on its line's list, that responses leave in order per requester,
+and that memory and cache agree with the last write once everything is
+idle. A stuck state is an error. It leaves the pipeline timing to the
+pipeline model.
+
+Lines and requesters are declared as scalarsets, because nothing in the
+model tells two lines or two requesters apart, and the verifier then
+explores one state of each symmetric group. Without that the model with
+target lists passes five minutes.
 
 Pipeline model
 --------------
 
 The state is the bank queue, the four stage registers behind issue, the tags
-of one set, the MSHRs, the WBB, the OWT, the registered search, memory and
-the last value written to each line. One rule is the clock edge. It computes
-every next-state value from the current state, and its ruleset parameters
-are the environment's choices for that cycle:
+of one set, the MSHRs with their target lists, the WBB, the OWT, the
+registered search, memory and the last value written to each line. One rule
+is the clock edge. It computes every next-state value from the current
+state, and its ruleset parameters are the environment's choices for that
+cycle:
 
 * the request that arrives from the ingress, if any (line and kind);
 * the predictor's bypass bit and the victim way, for an operation in decide;
-* which MSHRs receive their fill or forward;
+* which MSHRs receive their fill or forward, and which one fill fails;
 * which WBB entries advance by one step (readout done, AW sent, W burst done);
 * which OWT entries receive their B response.
 
@@ -51,12 +65,17 @@ every rule that fires is a different cycle.
    * - Stage
      - What the model does
    * - Issue
-     - A replay goes first, else the oldest request that passes the checks:
-       no operation to its set in lookup to commit, no older queued request
-       to its line, no MSHR, write-around or OWT entry of its line in the
-       registered search, and an MSHR and a WBB entry free beyond those that
-       operations in flight have reserved. A request whose line has a full
-       WBB entry pins the newest one.
+     - An MSHR's own operation goes first: a replay into the filled way, a
+       served read, an error completion, the invalidate or a re-arm. Else
+       the oldest request that passes the checks: no older queued request to
+       its line and, with an MSHR on its line in the registered search, room
+       in that MSHR's list, where it is appended. Without an MSHR it also
+       needs no operation to its set in lookup to commit, no write-around or
+       OWT entry of its line, and an MSHR and a WBB entry free beyond those
+       that operations in flight have reserved. A request whose line has a
+       full WBB entry pins the newest one. The MSHR's operations keep the
+       same-set hold, and a replay or a re-arm also the write holds. A
+       re-arm takes a WBB credit.
    * - Lookup
      - Reads the tags.
    * - Check
@@ -68,22 +87,30 @@ every rule that fires is a different cycle.
    * - Commit
      - Writes the tag, reads out a dirty victim into a new WBB entry,
        allocates the MSHR (with the pinned entry as its forward) or the
-       write-around entry, returns unused credits and releases the pin.
+       write-around entry, or re-arms the MSHR of a re-arm, returns unused
+       credits and releases the pin. A served read checks the data it was
+       given against the last write, and an invalidate clears the way.
 
-The registered search holds four results for each line: whether an MSHR
-holds it, whether a write-around of it is buffered, whether an OWT entry
-holds it, and which full WBB entry is its newest. With the bypass, the
+An append lands before the fills and frees of its cycle, and a fill
+completes only the targets held before it. The fill and every MSHR step
+follow the specification's table for a fill that allocated, one that
+allocated nothing and one that failed.
+
+The registered search holds five results for each line: whether an MSHR
+holds it and which, whether a write-around of it is buffered, whether an OWT
+entry holds it, and which full WBB entry is its newest. With the bypass, the
 register is loaded at each edge from the tables as they will be after that
 edge, which adds the commit stage's allocations and drops the frees of the
 cycle. The OWT entries that the memory port allocated in the same cycle are
 left out unless ``AW_BYPASS`` is set. Without the bypass, the register is
-loaded from the tables before the edge. Every issue compares what it used
-with the live tables and fails on any difference.
+loaded from the tables before the edge. Every issue and append compares
+what it used with the live tables and fails on any difference.
 
 The memory side is abstract. A fill, a victim readout, an AW, a W burst and a
-B response each come in any later cycle. Memory reads the line's value when
-the fill returns, and a write takes effect at its B response, which comes
-after its W burst. One AW is sent per cycle.
+B response each come in any later cycle. A fill arrives whole, or with
+``TWO_BEATS`` as two beats in two cycles, either of which can fail. Memory
+reads the line's value when the fill returns, and a write takes effect at its
+B response, which comes after its W burst. One AW is sent per cycle.
 
 Sizes
 ~~~~~
@@ -97,22 +124,31 @@ Sizes
      - Also run
    * - ``NUM_SETS``, ``NUM_LINES``
      - 1, 2
-     - 2, 3
+     -
    * - ``NUM_WAYS``
      - 1
-     - 2
+     -
    * - ``NUM_OPS`` (requests in total)
      - 3
-     - 4
+     -
    * - ``QUEUE_DEPTH``
      - 2
-     - 3
-   * - ``NUM_MSHRS``, ``NUM_WBB``, ``NUM_OWT``
-     - 2, 2, 2
-     - 
+     -
+   * - ``NUM_MSHRS``, ``NUM_TARGETS``
+     - 2, 2
+     - 2, 3 (message model)
+   * - ``NUM_WBB``, ``NUM_OWT``, fill errors
+     - 2, 2, 1
+     -
+   * - ``TWO_BEATS`` (a fill in two beats, in two cycles)
+     - 0
+     - 1
 
-With one set, the same-set hold keeps one operation in flight, so the two-set
-runs are the ones in which credits are reserved by more than one operation.
+Two targets are the proof build's size and the smallest at which a list
+fills: with three requests to one line the third waits at issue. Before
+merging the pipeline model also ran with two ways, and with four requests
+and a queue of 3, and found no error. With merging those runs did not finish
+in the time we had, so they are not claimed here.
 
 Checks
 ~~~~~~
@@ -123,12 +159,18 @@ Checks
 
    * - Property
      - Checked
-   * - No request issues against stale table state
-     - at every issue, against the live MSHR, WBB and OWT entries of its line
+   * - No request issues or is appended against stale table state
+     - at every issue and append, against the live MSHR, WBB and OWT
+       entries of its line
    * - A line is held by at most one MSHR
      - invariant
+   * - Every waiting request is on its line's target list, and an MSHR
+       frees only with an empty list
+     - invariant, and at every free
+   * - The accesses to one line commit in arrival order
+     - at every commit
    * - A read returns the last write before it in commit order
-     - at a read hit's commit and at a read miss's fill
+     - at a read hit's commit, a read miss's fill and a served read's commit
    * - Two writebacks of one line reach memory in commit order
      - at every B response, and as an invariant of one OWT entry per line
    * - No read of a line goes to memory while a write of it is outstanding
@@ -136,6 +178,8 @@ Checks
    * - A forward reads a live full entry of its line, and a pending way keeps
        its line
      - invariants
+   * - A replay hits its filled way, and a re-arm never hits
+     - at decide and at commit
    * - Memory and cache agree with the last write when idle
      - invariant
    * - No deadlock
@@ -143,18 +187,51 @@ Checks
        to the same state fails. Once every request has finished the model
        restarts, so the idle end state does not count.
 
+The default run must also reach six cover points: a served read commits, a
+re-arm commits, a merged target replays into its filled way, a merged target
+completes with a fill's error, an invalidate commits with a target appended
+after the error, and a request waits on a full list.
+
 Left out
 ~~~~~~~~
 
 The second bank and the one-prediction-per-cycle rule, the tag SRAM's single
-port, the data-queue credits, partition masks, tag ECC, fill and write errors
-with the fill invalidate, MSHR merging (not built), response order per ID and
-the replacement policy. The victim and the bypass bit are free choices, which
-covers every decision the policy can take. Replays take no credit and no pin,
-because they always hit.
+port, the data-queue credits, partition masks, tag ECC, write errors,
+atomics (which merge and order like a partial write), response order per
+ID (the message model checks it, and the pipeline model checks the order of
+commits per line) and the replacement policy. The
+victim and the bypass bit are free choices, which covers every decision the
+policy can take. The default run brings a fill in as one beat, and only the
+``TWO_BEATS`` run checks appends between the two beats and a failure of the
+second beat after a good first one.
 
 What we had to decide
 ~~~~~~~~~~~~~~~~~~~~~
+
+An MSHR frees only with an empty list, and an append lands before the frees
+of its cycle. With the free computed without the append of the same cycle
+(``FREE_SEES_APPEND`` = 0), the model finds a read appended to an MSHR that
+frees in that cycle, and the read is lost. The first counterexample below is
+that case. The bank cannot see the free in time to hold the append, because
+the free comes from the fill path in the same cycle, so the MSHR file keeps
+the entry instead.
+
+Every merged target commits once, in list order, through the tag pipeline,
+whether it replays, is served from the fill, is answered with the fill's
+error or re-arms the MSHR. The commits of one line then stay in arrival
+order, which the model checks at every commit. Serving every read of a fill
+that allocated nothing, also those behind a merged write
+(``SERVE_PAST_WRITE`` = 1 in the message model), commits a read before an
+older write of its line, so served reads stop at the first write.
+
+A re-arm is a full decision, and it keeps the write holds and takes a WBB
+credit, because a re-armed write can be written around and a re-armed read
+fetches from memory. The model checks at every issue of a re-arm that no
+write-around or OWT entry of its line is live.
+
+Appends keep the same-set hold. The model also passes with appends exempt
+from it (``MERGE_SET_HOLD`` = 0), so the hold costs only throughput and can
+be dropped later.
 
 A pin taken at issue holds its WBB entry from that same cycle. Our first
 version freed an entry whose W burst finished in the cycle a read pinned it,
@@ -169,58 +246,68 @@ and the tables' frees only. An OWT entry is allocated by the memory port
 instead, when the AW is sent, and the search shows it one cycle late. With
 the plan's bypass alone the model finds a read that issues in the cycle after
 its line's AW. That read still finds the line's full WBB entry, pins it and
-forwards from it, so no data goes wrong: with the OWT check of the issue
-assertion removed, the model finds no other error at the sizes below. The
-issue rule says the checks are exact, so the model corrects the OWT search
-with the previous cycle's AW as well (``AW_BYPASS``), as the tag queue does.
+forwards from it, so no data goes wrong. The issue rule says the checks are
+exact, so the model corrects the OWT search with the previous cycle's AW as
+well (``AW_BYPASS``), as the tag queue does.
 
 Results
 ~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 38 24 14 24
+   :widths: 44 18 12 26
 
    * - Run
      - States
      - Time
      - Result
-   * - Default
-     - 10,984
-     - 5 s
+   * - Message model, default
+     - 3,031,717
+     - 118 s
      - no error
-   * - Two ways
-     - 22,886
-     - 18 s
+   * - Message model, three targets
+     - 3,032,722
+     - 202 s
      - no error
-   * - Two sets, three lines
-     - 54,087
-     - 38 s
+   * - Pipeline model, default
+     - 24,097
+     - 75 s
+     - no error, every cover point reached
+   * - Pipeline model, fills in two beats
+     - 38,511
+     - 655 s
+     - no error, every cover point reached
+   * - Pipeline model, appends exempt from the same-set hold
+     - 25,451
+     - 249 s
      - no error
-   * - Four requests, queue of 3
-     - 114,713
-     - 61 s
-     - no error
-   * - Four requests, queue of 3, two ways
-     - 248,549
-     - 168 s
-     - no error
-   * - Default without the bypass
-     - about 200
-     - under 1 s
+   * - Pipeline model without the bypass
+     - about 650
+     - 1 s
      - stale MSHR check (below)
-   * - Default with the plan's bypass only
-     - about 6,000
-     - 3 s
+   * - Pipeline model with the plan's bypass only
+     - about 14,000
+     - 187 s
      - stale OWT check (below)
-   * - As above, OWT check removed, four requests, two ways
-     - 276,953
-     - 208 s
-     - no error
+   * - Pipeline model, free without the append
+     - about 800
+     - 2 s
+     - lost append (below)
+   * - Message model with three targets, reads served past a write
+     - about 130,000
+     - 6 s
+     - commit out of arrival order (below)
 
-Times are on two threads. A run that stops at an error explores a slightly
-different number of states each time, because the threads race. To check that the checks can fail, we also ran the
-default with one change each. All of these fail as listed.
+Times are on two threads, measured while the machine ran other jobs (a load
+of 60 to 100 on 8 cores), so an idle machine runs them several times
+faster. ``make model`` runs the two defaults and the two pipeline variants
+that must fail. The other rows are runs by hand with the constants changed,
+and the run with two-beat fills takes longer than ``make model`` allows.
+A run that stops at an error explores a slightly different number of states
+each time, because the threads race. To check that the checks can fail, we
+also ran the default with one change each. All of these fail as listed. The
+first five were run before merging was added to the models, and the last
+two with it.
 
 .. list-table::
    :header-rows: 1
@@ -238,6 +325,11 @@ default with one change each. All of these fail as listed.
      - deadlock
    * - A fill is not written into its way
      - memory and cache disagree when idle
+   * - An MSHR frees without counting the append of its cycle
+     - a request is appended to an MSHR that frees in the same cycle
+   * - Reads behind a write are served from the fill (message model with
+       three targets)
+     - two accesses to one line commit out of arrival order
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -245,10 +337,12 @@ Counterexamples
 Each case below is the shortest that the model found, in bank cycles. A
 request "arrives" when the ingress presents it, and it can issue in the next
 cycle. L0 and L1 are two lines of one set with one way. Each is a directed
-top-level test that sweeps the second request around the first one's commit:
-the first case is ``same_line`` (pattern 0), and the others are, in order,
-``seq_fill_write``, ``seq_bypass_write``, ``seq_around_read``, ``seq_wb_aw``
-and ``seq_wb_w``.
+top-level test that sweeps the second request around the first one's commit
+or fill. The first four cases are ``same_line`` (pattern 0),
+``seq_fill_write``, ``seq_bypass_write`` and ``seq_around_read``, and the
+next two ``seq_wb_aw`` and ``seq_wb_w``. The two merging cases have no test
+yet, because merging is not built in the RTL. Their stimulus and expected
+outcome are below, and the specification's "MSHR merging" gives the rest.
 
 .. list-table::
    :header-rows: 1
@@ -285,3 +379,15 @@ and ``seq_wb_w``.
        done.
      - The entry is released under C's pin, and C forwards from a freed
        entry.
+   * - Free without the append
+     - Read A of L1 arrives in 0, issues in 1 and allocates at its commit in
+       5. Read B of L1 arrives in 5 and is appended in 6, the cycle in which
+       A's fill arrives and A's MSHR would free.
+     - B is appended to a freed MSHR and never completes. With the fix the
+       MSHR stays, B replays after the fill and hits.
+   * - Serving past a write (message model, three targets)
+     - Read A of L1 is bypassed and fetches. A full-line write B and a read
+       C of L1 are appended to its MSHR in that order before the fill.
+     - C is served from the fill and commits before B, out of arrival order
+       and without B's data. With the fix only reads ahead of B are served,
+       B re-arms the MSHR and writes the line, and C replays into it.

@@ -2,20 +2,22 @@
 --
 -- Requests wait in the bank queue, issue past the same-set hold and the line
 -- checks, and commit four cycles later, where they write tags and allocate
--- MSHRs and WBB entries. The line checks read a registered search of the
--- MSHR, WBB and OWT tables, one cycle old, which a bypass corrects with the
--- commit stage's allocations and the tables' frees. One rule is the clock
--- edge: its ruleset parameters are the environment's choices for the cycle,
--- and it computes every next-state value from the current state.
+-- MSHRs and WBB entries. A request whose line has an MSHR is appended to its
+-- target list at issue instead. The line checks read a registered search of
+-- the MSHR, WBB and OWT tables, one cycle old, which a bypass corrects with
+-- the commit stage's allocations and the tables' frees. One rule is the
+-- clock edge: its ruleset parameters are the environment's choices for the
+-- cycle, and it computes every next-state value from the current state.
 --
 -- Left out, because they cannot change the line checks at this size or are
 -- covered by the message model: the second bank and the one-prediction rule,
 -- the tag SRAM's single port and the data-queue credits, partition masks,
--- tag ECC, fill and write errors and the fill invalidate, MSHR merging (not
--- built: a request to a line with an MSHR waits), the order of responses per
--- ID, and the replacement policy (the victim and the bypass bit are free
--- choices). Data is the number of the write that produced it, and any write
--- sets the whole line.
+-- tag ECC, write errors, atomics, the order of responses per ID (the model
+-- checks the order of commits per line instead), and the replacement policy
+-- (the victim and the bypass bit are free choices). A fill arrives whole
+-- unless TWO_BEATS is set.
+-- Data is the number of the write that produced it, and any write sets the
+-- whole line.
 
 const
   NUM_SETS    : 1;
@@ -24,8 +26,10 @@ const
   NUM_OPS     : 3;
   QUEUE_DEPTH : 2;
   NUM_MSHRS   : 2;
+  NUM_TARGETS : 2;
   NUM_WBB     : 2;
   NUM_OWT     : 2;
+  ERRORS      : 1;
 
   -- Search correction. SEARCH_BYPASS = 0 leaves the registered search alone,
   -- 1 adds the commit stage's allocations and drops the tables' frees.
@@ -34,49 +38,82 @@ const
   SEARCH_BYPASS : 1;
   AW_BYPASS     : 1;
 
+  -- Merging rules. MERGE_SET_HOLD = 1 holds an append behind an operation
+  -- of its set in lookup to commit. FREE_SEES_APPEND = 1 keeps an MSHR that
+  -- would free in the cycle a target is appended to it. REARM_HOLDS = 1
+  -- holds a re-arm behind a write-around or OWT entry of its line.
+  MERGE_SET_HOLD   : 1;
+  FREE_SEES_APPEND : 1;
+  REARM_HOLDS      : 1;
+
+  -- TWO_BEATS = 1 brings a fill in as two beats in two cycles, either of
+  -- which can fail. The fill's targets are those held at the first beat.
+  TWO_BEATS : 0;
+
   -- Line l holds value l at reset, op o writes NUM_LINES + o, and a way
   -- allocated for a fill holds JUNK until the fill arrives.
   JUNK : NUM_LINES + NUM_OPS;
 
 type
-  set_t   : 0 .. NUM_SETS - 1;
-  way_t   : 0 .. NUM_WAYS - 1;
-  line_t  : 0 .. NUM_LINES - 1;
-  op_t    : 0 .. NUM_OPS - 1;
-  count_t : 0 .. 8;
-  val_t   : 0 .. JUNK;
-  mshr_t  : 0 .. NUM_MSHRS - 1;
-  wbb_t   : 0 .. NUM_WBB - 1;
-  owt_t   : 0 .. NUM_OWT - 1;
+  set_t    : 0 .. NUM_SETS - 1;
+  way_t    : 0 .. NUM_WAYS - 1;
+  line_t   : 0 .. NUM_LINES - 1;
+  op_t     : 0 .. NUM_OPS - 1;
+  count_t  : 0 .. 8;
+  val_t    : 0 .. JUNK;
+  mshr_t   : 0 .. NUM_MSHRS - 1;
+  target_t : 0 .. NUM_TARGETS - 1;
+  tcount_t : 0 .. NUM_TARGETS;
+  wbb_t    : 0 .. NUM_WBB - 1;
+  owt_t    : 0 .. NUM_OWT - 1;
 
   arrival_t   : 0 .. 3 * NUM_LINES;
   choice_t    : 0 .. NUM_WAYS;
   mshr_mask_t : 0 .. (1 << NUM_MSHRS) - 1;
+  err_t       : 0 .. NUM_MSHRS;
   wbb_mask_t  : 0 .. (1 << NUM_WBB) - 1;
   owt_mask_t  : 0 .. (1 << NUM_OWT) - 1;
 
   stage_t   : enum { LOOKUP, CHECK, DECIDE, COMMIT };
   kind_t    : enum { READ, WRITE_FULL, WRITE_PART };
   ostate_t  : enum { O_IDLE, O_QUEUED, O_PIPE, O_WAIT, O_DONE };
-  mstate_t  : enum { M_FREE, M_FETCH, M_FORWARD, M_REPLAY };
   outcome_t : enum { HIT, ALLOC, BYPASS, NOALLOC };
   step_t    : enum { S_NONE, S_READOUT, S_AW, S_W };
 
+  -- What an operation in the pipeline is: a new request, a replay into a
+  -- filled way, a read served from a fill, a target answered with the fill's
+  -- error, an MSHR's invalidate after a fill error, or the first remaining
+  -- target of an MSHR that re-arms it
+  pkind_t : enum { P_REQ, P_REPLAY, P_SERVE, P_ERROR, P_INVAL, P_REARM };
+
+  -- M_FETCH and M_FORWARD wait for the fill, and M_BEAT for its second
+  -- beat when fills come in two. M_LEAD completes the first
+  -- lead targets (served from the fill, or answered SLVERR when err is set),
+  -- M_REPLAY replays into the way, M_INVAL issues the invalidate and
+  -- M_INVAL_WAIT waits for its commit, M_REARM issues the first remaining
+  -- target and M_ARMING waits for its commit.
+  mstate_t : enum { M_FREE, M_FETCH, M_FORWARD, M_BEAT, M_LEAD, M_REPLAY, M_INVAL, M_INVAL_WAIT,
+                    M_REARM, M_ARMING };
+
   op_rec : record
-    state : ostate_t;
-    kind  : kind_t;
-    line  : line_t;
+    state  : ostate_t;
+    kind   : kind_t;
+    line   : line_t;
+    merged : boolean;
   end;
 
   stage_rec : record
     valid   : boolean;
+    line    : line_t;
     op      : op_t;
-    replay  : boolean;
+    pk      : pkind_t;
+    mshr    : mshr_t;
     pinned  : boolean;
     pin     : wbb_t;
     hit     : boolean;
     way     : way_t;
     outcome : outcome_t;
+    data    : val_t;
   end;
 
   way_rec : record
@@ -87,13 +124,19 @@ type
   end;
 
   mshr_rec : record
-    state   : mstate_t;
-    line    : line_t;
-    alloc   : boolean;
-    way     : way_t;
-    primary : op_t;
-    expect  : val_t;
-    fwd     : wbb_t;
+    state  : mstate_t;
+    line   : line_t;
+    alloc  : boolean;
+    way    : way_t;
+    expect : val_t;
+    fwd    : wbb_t;
+    tgt    : array [target_t] of op_t;
+    count  : tcount_t;
+    lead   : tcount_t;
+    err    : boolean;
+    fill   : val_t;
+    held   : tcount_t;
+    fwding : boolean;
   end;
 
   wbb_rec : record
@@ -116,6 +159,7 @@ type
   -- Line checks of one line: what the issue stage needs from the tables
   search_rec : record
     mshr   : boolean;
+    idx    : mshr_t;
     around : boolean;
     owt    : boolean;
     full   : boolean;
@@ -124,7 +168,8 @@ type
 
   issue_rec : record
     valid  : boolean;
-    replay : boolean;
+    merge  : boolean;
+    pk     : pkind_t;
     op     : op_t;
     mshr   : mshr_t;
     pinned : boolean;
@@ -132,15 +177,16 @@ type
   end;
 
 var
-  ops    : array [op_t] of op_rec;
-  pipe   : array [stage_t] of stage_rec;
-  ways   : array [set_t] of array [way_t] of way_rec;
-  mshrs  : array [mshr_t] of mshr_rec;
-  wbb    : array [wbb_t] of wbb_rec;
-  owt    : array [owt_t] of owt_rec;
-  seen   : array [line_t] of search_rec;
-  mem    : array [line_t] of val_t;
-  golden : array [line_t] of val_t;
+  ops       : array [op_t] of op_rec;
+  pipe      : array [stage_t] of stage_rec;
+  ways      : array [set_t] of array [way_t] of way_rec;
+  mshrs     : array [mshr_t] of mshr_rec;
+  wbb       : array [wbb_t] of wbb_rec;
+  owt       : array [owt_t] of owt_rec;
+  seen      : array [line_t] of search_rec;
+  mem       : array [line_t] of val_t;
+  golden    : array [line_t] of val_t;
+  errs_left : 0 .. ERRORS;
 
 -- Helpers
 
@@ -161,10 +207,12 @@ begin
   r.around := false;
   r.owt    := false;
   r.full   := false;
+  undefine r.idx;
   undefine r.newest;
   for m : mshr_t do
     if mshrs[m].state != M_FREE & mshrs[m].line = l then
       r.mshr := true;
+      r.idx  := m;
     endif;
   endfor;
   for e : wbb_t do
@@ -190,7 +238,7 @@ end;
 function set_busy(s : set_t) : boolean;
 begin
   return exists st : stage_t do
-    pipe[st].valid & set_of(ops[pipe[st].op].line) = s
+    pipe[st].valid & set_of(pipe[st].line) = s
   endexists;
 end;
 
@@ -223,13 +271,14 @@ begin
   return n;
 end;
 
--- Credits held by operations between issue and commit
+-- Credits held by operations between issue and commit. A re-arm uses its
+-- own MSHR but may evict or write around, so it holds a WBB credit.
 function reserved_mshrs() : count_t;
 var n : count_t;
 begin
   n := 0;
   for st : stage_t do
-    if pipe[st].valid & !pipe[st].replay then
+    if pipe[st].valid & pipe[st].pk = P_REQ then
       if needs_mshr(ops[pipe[st].op].kind) then
         n := n + 1;
       endif;
@@ -243,7 +292,7 @@ var n : count_t;
 begin
   n := 0;
   for st : stage_t do
-    if pipe[st].valid & !pipe[st].replay then
+    if pipe[st].valid & (pipe[st].pk = P_REQ | pipe[st].pk = P_REARM) then
       n := n + 1;
     endif;
   endfor;
@@ -266,7 +315,10 @@ function pinned(e : wbb_t) : boolean;
 begin
   return
     (exists st : stage_t do pipe[st].valid & pipe[st].pinned & pipe[st].pin = e endexists) |
-    (exists m : mshr_t do mshrs[m].state = M_FORWARD & mshrs[m].fwd = e endexists);
+    (exists m : mshr_t do
+       (mshrs[m].state = M_FORWARD | (mshrs[m].state = M_BEAT & mshrs[m].fwding)) &
+       mshrs[m].fwd = e
+     endexists);
 end;
 
 function owt_has_line(l : line_t) : boolean;
@@ -279,7 +331,8 @@ begin
   return exists k : owt_t do !owt[k].valid endexists;
 end;
 
--- Issue checks, from the registered search only
+-- Issue checks of a new request, from the registered search only. With an
+-- MSHR on its line it merges, if the list has room.
 function issue_ok(o : op_t) : boolean;
 var l : line_t;
 begin
@@ -287,23 +340,57 @@ begin
     return false;
   endif;
   l := ops[o].line;
+  if (exists p : op_t do p < o & ops[p].state = O_QUEUED & ops[p].line = l endexists) then
+    return false;
+  endif;
+  if seen[l].mshr then
+    return (MERGE_SET_HOLD = 0 | !set_busy(set_of(l))) &
+           mshrs[seen[l].idx].count < NUM_TARGETS;
+  endif;
   return
-    !(exists p : op_t do p < o & ops[p].state = O_QUEUED & ops[p].line = l endexists) &
     !set_busy(set_of(l)) &
-    !seen[l].mshr & !seen[l].around & !seen[l].owt &
+    !seen[l].around & !seen[l].owt &
     (!needs_mshr(ops[o].kind) | free_mshrs() > reserved_mshrs()) &
     free_wbbs() > reserved_wbbs();
 end;
 
--- A replay is exempt from its own MSHR and needs no credit, because it hits
+-- An MSHR's own operations are exempt from its own hold. Those that reach
+-- the way or memory keep the write holds, and a re-arm needs a WBB credit.
+function replay_kind(m : mshr_t) : pkind_t;
+begin
+  switch mshrs[m].state
+  case M_LEAD:
+    if mshrs[m].err then
+      return P_ERROR;
+    else
+      return P_SERVE;
+    endif;
+  case M_REPLAY:
+    return P_REPLAY;
+  case M_INVAL:
+    return P_INVAL;
+  else
+    return P_REARM;
+  endswitch;
+end;
+
 function replay_ok(m : mshr_t) : boolean;
 var l : line_t;
 begin
-  if mshrs[m].state != M_REPLAY then
+  if !(mshrs[m].state = M_LEAD | mshrs[m].state = M_REPLAY | mshrs[m].state = M_INVAL |
+       mshrs[m].state = M_REARM) then
     return false;
   endif;
   l := mshrs[m].line;
-  return !set_busy(set_of(l)) & !seen[l].around & !seen[l].owt;
+  if set_busy(set_of(l)) then
+    return false;
+  endif;
+  if mshrs[m].state = M_REPLAY then
+    return !seen[l].around & !seen[l].owt;
+  elsif mshrs[m].state = M_REARM then
+    return (REARM_HOLDS = 0 | (!seen[l].around & !seen[l].owt)) & free_wbbs() > reserved_wbbs();
+  endif;
+  return true;
 end;
 
 -- Issue: replays first, then the oldest eligible request
@@ -312,17 +399,27 @@ var r : issue_rec;
     l : line_t;
 begin
   r.valid  := false;
-  r.replay := false;
+  r.merge  := false;
   r.pinned := false;
+  r.pk     := P_REQ;
   undefine r.op;
   undefine r.mshr;
   undefine r.pin;
   for m : mshr_t do
     if !r.valid & replay_ok(m) then
-      r.valid  := true;
-      r.replay := true;
-      r.mshr   := m;
-      r.op     := mshrs[m].primary;
+      r.valid := true;
+      r.pk    := replay_kind(m);
+      r.mshr  := m;
+      if r.pk != P_INVAL then
+        r.op := mshrs[m].tgt[0];
+      endif;
+      if r.pk = P_REARM then
+        l := mshrs[m].line;
+        r.pinned := seen[l].full;
+        if seen[l].full then
+          r.pin := seen[l].newest;
+        endif;
+      endif;
     endif;
   endfor;
   for o : op_t do
@@ -330,9 +427,14 @@ begin
       r.valid := true;
       r.op    := o;
       l := ops[o].line;
-      r.pinned := seen[l].full;
-      if seen[l].full then
-        r.pin := seen[l].newest;
+      if seen[l].mshr then
+        r.merge := true;
+        r.mshr  := seen[l].idx;
+      else
+        r.pinned := seen[l].full;
+        if seen[l].full then
+          r.pin := seen[l].newest;
+        endif;
       endif;
     endif;
   endfor;
@@ -370,7 +472,8 @@ end;
 function fill_ok(m : mshr_t) : boolean;
 begin
   return mshrs[m].state = M_FETCH |
-         (mshrs[m].state = M_FORWARD & wbb[mshrs[m].fwd].valid & wbb[mshrs[m].fwd].ready);
+         (mshrs[m].state = M_FORWARD & wbb[mshrs[m].fwd].valid & wbb[mshrs[m].fwd].ready) |
+         mshrs[m].state = M_BEAT;
 end;
 
 function bit(mask : 0 .. 255; i : 0 .. 7) : boolean;
@@ -400,6 +503,25 @@ begin
     (forall k : owt_t do !owt[k].valid endforall);
 end;
 
+-- Reads at the head of a list of n targets, ahead of the first write
+function leading_reads(m : mshr_t; n : tcount_t) : tcount_t;
+var r : tcount_t;
+    stop : boolean;
+begin
+  r := 0;
+  stop := false;
+  for t : target_t do
+    if !stop & t < n then
+      if ops[mshrs[m].tgt[t]].kind = READ then
+        r := t + 1;
+      else
+        stop := true;
+      endif;
+    endif;
+  endfor;
+  return r;
+end;
+
 -- Arrival 0 is none, and a + 1 is line a / 3 with kind a % 3. Choice
 -- NUM_WAYS is the bypass bit, and a lower value names the victim way.
 function arrival_kind(a : arrival_t) : kind_t;
@@ -416,9 +538,16 @@ begin
   return (a - 1) / 3;
 end;
 
+-- An operation in decide that takes a replacement decision
+function deciding() : boolean;
+begin
+  return pipe[DECIDE].valid & !pipe[DECIDE].hit &
+         (pipe[DECIDE].pk = P_REQ | pipe[DECIDE].pk = P_REARM);
+end;
+
 -- Every allowed set of choices leads to its own next state
-function choices_ok(arrival : arrival_t; choice : choice_t;
-                    fills : mshr_mask_t; steps : wbb_mask_t; writes : owt_mask_t) : boolean;
+function choices_ok(arrival : arrival_t; choice : choice_t; fills : mshr_mask_t;
+                    err : err_t; steps : wbb_mask_t; writes : owt_mask_t) : boolean;
 var aws : 0 .. NUM_WBB;
     o   : op_t;
     s   : set_t;
@@ -434,6 +563,12 @@ begin
       return false;
     endif;
   endfor;
+  if err != 0 then
+    if errs_left = 0 | !bit(fills, err - 1) |
+       !(mshrs[err - 1].state = M_FETCH | (mshrs[err - 1].state = M_BEAT & !mshrs[err - 1].fwding)) then
+      return false;
+    endif;
+  endif;
 
   aws := 0;
   for e : wbb_t do
@@ -456,9 +591,9 @@ begin
     endif;
   endif;
 
-  if pipe[DECIDE].valid & !pipe[DECIDE].hit then
+  if deciding() then
     o := pipe[DECIDE].op;
-    s := set_of(ops[o].line);
+    s := set_of(pipe[DECIDE].line);
     if choice = NUM_WAYS then
       return ops[o].kind = READ;
     elsif has_candidate(s) then
@@ -475,24 +610,33 @@ end;
 procedure clear_stage(st : stage_t);
 begin
   pipe[st].valid := false;
+  undefine pipe[st].line;
   undefine pipe[st].op;
-  undefine pipe[st].replay;
+  undefine pipe[st].pk;
+  undefine pipe[st].mshr;
   undefine pipe[st].pinned;
   undefine pipe[st].pin;
   undefine pipe[st].hit;
   undefine pipe[st].way;
   undefine pipe[st].outcome;
+  undefine pipe[st].data;
 end;
 
 procedure clear_mshr(m : mshr_t);
 begin
+  assert mshrs[m].count = 0 "MSHR freed with targets left";
   mshrs[m].state := M_FREE;
   undefine mshrs[m].line;
   undefine mshrs[m].alloc;
   undefine mshrs[m].way;
-  undefine mshrs[m].primary;
   undefine mshrs[m].expect;
   undefine mshrs[m].fwd;
+  undefine mshrs[m].tgt;
+  undefine mshrs[m].lead;
+  undefine mshrs[m].err;
+  undefine mshrs[m].fill;
+  undefine mshrs[m].held;
+  undefine mshrs[m].fwding;
 end;
 
 procedure clear_wbb(e : wbb_t);
@@ -519,6 +663,61 @@ begin
   ops[o].state := O_DONE;
   undefine ops[o].kind;
   undefine ops[o].line;
+  undefine ops[o].merged;
+end;
+
+procedure pop_target(m : mshr_t);
+begin
+  assert mshrs[m].count > 0 "pop from an empty target list";
+  for t : target_t do
+    if t + 1 < mshrs[m].count then
+      mshrs[m].tgt[t] := mshrs[m].tgt[t + 1];
+    endif;
+  endfor;
+  mshrs[m].count := mshrs[m].count - 1;
+  undefine mshrs[m].tgt[mshrs[m].count];
+end;
+
+procedure append(m : mshr_t; o : op_t);
+begin
+  assert mshrs[m].state != M_FREE "request appended to an MSHR that freed in the same cycle";
+  assert mshrs[m].count < NUM_TARGETS "append to a full target list";
+  mshrs[m].tgt[mshrs[m].count] := o;
+  mshrs[m].count := mshrs[m].count + 1;
+  ops[o].state  := O_WAIT;
+  ops[o].merged := true;
+end;
+
+-- What follows a fill, an invalidate or a re-armed write: replay into the
+-- way, start a new round with the first remaining target, or free
+procedure next_round(m : mshr_t);
+begin
+  undefine mshrs[m].lead;
+  undefine mshrs[m].err;
+  undefine mshrs[m].fill;
+  undefine mshrs[m].expect;
+  undefine mshrs[m].fwd;
+  if mshrs[m].count = 0 then
+    clear_mshr(m);
+  elsif mshrs[m].alloc then
+    mshrs[m].state := M_REPLAY;
+  else
+    mshrs[m].state := M_REARM;
+    undefine mshrs[m].way;
+  endif;
+end;
+
+-- Every commit of one line comes in arrival order, and ops are numbered in
+-- arrival order
+procedure commit_order(o : op_t);
+begin
+  for p : op_t do
+    if p < o & ops[p].state != O_DONE & ops[p].state != O_IDLE then
+      if ops[p].line = ops[o].line & (ops[p].state != O_WAIT | ops[p].merged) then
+        error "two accesses to one line committed out of arrival order";
+      endif;
+    endif;
+  endfor;
 end;
 
 -- Start
@@ -529,6 +728,7 @@ begin
     ops[o].state := O_IDLE;
     undefine ops[o].kind;
     undefine ops[o].line;
+    undefine ops[o].merged;
   endfor;
   for st : stage_t do
     clear_stage(st);
@@ -542,6 +742,7 @@ begin
     endfor;
   endfor;
   for m : mshr_t do
+    mshrs[m].count := 0;
     clear_mshr(m);
   endfor;
   for e : wbb_t do
@@ -555,6 +756,7 @@ begin
     mem[l]    := l;
     golden[l] := l;
   endfor;
+  errs_left := ERRORS;
 end;
 
 startstate "reset"
@@ -564,14 +766,15 @@ end;
 
 -- Clock edge
 
-ruleset arrival : arrival_t; choice : choice_t;
-        fills : mshr_mask_t; steps : wbb_mask_t; writes : owt_mask_t do
+ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t;
+        steps : wbb_mask_t; writes : owt_mask_t do
   rule "clock"
-    choices_ok(arrival, choice, fills, steps, writes) & !quiet()
+    choices_ok(arrival, choice, fills, err, steps, writes) & !quiet()
   ==>
   var iss       : issue_rec;
       live      : search_rec;
       old_seen  : array [line_t] of search_rec;
+      base      : array [mshr_t] of tcount_t;
       step      : array [wbb_t] of step_t;
       new_owt   : array [owt_t] of boolean;
       look_hit  : boolean;
@@ -582,11 +785,13 @@ ruleset arrival : arrival_t; choice : choice_t;
       got_m     : boolean;
       got_e     : boolean;
       o         : op_t;
+      m         : mshr_t;
       l         : line_t;
       s         : set_t;
       w         : way_t;
       k         : owt_t;
       data      : val_t;
+      failed    : boolean;
       st        : stage_rec;
   begin
     -- Everything below up to the table updates reads the current state only
@@ -595,14 +800,22 @@ ruleset arrival : arrival_t; choice : choice_t;
 
     -- The registered checks must agree with the tables as they are now
     if iss.valid then
-      l := ops[iss.op].line;
+      if iss.pk = P_INVAL then
+        l := mshrs[iss.mshr].line;
+      else
+        l := ops[iss.op].line;
+      endif;
       live := live_search(l);
-      if !iss.replay then
+      if iss.merge then
+        assert live.mshr & live.idx = iss.mshr "request appended to an MSHR that no longer holds its line";
+      elsif iss.pk = P_REQ then
         assert !live.mshr "request issued while an MSHR holds its line";
       endif;
-      assert !live.around "request issued while a write-around of its line is buffered";
-      assert !live.owt "request issued while a write of its line is outstanding";
-      if !iss.replay then
+      if !iss.merge & (iss.pk = P_REQ | iss.pk = P_REARM | iss.pk = P_REPLAY) then
+        assert !live.around "request issued while a write-around of its line is buffered";
+        assert !live.owt "request issued while a write of its line is outstanding";
+      endif;
+      if !iss.merge & (iss.pk = P_REQ | iss.pk = P_REARM) then
         assert iss.pinned = live.full "request issued with a stale forward match";
         if live.full then
           assert iss.pin = live.newest "request pinned an entry other than the newest of its line";
@@ -612,7 +825,7 @@ ruleset arrival : arrival_t; choice : choice_t;
 
     -- Lookup reads the tags
     if pipe[LOOKUP].valid then
-      l := ops[pipe[LOOKUP].op].line;
+      l := pipe[LOOKUP].line;
       look_hit := false;
       undefine look_way;
       for x : way_t do
@@ -625,28 +838,27 @@ ruleset arrival : arrival_t; choice : choice_t;
 
     -- Decide sees the pending ways of this cycle
     if pipe[DECIDE].valid then
-      o := pipe[DECIDE].op;
-      if pipe[DECIDE].hit then
+      if pipe[DECIDE].hit | !(pipe[DECIDE].pk = P_REQ | pipe[DECIDE].pk = P_REARM |
+                              pipe[DECIDE].pk = P_REPLAY) then
         outcome := HIT;
+      elsif pipe[DECIDE].pk = P_REPLAY then
+        error "a replay missed its filled way";
+      elsif choice = NUM_WAYS & deciding() then
+        outcome := BYPASS;
+      elsif has_candidate(set_of(pipe[DECIDE].line)) then
+        outcome := ALLOC;
       else
-        assert !pipe[DECIDE].replay "replayed write missed";
-        if choice = NUM_WAYS then
-          outcome := BYPASS;
-        elsif has_candidate(set_of(ops[o].line)) then
-          outcome := ALLOC;
-        else
-          outcome := NOALLOC;
-        endif;
+        outcome := NOALLOC;
       endif;
     endif;
 
     -- Entries for the commit stage: the ones its credits reserved
     got_m := false;
     got_e := false;
-    for m : mshr_t do
-      if !got_m & mshrs[m].state = M_FREE then
+    for x : mshr_t do
+      if !got_m & mshrs[x].state = M_FREE then
         got_m    := true;
-        commit_m := m;
+        commit_m := x;
       endif;
     endfor;
     for e : wbb_t do
@@ -668,34 +880,108 @@ ruleset arrival : arrival_t; choice : choice_t;
       old_seen[x] := live_search(x);
     endfor;
 
+    -- Table updates. An append lands first, so that a fill or a free in
+    -- the same cycle sees it, but the fill completes only the targets that
+    -- were held before it.
+    for x : mshr_t do
+      if mshrs[x].state != M_FREE then
+        base[x] := mshrs[x].count;
+      else
+        base[x] := 0;
+      endif;
+    endfor;
+    if iss.valid & iss.merge & FREE_SEES_APPEND = 1 then
+      append(iss.mshr, iss.op);
+    endif;
+
     -- Fills and forwards
-    for m : mshr_t do
-      if bit(fills, m) then
-        l := mshrs[m].line;
-        o := mshrs[m].primary;
-        if mshrs[m].state = M_FORWARD then
-          assert wbb[mshrs[m].fwd].valid & wbb[mshrs[m].fwd].line = l "forward from an entry of another line";
-          data := wbb[mshrs[m].fwd].data;
+    for x : mshr_t do
+      if bit(fills, x) then
+        l := mshrs[x].line;
+        o := mshrs[x].tgt[0];
+        assert base[x] > 0 "fill for an MSHR with no targets";
+        if mshrs[x].state = M_BEAT then
+          data := mshrs[x].fill;
+        elsif mshrs[x].state = M_FORWARD then
+          assert wbb[mshrs[x].fwd].valid & wbb[mshrs[x].fwd].line = l "forward from an entry of another line";
+          data := wbb[mshrs[x].fwd].data;
         else
           data := mem[l];
         endif;
-        if mshrs[m].alloc then
-          w := mshrs[m].way;
-          assert ways[set_of(l)][w].valid & ways[set_of(l)][w].line = l "fill into a way that lost its line";
-          assert !ways[set_of(l)][w].dirty "fill over a dirty line";
-          ways[set_of(l)][w].data := data;
+        failed := err = x + 1;
+        if failed then
+          errs_left := errs_left - 1;
         endif;
-        if ops[o].kind = READ then
-          assert data = mshrs[m].expect "read miss returned a value other than the last write before it";
+      endif;
+
+      if bit(fills, x) & TWO_BEATS = 1 & mshrs[x].state != M_BEAT then
+        -- First of two beats: the fill's targets are fixed now
+        mshrs[x].held   := base[x];
+        mshrs[x].fill   := data;
+        mshrs[x].err    := failed;
+        mshrs[x].fwding := mshrs[x].state = M_FORWARD;
+        if mshrs[x].state != M_FORWARD then
+          undefine mshrs[x].fwd;
+        endif;
+        mshrs[x].state  := M_BEAT;
+      elsif bit(fills, x) then
+        if mshrs[x].state = M_BEAT then
+          base[x] := mshrs[x].held;
+          failed  := failed | mshrs[x].err;
+          undefine mshrs[x].held;
+          undefine mshrs[x].fwding;
+        endif;
+        if failed then
+          -- The primary takes SLVERR from the fill, and the other targets
+          -- held at its first beat complete with SLVERR in order
           finish(o);
-          clear_mshr(m);
+          pop_target(x);
+          mshrs[x].lead := base[x] - 1;
+          mshrs[x].err  := true;
+          undefine mshrs[x].expect;
+          undefine mshrs[x].fwd;
+          if mshrs[x].lead > 0 then
+            mshrs[x].state := M_LEAD;
+          elsif mshrs[x].alloc then
+            mshrs[x].state := M_INVAL;
+          else
+            next_round(x);
+          endif;
         else
-          mshrs[m].state := M_REPLAY;
-          undefine mshrs[m].expect;
-          undefine mshrs[m].fwd;
+          if mshrs[x].alloc then
+            w := mshrs[x].way;
+            assert ways[set_of(l)][w].valid & ways[set_of(l)][w].line = l "fill into a way that lost its line";
+            assert !ways[set_of(l)][w].dirty "fill over a dirty line";
+            ways[set_of(l)][w].data := data;
+          endif;
+          if ops[o].kind = READ then
+            assert data = mshrs[x].expect "read miss returned a value other than the last write before it";
+            finish(o);
+            pop_target(x);
+            base[x] := base[x] - 1;
+          endif;
+          if mshrs[x].alloc then
+            next_round(x);
+          else
+            -- The reads ahead of the first write are served from this fill
+            mshrs[x].lead := leading_reads(x, base[x]);
+            if mshrs[x].lead > 0 then
+              mshrs[x].state := M_LEAD;
+              mshrs[x].err   := false;
+              mshrs[x].fill  := data;
+              undefine mshrs[x].expect;
+              undefine mshrs[x].fwd;
+            else
+              next_round(x);
+            endif;
+          endif;
         endif;
       endif;
     endfor;
+
+    if iss.valid & iss.merge & FREE_SEES_APPEND = 0 then
+      append(iss.mshr, iss.op);
+    endif;
 
     -- Writeback buffer: readout, AW, W
     for e : wbb_t do
@@ -744,94 +1030,154 @@ ruleset arrival : arrival_t; choice : choice_t;
     -- Commit
     if pipe[COMMIT].valid then
       st := pipe[COMMIT];
-      o  := st.op;
-      l  := ops[o].line;
+      l  := st.line;
       s  := set_of(l);
+      if st.pk != P_INVAL then
+        o := st.op;
+        commit_order(o);
+      endif;
 
-      switch st.outcome
-      case HIT:
-        w := st.way;
-        assert ways[s][w].valid & ways[s][w].line = l "hit way lost its line before commit";
-        if ops[o].kind = READ then
-          assert ways[s][w].data = golden[l] "read hit returned a value other than the last write before it";
-        else
-          ways[s][w].dirty := true;
-          ways[s][w].data  := value_of(o);
-          golden[l] := value_of(o);
-        endif;
+      switch st.pk
+      case P_SERVE:
+        assert st.data = golden[l] "read served from a fill returned a value other than the last write before it";
         finish(o);
 
-      case ALLOC:
-        w := st.way;
-        assert !pending(s, w) "victim way has a fill pending";
-        if ways[s][w].valid & ways[s][w].dirty then
-          assert got_e "dirty victim without a WBB entry";
-          wbb[commit_e].valid   := true;
-          wbb[commit_e].around  := false;
-          wbb[commit_e].ready   := false;
-          wbb[commit_e].sent    := false;
-          wbb[commit_e].written := false;
-          wbb[commit_e].line    := ways[s][w].line;
-          wbb[commit_e].data    := ways[s][w].data;
-          wbb[commit_e].younger := exists f : wbb_t do
-            f != commit_e & wbb[f].valid & wbb[f].line = ways[s][w].line
-          endexists;
-        endif;
-        ways[s][w].valid := true;
-        ways[s][w].line  := l;
-        if ops[o].kind = WRITE_FULL then
-          ways[s][w].dirty := true;
-          ways[s][w].data  := value_of(o);
-          golden[l] := value_of(o);
+      case P_ERROR:
+        finish(o);
+
+      case P_INVAL:
+        m := st.mshr;
+        assert mshrs[m].state = M_INVAL_WAIT "invalidate commit for an MSHR that did not send it";
+        for x : way_t do
+          if ways[s][x].valid & ways[s][x].line = mshrs[m].line then
+            assert !ways[s][x].dirty "fill error invalidates a dirty line";
+            ways[s][x].valid := false;
+            ways[s][x].dirty := false;
+            undefine ways[s][x].line;
+            undefine ways[s][x].data;
+          endif;
+        endfor;
+        -- targets appended since the error start a new round
+        mshrs[m].alloc := false;
+        next_round(m);
+
+      else
+        switch st.outcome
+        case HIT:
+          assert st.pk != P_REARM "a re-armed target hit";
+          w := st.way;
+          assert ways[s][w].valid & ways[s][w].line = l "hit way lost its line before commit";
+          if ops[o].kind = READ then
+            assert ways[s][w].data = golden[l] "read hit returned a value other than the last write before it";
+          else
+            ways[s][w].dirty := true;
+            ways[s][w].data  := value_of(o);
+            golden[l] := value_of(o);
+          endif;
           finish(o);
-        else
-          ways[s][w].dirty := false;
-          ways[s][w].data  := JUNK;
+
+        case ALLOC:
+          w := st.way;
+          assert !pending(s, w) "victim way has a fill pending";
+          if ways[s][w].valid & ways[s][w].dirty then
+            assert got_e "dirty victim without a WBB entry";
+            wbb[commit_e].valid   := true;
+            wbb[commit_e].around  := false;
+            wbb[commit_e].ready   := false;
+            wbb[commit_e].sent    := false;
+            wbb[commit_e].written := false;
+            wbb[commit_e].line    := ways[s][w].line;
+            wbb[commit_e].data    := ways[s][w].data;
+            wbb[commit_e].younger := exists f : wbb_t do
+              f != commit_e & wbb[f].valid & wbb[f].line = ways[s][w].line
+            endexists;
+          endif;
+          ways[s][w].valid := true;
+          ways[s][w].line  := l;
+          if ops[o].kind = WRITE_FULL then
+            ways[s][w].dirty := true;
+            ways[s][w].data  := value_of(o);
+            golden[l] := value_of(o);
+            finish(o);
+          else
+            ways[s][w].dirty := false;
+            ways[s][w].data  := JUNK;
+          endif;
+
+        case NOALLOC:
+          if ops[o].kind != READ then
+            assert got_e "write-around without a WBB entry";
+            wbb[commit_e].valid   := true;
+            wbb[commit_e].around  := true;
+            wbb[commit_e].ready   := false;
+            wbb[commit_e].sent    := false;
+            wbb[commit_e].written := false;
+            wbb[commit_e].line    := l;
+            wbb[commit_e].data    := value_of(o);
+            wbb[commit_e].younger := exists f : wbb_t do
+              f != commit_e & wbb[f].valid & wbb[f].line = l
+            endexists;
+            golden[l] := value_of(o);
+            finish(o);
+          endif;
+
+        case BYPASS:
+        endswitch;
+
+        -- A re-armed MSHR keeps its remaining targets. When its first target
+        -- finished at commit, the rest replay into the new way or start the
+        -- next round.
+        if st.pk = P_REARM then
+          m := st.mshr;
+          assert mshrs[m].state = M_ARMING "re-arm commit for an MSHR that did not send it";
+          if ops[o].state = O_DONE then
+            pop_target(m);
+            if st.outcome = ALLOC then
+              mshrs[m].alloc := true;
+              mshrs[m].way   := st.way;
+            else
+              mshrs[m].alloc := false;
+            endif;
+            next_round(m);
+          endif;
         endif;
 
-      case NOALLOC:
-        if ops[o].kind != READ then
-          assert got_e "write-around without a WBB entry";
-          wbb[commit_e].valid   := true;
-          wbb[commit_e].around  := true;
-          wbb[commit_e].ready   := false;
-          wbb[commit_e].sent    := false;
-          wbb[commit_e].written := false;
-          wbb[commit_e].line    := l;
-          wbb[commit_e].data    := value_of(o);
-          wbb[commit_e].younger := exists f : wbb_t do
-            f != commit_e & wbb[f].valid & wbb[f].line = l
-          endexists;
-          golden[l] := value_of(o);
-          finish(o);
+        -- Misses that fetch get an MSHR, or re-arm their own
+        if ops[o].state != O_DONE then
+          if st.pk = P_REARM then
+            m := st.mshr;
+          else
+            assert got_m "miss without an MSHR";
+            m := commit_m;
+            mshrs[m].line   := l;
+            mshrs[m].tgt[0] := o;
+            mshrs[m].count  := 1;
+          endif;
+          ops[o].merged := false;
+          mshrs[m].alloc := st.outcome = ALLOC;
+          if st.outcome = ALLOC then
+            mshrs[m].way := st.way;
+          else
+            undefine mshrs[m].way;
+          endif;
+          if ops[o].kind = READ then
+            mshrs[m].expect := golden[l];
+          else
+            undefine mshrs[m].expect;
+          endif;
+          if st.pinned then
+            mshrs[m].state := M_FORWARD;
+            mshrs[m].fwd   := st.pin;
+          else
+            assert !(exists f : wbb_t do wbb[f].valid & wbb[f].line = l endexists) &
+                   !owt_has_line(l)
+                   "read sent to memory while a write of its line is outstanding";
+            mshrs[m].state := M_FETCH;
+            undefine mshrs[m].fwd;
+          endif;
+          ops[o].state := O_WAIT;
         endif;
-
-      case BYPASS:
       endswitch;
-
-      -- Misses that fetch get an MSHR
-      if ops[o].state != O_DONE then
-        assert got_m "miss without an MSHR";
-        mshrs[commit_m].line    := l;
-        mshrs[commit_m].alloc   := st.outcome = ALLOC;
-        mshrs[commit_m].primary := o;
-        if st.outcome = ALLOC then
-          mshrs[commit_m].way := w;
-        endif;
-        if ops[o].kind = READ then
-          mshrs[commit_m].expect := golden[l];
-        endif;
-        if st.pinned then
-          mshrs[commit_m].state := M_FORWARD;
-          mshrs[commit_m].fwd   := st.pin;
-        else
-          assert !(exists f : wbb_t do wbb[f].valid & wbb[f].line = l endexists) &
-                 !owt_has_line(l)
-                 "read sent to memory while a write of its line is outstanding";
-          mshrs[commit_m].state := M_FETCH;
-        endif;
-        ops[o].state := O_WAIT;
-      endif;
     endif;
 
     -- Stages advance
@@ -855,18 +1201,57 @@ ruleset arrival : arrival_t; choice : choice_t;
     endif;
     clear_stage(LOOKUP);
 
-    if iss.valid then
-      pipe[LOOKUP].valid  := true;
-      pipe[LOOKUP].op     := iss.op;
-      pipe[LOOKUP].replay := iss.replay;
+    -- Issue into the pipeline. An MSHR's replays, served reads and error
+    -- completions leave its list at issue, and it frees after the last.
+    if iss.valid & !iss.merge then
+      pipe[LOOKUP].valid := true;
+      if iss.pk = P_INVAL then
+        pipe[LOOKUP].line := mshrs[iss.mshr].line;
+      else
+        pipe[LOOKUP].line := ops[iss.op].line;
+        pipe[LOOKUP].op   := iss.op;
+      endif;
+      pipe[LOOKUP].pk     := iss.pk;
       pipe[LOOKUP].pinned := iss.pinned;
       if iss.pinned then
         pipe[LOOKUP].pin := iss.pin;
       endif;
-      if iss.replay then
-        clear_mshr(iss.mshr);
+      if iss.pk != P_REQ then
+        pipe[LOOKUP].mshr := iss.mshr;
+        m := iss.mshr;
       endif;
-      ops[iss.op].state := O_PIPE;
+      switch iss.pk
+      case P_REQ:
+        ops[iss.op].state := O_PIPE;
+      case P_REPLAY:
+        ops[iss.op].state := O_PIPE;
+        pop_target(m);
+        if mshrs[m].count = 0 then
+          clear_mshr(m);
+        endif;
+      case P_SERVE, P_ERROR:
+        ops[iss.op].state := O_PIPE;
+        if iss.pk = P_SERVE then
+          pipe[LOOKUP].data := mshrs[m].fill;
+        endif;
+        pop_target(m);
+        mshrs[m].lead := mshrs[m].lead - 1;
+        if mshrs[m].lead = 0 then
+          if mshrs[m].err & mshrs[m].alloc then
+            mshrs[m].state := M_INVAL;
+            undefine mshrs[m].lead;
+            undefine mshrs[m].fill;
+          else
+            next_round(m);
+          endif;
+        endif;
+      case P_INVAL:
+        mshrs[m].state := M_INVAL_WAIT;
+        undefine mshrs[m].err;
+      case P_REARM:
+        ops[iss.op].state := O_PIPE;
+        mshrs[m].state := M_ARMING;
+      endswitch;
     endif;
 
     -- Arrival
@@ -875,9 +1260,10 @@ ruleset arrival : arrival_t; choice : choice_t;
       for p : op_t do
         if !got_m & ops[p].state = O_IDLE then
           got_m := true;
-          ops[p].state := O_QUEUED;
-          ops[p].kind  := arrival_kind(arrival);
-          ops[p].line  := arrival_line(arrival);
+          ops[p].state  := O_QUEUED;
+          ops[p].kind   := arrival_kind(arrival);
+          ops[p].line   := arrival_line(arrival);
+          ops[p].merged := false;
         endif;
       endfor;
     endif;
@@ -929,6 +1315,21 @@ invariant "one MSHR per line"
     endforall
   endforall;
 
+invariant "a live MSHR holds targets, or is about its invalidate"
+  forall m : mshr_t do
+    (mshrs[m].state != M_FREE & mshrs[m].state != M_INVAL & mshrs[m].state != M_INVAL_WAIT) ->
+      mshrs[m].count > 0
+  endforall;
+
+invariant "every waiting request is a target of the MSHR of its line"
+  forall o : op_t do
+    ops[o].state = O_WAIT ->
+      exists m : mshr_t do
+        mshrs[m].state != M_FREE & mshrs[m].line = ops[o].line &
+        exists t : target_t do t < mshrs[m].count & mshrs[m].tgt[t] = o endexists
+      endexists
+  endforall;
+
 invariant "one outstanding write per line at memory"
   forall j : owt_t do
     forall k : owt_t do
@@ -960,3 +1361,24 @@ invariant "memory and cache agree with the last write when quiet"
       mem[l] = golden[l])
   endforall;
 
+-- Cases the default run must reach
+
+cover "a read served from a fill commits"
+  pipe[COMMIT].valid & pipe[COMMIT].pk = P_SERVE;
+
+cover "a re-armed target commits"
+  pipe[COMMIT].valid & pipe[COMMIT].pk = P_REARM;
+
+cover "a merged target replays into its filled way"
+  pipe[COMMIT].valid & pipe[COMMIT].pk = P_REPLAY;
+
+cover "a merged target completes with the fill's error"
+  pipe[COMMIT].valid & pipe[COMMIT].pk = P_ERROR;
+
+cover "an invalidate commits with a target appended after the error"
+  pipe[COMMIT].valid & pipe[COMMIT].pk = P_INVAL & mshrs[pipe[COMMIT].mshr].count > 0;
+
+cover "a request waits on a full target list"
+  exists o : op_t do
+    ops[o].state = O_QUEUED & seen[ops[o].line].mshr & mshrs[seen[ops[o].line].idx].count = NUM_TARGETS
+  endexists;
