@@ -40,7 +40,9 @@ First review
      - ``same_line``, ``seq_fill_write``, ``seq_bypass_write``,
        ``seq_around_read``, ``seq_wb_aw``, ``seq_wb_w``;
        ``dv/unit/tag_pipe`` (issue checks against the tables); pipeline
-       model (``model/hs_line_pipe.m``)
+       model (``model/hs_line_pipe.m``), which also checks every append to a
+       target list against the live MSHRs and finds the append to an MSHR
+       freeing in the same cycle when the free ignores the append
    * - 2
      - R1 to L is bypassed and R2, R3 merge onto its MSHR. Replaying R2 as a
        new operation either loops onto the same MSHR or allocates a second
@@ -52,8 +54,11 @@ First review
        MSHR. An error fill completes its targets with SLVERR and issues a
        tag-checked invalidate of its own way. Set/way maintenance on a
        pending way waits at issue.
-     - planned: ``merge_bypass``, fill-error tests with merged targets,
-       formal MSHR uniqueness (merging is not built)
+     - both protocol models (``model/hs_line_msg.m``,
+       ``model/hs_line_pipe.m``: bypassed and failed fills with merged
+       targets, re-arms, one MSHR per line, no deadlock); planned:
+       ``merge_bypass``, fill-error tests with merged targets, formal MSHR
+       uniqueness with targets (merging is not built in the RTL)
    * - 3
      - Dirty V goes to WBB entry 3 (AWID 3), is forwarded back, dirtied and
        evicted again to entry 7 (AWID 7). Memory completes 7 before 3 and

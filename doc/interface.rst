@@ -290,11 +290,13 @@ Manager port
 
 Every read is one line, ARLEN = 1 and ARSIZE = 5 with INCR and ARID equal to
 the index of the MSHR that fetches it, so at most one read per ARID is
-outstanding. Every write is one line with AWLEN = 1, AWSIZE = 5 and INCR,
-and AWID is the index of its OWT entry. A dirty victim is written with all
-strobes set. If either beat of its readout met a double-bit error, both beats
-are written with all strobes low instead, so memory keeps its older copy of
-the line. A write-around is written with the strobes of the original write.
+outstanding. An MSHR that re-arms sends its next AR, with the same ARID, only
+after the last beat of its previous fill. Every write is one line with
+AWLEN = 1, AWSIZE = 5 and INCR, and AWID is the index of its OWT entry. A
+dirty victim is written with all strobes set. If either beat of its readout met a
+double-bit error, both beats are written with all strobes low instead, so
+memory keeps its older copy of the line. A write-around is written with the
+strobes of the original write.
 
 The memory may reorder responses across IDs and return R beats of different
 IDs interleaved. The slice takes RRESP per beat and BRESP per write.
@@ -325,7 +327,51 @@ The testbench monitor binds to two internal signals of ``hs_llc``:
 ``commit_valid`` [2] and ``commit_rec`` [2] of type ``hs_commit_t``. Entry b
 belongs to tag bank b. In a cycle where both are valid, bank 0 comes first in
 commit order. Every operation that issues commits exactly once, replays and
-``OP_FILL_INVAL`` included.
+``OP_FILL_INVAL`` included. A request appended to an MSHR issues later from
+that MSHR, so every accepted request has exactly one commit with ``replay``
+clear or ``merged`` set, in arrival order among the requests to its line. A
+partial write that allocated, as a primary or as a re-arm, commits once more
+when it replays after its fill, with ``replay`` set and ``merged`` clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 54
+
+   * - Commit
+     - ``replay``
+     - ``merged``
+     - Fields
+   * - New request
+     - 0
+     - 0
+     - as computed by the pipeline
+   * - Replay of a partial write after its own fill
+     - 1
+     - 0
+     - ``OUT_HIT`` (``OUT_NOALLOC`` after a tag error)
+   * - Merged target replayed into its filled way
+     - 1
+     - 1
+     - ``OUT_HIT``, predicted if a read or atomic
+   * - Re-arm
+     - 1
+     - 1
+     - ``OUT_MISS``, ``OUT_BYPASS`` or ``OUT_NOALLOC``, computed as for a new
+       request; ``mshr`` is the MSHR it re-arms
+   * - Served read (``from_fill`` set)
+     - 1
+     - 1
+     - ``OUT_BYPASS`` whatever its y\ :sub:`out`, predicted, ``resp`` OKAY,
+       nothing allocated
+   * - Error completion (``from_fill`` set)
+     - 1
+     - 1
+     - ``OUT_NOALLOC``, not predicted, ``resp`` SLVERR, nothing allocated
+
+A served read's R beats can leave before its commit record, because its RDB
+rows are written from the fill. Its data is the line as of its commit all
+the same, since every access to the line in between is a target of the same
+MSHR and commits after it.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +407,8 @@ commit order. Every operation that issues commits exactly once, replays and
      - the line's position after the commit (for a write hit, its present
        position)
    * - ``mshr``
-     - MSHR allocated, or the MSHR of a replay or ``OP_FILL_INVAL``
+     - MSHR allocated, or the MSHR of a replay, a re-arm, a served read, an
+       error completion or ``OP_FILL_INVAL``
    * - ``wbb``
      - WBB entry allocated for a dirty victim or a write-around
    * - ``resp``
@@ -369,6 +416,17 @@ commit order. Every operation that issues commits exactly once, replays and
        uncorrectable tag), otherwise OKAY
    * - ``epoch``
      - configuration epoch the operation ran under
+   * - ``merged``
+     - the first commit of a request that was appended to an MSHR: a replay
+       into the filled way, a re-arm, a served read or an error completion
+   * - ``from_fill``
+     - a merged request completed from its MSHR's fill without a lookup: a
+       served read (``resp`` OKAY) or an error completion (``resp``
+       SLVERR)
+
+The ``merged`` and ``from_fill`` fields come with MSHR merging, which the
+RTL of this release does not build yet, and are not in ``hs_commit_t``
+until then.
 
 Reset
 -----
@@ -400,7 +458,31 @@ the outcome wherever requests meet on one resource.
        order. Which of a read AR and a write AW that arrive together reaches
        the queue first is free.
    * - Access to a line with an MSHR
-     - Waits at issue until the MSHR frees, then sees the filled line.
+     - Appended to the MSHR's targets at issue, in arrival order, while it
+       holds fewer than 8. With 8 it waits at issue, and requests to other
+       lines pass it. It takes effect at its own commit, in arrival order
+       with every other access to the line.
+   * - Access appended in the cycle its MSHR would free
+     - The MSHR stays live, and the access is handled as one that arrived
+       after the fill.
+   * - Accesses merged onto a fill that allocated a way
+     - Replayed in arrival order after the fill, and each hits the filled
+       line with every earlier merged write applied.
+   * - Reads merged onto a fill that allocated nothing (bypass or no
+       candidate way)
+     - The reads held at the fill's first beat, up to the first merged write
+       or atomic, get that fill's data and commit in order as served reads.
+       The line is fetched once for all of them.
+   * - Write or atomic merged onto a fill that allocated nothing, and every
+       access behind it
+     - The first of them re-arms the MSHR with a fresh decision (allocation,
+       bypass or no candidate way), and the line is fetched again if it is
+       needed.
+   * - Accesses merged onto a fill that fails
+     - Those held at the fill's first beat get SLVERR (every R beat and B)
+       and change nothing. Those appended later re-arm the MSHR after its
+       ``OP_FILL_INVAL`` commits, or after the last SLVERR completion when
+       no way was allocated.
    * - Access to a line with a write-around WBB entry or an OWT entry
      - Waits at issue until the write has its B from memory.
    * - Read miss to a line with a full WBB entry
@@ -634,9 +716,9 @@ Policy blocks
 Policy p has its block at 0x400 + 0x100p. The layout is the same for all four
 blocks. The full and layout builds have all four policies. In the proof build
 only policies 0 and 1 exist: the blocks of policies 2 and 3, and their
-``LEADERS[p]``, read as zero, ignore writes, answer OKAY and start no drain. Offsets in the table
-are from the start of the block. The fields follow the predictor rules in the
-specification.
+``LEADERS[p]``, read as zero, ignore writes, answer OKAY and start no drain.
+Offsets in the table are from the start of the block. The fields follow the
+predictor rules in the specification.
 
 .. list-table:: Policy block
    :header-rows: 1
@@ -882,7 +964,8 @@ access phase or later are counted after the clear, and earlier ones are not.
      - ``DIRTY_VICTIM`` plus ``WRITE_AROUND``, one per write burst to memory
    * - 10
      - ``ERROR_RESP``
-     - operations answered with an error at commit (uncorrectable tag)
+     - operations answered with an error at commit (an uncorrectable tag,
+       or a merged target of a failed fill)
    * - 11
      - ``FILL_INVAL``
      - invalidations of a way after a failed fill
@@ -891,4 +974,6 @@ A commit record entry with op ``OP_FILL_INVAL`` counts only in ``FILL_INVAL``,
 and one whose ``resp`` is not OKAY counts only in ``ERROR_RESP``. The others
 count by outcome, in the ``PRED_*`` counters when ``predicted`` is set and in
 the ``WRITE_*`` counters when the op is a write, and an allocation also counts
-in ``DIRTY_VICTIM`` when ``victim_valid`` and ``victim_dirty`` are set.
+in ``DIRTY_VICTIM`` when ``victim_valid`` and ``victim_dirty`` are set. A
+served read therefore counts in ``PRED_BYPASS``, and a merged target's
+replay into its filled way in ``PRED_HIT`` or ``WRITE_HIT``.

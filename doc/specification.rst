@@ -123,7 +123,8 @@ Request flow
 ------------
 
 A read is accepted on AR, takes one RDB row for each line half that it
-touches, and waits in its tag bank's request queue (32 requests, ``REQ_QUEUE_DEPTH``). It issues, looks up tags
+touches, and waits in its tag bank's request queue (``REQ_QUEUE_DEPTH``
+requests, sized in "MSHR merging"). It issues, looks up tags
 and replacement state, and commits four cycles later. A hit sends a data
 operation to its data bank, and the corrected beats land in its RDB rows. A
 miss allocates an MSHR, which fetches the line from memory and passes the
@@ -205,7 +206,8 @@ cycle before issue.
 #. Initialisation is done and no configuration drain is requested.
 #. No operation on the same set is in the lookup, check, decide or commit
    stage of that bank.
-#. No MSHR holds its line. A replay is exempt only from its own MSHR.
+#. No MSHR holds its line. A request whose line has an MSHR is appended to
+   it instead ("MSHR merging"). A replay is exempt only from its own MSHR.
 #. Its line has no write-around WBB entry and no OWT entry.
 #. The bank holds a reserved WBB index and a data queue credit for the data
    bank of its set for every read and write, replays included. Reads need
@@ -491,7 +493,8 @@ Fetches and replays are picked round-robin over the MSHRs that have one
 ready, not in allocation order. With nothing else waiting, the first AR is
 presented 3 cycles after the allocating commit.
 
-An MSHR frees:
+An MSHR frees only when no target is left. With its primary as its only
+target it frees:
 
 * for a read primary, or when it allocated no way, once the data array has
   accepted both fill beats;
@@ -502,7 +505,8 @@ An MSHR frees:
 
 The replay of a partial write hits, because its way holds the filled line.
 If it missed, which only a tag error can cause, it would be written around.
-In this release a request to a line with a live MSHR waits at issue.
+A request to a line with a live MSHR is appended to that MSHR's targets, as
+"MSHR merging" describes, and the MSHR then frees after its last target.
 
 Fill errors
 ~~~~~~~~~~~
@@ -517,8 +521,9 @@ SLVERR. A write primary gets BRESP SLVERR. If the MSHR had allocated a way,
 it then issues ``OP_FILL_INVAL`` for its line, which is exempt from its own
 MSHR hold. That operation invalidates the way if it still holds the line
 (tag checked), and the MSHR frees when the commit record shows it. Until
-then the way stays pending and accesses to the line wait on the MSHR, so
-none of them sees the half-written line.
+then the way stays pending and accesses to the line are appended to the
+MSHR, so none of them sees the half-written line. What the fill's other
+targets get is in "MSHR merging".
 
 Writeback buffer and memory port
 --------------------------------
@@ -643,25 +648,27 @@ the lowest-numbered one. The dominant policy is 0 at reset before the walk.
 Commit numbers
 ~~~~~~~~~~~~~~
 
-Steals and dominant changes are timed in commit numbers. Every commit of
-every operation gets the next number, ``OP_FILL_INVAL`` and replays
-included, and when both banks commit in one cycle bank 0 takes the lower
-number. "Commit n + K" below means the K-th commit after commit n, with
-K = ``TRAIN_DELAY_K`` = 16.
+Steals and dominant changes are timed in commit numbers. Every commit of every
+operation gets the next number, ``OP_FILL_INVAL``, replays, served reads and
+error completions included, and when both banks commit in one cycle bank 0
+takes the lower number. "Commit n + K" below means the K-th commit after
+commit n, with K = ``TRAIN_DELAY_K`` = 16.
 
 Scores
 ~~~~~~
 
 Six signed 64-bit scores D\ :sub:`pq` are kept, one for each pair p < q. A
-read or atomic (a replay included) that commits with outcome ``MISS``,
-``BYPASS`` or ``NOALLOC`` in a leader set changes the scores. Let p be the
-set's policy in its commit record, which is the owner it looked up. For
+read or atomic (a re-arm and a served read included, an error completion
+not) that commits with outcome ``MISS``, ``BYPASS`` or ``NOALLOC`` in a
+leader set changes the scores. Let p be the set's policy in its commit
+record, which is the owner it looked up. For
 every other policy q it changes D\ :sub:`pq` by +N\ :sub:`q` (when p < q) or
 D\ :sub:`qp` by -N\ :sub:`q` (when q < p), where N\ :sub:`q` is q's live leader
 count at that commit. With constant counts D\ :sub:`pq` = M\ :sub:`p`
 N\ :sub:`q` - M\ :sub:`q` N\ :sub:`p`, so its sign compares the two per-set
-miss rates without a divider. Writes, hits and ``OP_FILL_INVAL`` do not
-change the scores. Scores saturate at the 64-bit limits.
+miss rates without a divider. Writes, hits, error completions and
+``OP_FILL_INVAL`` do not change the scores. Scores saturate at the 64-bit
+limits.
 
 For example, with counts 40, 32, 32 and 24, a read miss in a leader set of
 policy 1 adds -32 to D\ :sub:`01`, +32 to D\ :sub:`12` and +24 to D\ :sub:`13`.
@@ -682,13 +689,13 @@ and the crossing scores are still cleared.
 Steals
 ~~~~~~
 
-A steal scheduled by commit n is pending until the first commit m >= n + K
-of any operation other than ``OP_FILL_INVAL`` in a leader set of the loser.
-At that commit the steal executes: if the loser still holds more than the
-minimum, the set becomes a leader of the winner and the counts change by one
-each. Otherwise the steal is dropped. Either way no steal is pending after
-commit m. The set's policy changes for the commits after m, and commit m
-itself ran and is scored under the loser.
+A steal scheduled by commit n is pending until the first commit m >= n + K of
+any operation other than ``OP_FILL_INVAL`` or an error completion in a leader
+set of the loser. At that commit the steal executes: if the loser still holds
+more than the minimum, the set becomes a leader of the winner and the counts
+change by one each. Otherwise the steal is dropped. Either way no steal is
+pending after commit m. The set's policy changes for the commits after m, and
+commit m itself ran and is scored under the loser.
 
 Within one commit the pending steal is executed first and the scores are
 changed second, with the counts that result. A commit that executes a steal
@@ -727,25 +734,164 @@ data movement unchanged: the fill completes into its way and the writeback
 goes to memory, because neither looks at the owner. Only decisions taken at
 later commits use the new owner.
 
-MSHR merging (not yet built)
-----------------------------
+MSHR merging
+------------
 
-A request to a line with a live MSHR is appended to that MSHR's target list
-at issue and never enters the pipeline. A full list (8 targets) makes it wait.
-An MSHR never frees while it has targets.
+An MSHR holds up to 8 targets (``MSHR_TARGETS``, 2 in the proof build): the
+request whose miss allocated it, which is its first target and its primary,
+and the requests to its line that arrived while it was live. A request whose
+line has a live MSHR is appended to that MSHR's target list in the issue
+stage and does not enter the lookup stage. The append uses the same exact
+MSHR search as the hold rules, takes the bank's issue slot for that cycle,
+keeps the same-set hold and the arrival order of its line, and needs no
+credit and no prediction. A request that finds 8 targets waits at issue and
+is never dropped. Requests to other lines pass it. Because the append is
+the issue of its line, one line never gets a second MSHR, and every access
+to a line commits in arrival order.
 
-* After an allocating fill the MSHR replays its targets in arrival order, and
-  they hit.
-* After a fill that allocated nothing (bypass or no candidate), the merged
-  reads ahead of the first write or atomic are served from that same fill
-  data and committed in order. The first remaining target then becomes the
-  primary and is replayed. It misses, and its commit re-arms the same MSHR
-  with a fresh prediction, a new way or bypass and a new read to memory. One
-  line never has two MSHRs, and every round completes at least one target.
-* After a failed fill every target present at the error completes with
-  SLVERR. When the MSHR's invalidate commits, targets appended since the
-  error are replayed as after a fill that allocated nothing, and the MSHR
-  frees only if there are none.
+An MSHR frees only when its list is empty, and never in a cycle in which a
+target is appended to it. When a fill or a commit would free it in that
+cycle, it stays and treats the new target as one that arrived after its
+fill. Only the bank of the line's set appends to an MSHR, and the two banks
+can append to two MSHRs in one cycle.
+
+Targets of a fill
+~~~~~~~~~~~~~~~~~
+
+The targets of a fill are the targets held when its first beat (or the first
+beat of its forward) arrives, not counting one appended in that cycle. What
+happens to them depends on the fill:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Fill
+     - Targets
+   * - Allocated a way, no error
+     - A primary read takes the fill beats into its RDB rows as before.
+       Every other target, and a write primary, replays through the tag
+       pipeline in list order, after both beats are queued to the data bank,
+       and hits the filled way. Targets appended after the first beat replay
+       behind them. The way stays pending until the last replay has issued,
+       when the MSHR frees.
+   * - Allocated nothing (``BYPASS`` or ``NOALLOC``), no error
+     - The primary read takes the fill beats. The fill's targets that are
+       reads, up to the first write or atomic, are served from the same
+       beats: the data bank copies each beat into their RDB rows, and each
+       then commits in list order as a served read. If targets remain, the
+       first of them re-arms the MSHR (below). Otherwise the MSHR frees after
+       the last served read has issued.
+   * - Failed (SLVERR or DECERR on a beat)
+     - The primary gets SLVERR as described in "Fill errors". Every other
+       target of the fill commits in list order as an error completion and
+       gets SLVERR on every R beat and on B. Then an allocating MSHR issues
+       its ``OP_FILL_INVAL``. Targets appended after the fill's first beat
+       re-arm the MSHR after the invalidate commits, or after the last error
+       completion when nothing was allocated. With no target left the MSHR
+       frees at that point.
+
+Re-arming
+~~~~~~~~~
+
+The first remaining target issues from the MSHR as a replay that
+takes a full decision: prediction, lookup, bypass, victim and insertion, as a
+new request would, and the write holds of its line (write-around and OWT
+entries). It holds a WBB index and a data queue credit but no MSHR credit,
+because its commit re-arms the same MSHR. It always misses, because no
+other operation can bring in a line that an MSHR holds. A read or partial
+write then makes the MSHR fetch again with the new way or with no way,
+forwarded from the line's newest full WBB entry if there is one. A full-line
+write that allocates writes the line at commit, and the MSHR holds the new
+way and replays the rest of its list into it. A write that is written
+around completes, and the next target re-arms once the write-around has
+retired. Every round completes at least one target, so a target waits for
+at most 8 rounds.
+
+Commits of merged requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each merged request commits exactly once in its own right, as a replay, a
+re-arm, a served read or an error completion. A partial write whose re-arm
+allocates commits once more when it replays after its fill, like a primary.
+The rules of the replacement state for each of them are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Commit
+     - Outcome
+     - Prediction, sampler, training and scores
+   * - Replay into the filled way
+     - ``HIT``, in the way the fill wrote
+     - A read or atomic is predicted like any request: it takes the
+       one-prediction slot, pushes the history, promotes the line, sets the
+       reuse bits, clears lastmiss and trains a sampler that covers the set.
+       It is a predicted commit for the training delay. A hit never scores.
+   * - Re-arm
+     - ``MISS``, ``BYPASS`` or ``NOALLOC``
+     - As a new request of its kind. A read or atomic in a leader set scores
+       a miss.
+   * - Served read
+     - ``BYPASS``, whatever y\ :sub:`out`, ``force_lru`` or the candidates
+     - Predicted like a bypassed read: it takes the one-prediction slot,
+       pushes the history, sets no reuse bit, trains a sampler of its set, is
+       a predicted commit, scores a miss in a leader set and can execute a
+       pending steal. It changes nothing in the set, allocates nothing and
+       fetches nothing. An uncorrectable tag in the set does not make it
+       SLVERR, because its line cannot be in the set.
+   * - Error completion
+     - ``NOALLOC``, ``resp`` SLVERR
+     - Not predicted. It changes nothing, trains nothing, never scores and
+       never executes a steal, like ``OP_FILL_INVAL``. It takes a commit
+       number.
+
+A served read trains and scores because the reference document's sampler
+sees every access to a sampled set: the second access to a line that was
+bypassed is a miss under that policy, and the predictor should learn it.
+The data of a served read is the line as of its primary's commit, which no
+commit changes before its own, because every access to the line in between
+is one of the MSHR's targets. Its R beats can therefore leave before its
+commit record.
+
+An atomic merges and orders like a write: served reads stop at it, it
+replays into a filled way, and after a fill that allocated nothing it
+re-arms the MSHR.
+
+Target storage
+~~~~~~~~~~~~~~
+
+Each MSHR keeps the head and the count of its list in flip-flops. The
+targets themselves, 64 x 8 of them with the request fields that a replay
+needs, are too many for flip-flops and sit in two 1R1W RAMs of 512 rows,
+one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
+appends to it, so each RAM has one writer, and both banks can append in one
+cycle. The MSHR file reads one target per cycle from the head of a list for
+its replays, served reads and error completions, so no RAM is ever searched.
+For a fill that serves reads, the file holds each fill beat while it reads
+the served targets in list order and sends the data bank one copy of the
+beat for each served read that touches that half. Fill beats behind it
+wait.
+
+Request queue depth
+~~~~~~~~~~~~~~~~~~~
+
+The request queues hold 16 requests per bank (``REQ_QUEUE_DEPTH``). Without
+merging, the second half of every line in 32-byte streaming waited in the
+queue for the line's MSHR, about 120 cycles, so the queues needed 32 entries
+to keep feeding new lines. With merging it waits only for the same-set hold
+of its primary, at most 5 cycles after the primary issues. At 0.5 lines per
+cycle each bank receives one 32-byte request every 2 cycles, so such waits
+hold about 3 entries. The rest covers bursts from the ingress and the
+cycles when the one-prediction slot goes to the other bank. Once all 64
+MSHRs are busy the queues fill whatever their depth, and the manager port
+is then the limit.
+
+The RTL of this release does not build merging yet. Until it does, a request
+to a line with a live MSHR waits at issue until the MSHR frees, the commit
+record has no ``merged`` or ``from_fill`` field, and the request queues hold
+32 requests to cover that wait.
 
 Atomics (not yet built)
 -----------------------
@@ -770,16 +916,16 @@ including earlier evictions of the covered lines still in the WBB or OWT.
 Protocol models
 ---------------
 
-The line protocol (MSHRs, victim readout, WBB forwarding, write-arounds and
-the writeback order) is model-checked in Murphi outside CI by ``make model``.
-``models.rst`` describes the models and what they leave out.
+The line protocol (MSHRs with merged targets, replays, served reads, re-arms
+and fill errors, victim readout, WBB forwarding, write-arounds and the
+writeback order) is model-checked in Murphi outside CI by ``make model``.
+``models.rst`` describes the models, their results and what they leave out.
 
 The message-level model (``model/hs_line_msg.m``) has one set of one way, two
-lines, two requesters issuing three requests between them, two MSHRs, two WBB
-entries, two OWT entries and one fill error, against a memory that serves
-reads and writes in any order. Every commit is one step in commit order. It
-explores 11.7 million states in under two minutes on two threads and finds
-no error.
+lines, two requesters issuing three requests between them, two MSHRs of two
+targets, two WBB entries, two OWT entries and one fill error, against a
+memory that serves reads and writes in any order. Every commit is one step
+in commit order.
 
 The model settled the writeback order rule. With the rule weakened to look
 at the OWT only, it finds the second review's case S1: a write of L0, then a
@@ -788,14 +934,22 @@ then a write-around of L0 that reaches memory first and is overwritten by
 the older writeback. The rule therefore checks the WBB as well, sent or not.
 
 The pipeline model (``model/hs_line_pipe.m``) runs one tag bank cycle by
-cycle with its queue, the MSHR, WBB and OWT tables, the registered search and
-its bypass. Without the bypass it finds the design review's first case. It
-also settled two rules that the plan does not name. An OWT entry allocated
-when the memory port sends an AW reaches the registered search one cycle
-late, so the bypass corrects for new OWT entries as well as for the commit
-stage's allocations and the tables' frees. A pin taken at issue wins over the
-free of its WBB entry in the same cycle, so a forward never reads a freed
-entry.
+cycle with its queue, the MSHR and its target lists, the WBB and OWT tables,
+the registered search and its bypass. Without the bypass it finds the design
+review's first case. It also settled two rules that the plan does not name.
+An OWT entry allocated when the memory port sends an AW reaches the
+registered search one cycle late, so the bypass corrects for new OWT entries
+as well as for the commit stage's allocations and the tables' frees. A pin
+taken at issue wins over the free of its WBB entry in the same cycle, so a
+forward never reads a freed entry.
+
+For merging the models settled four rules. An MSHR that would free in the
+cycle a target is appended to it stays live, because otherwise the appended
+request is lost. The served reads stop at the first merged write, because
+serving a read behind it commits the read out of arrival order. A re-arm
+keeps the write holds of its line and takes a WBB credit. Every merged
+target commits through the tag pipeline in list order, so the commits of one
+line stay in arrival order.
 
 Reset and initialisation
 ------------------------

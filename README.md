@@ -109,9 +109,12 @@ and their versions are in `tools/README.rst`.
 
 ## Known issues
 
-* MSHR merging is not built. A second request to a line with an MSHR waits
-  at issue, and the tag request queues hold 32 requests each so that 32-byte
-  streaming still reaches its figure.
+* MSHR merging is specified and model-checked (`doc/specification.rst`,
+  `doc/models.rst`) but not built in the RTL. A second request to a line
+  with an MSHR waits at issue, the commit record has no `merged` or
+  `from_fill` field, and the tag request queues hold 32 requests each
+  instead of the specified 16, so that 32-byte streaming still reaches its
+  figure.
 * Atomics are answered SLVERR with no effect, and maintenance operations
   (clean and invalidate by address or by set and way, full flush) are not
   built.
