@@ -127,7 +127,7 @@ Sizes
      -
    * - ``NUM_WAYS``
      - 1
-     -
+     - 2
    * - ``NUM_OPS`` (requests in total)
      - 3
      -
@@ -146,9 +146,9 @@ Sizes
 
 Two targets are the proof build's size and the smallest at which a list
 fills: with three requests to one line the third waits at issue. Before
-merging the pipeline model also ran with two ways, and with four requests
-and a queue of 3, and found no error. With merging those runs did not finish
-in the time we had, so they are not claimed here.
+merging the pipeline model also ran with four requests and a queue of 3 and
+found no error. With merging that run did not finish in the time we had, so
+it is not claimed here.
 
 Checks
 ~~~~~~
@@ -277,6 +277,10 @@ Results
      - 38,511
      - 655 s
      - no error, every cover point reached
+   * - Pipeline model, two ways
+     - 52,417
+     - 1,172 s
+     - no error, every cover point reached
    * - Pipeline model, appends exempt from the same-set hold
      - 25,451
      - 249 s
@@ -302,7 +306,8 @@ Times are on two threads, measured while the machine ran other jobs (a load
 of 60 to 100 on 8 cores), so an idle machine runs them several times
 faster. ``make model`` runs the two defaults and the two pipeline variants
 that must fail. The other rows are runs by hand with the constants changed,
-and the run with two-beat fills takes longer than ``make model`` allows.
+and the runs with two ways and with two-beat fills take longer than
+``make model`` allows.
 A run that stops at an error explores a slightly different number of states
 each time, because the threads race. To check that the checks can fail, we
 also ran the default with one change each. All of these fail as listed. The
