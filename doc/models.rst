@@ -130,10 +130,10 @@ Sizes
      - 2
    * - ``NUM_OPS`` (requests in total)
      - 3
-     -
+     - 4
    * - ``QUEUE_DEPTH``
      - 2
-     -
+     - 3
    * - ``NUM_MSHRS``, ``NUM_TARGETS``
      - 2, 2
      - 2, 3 (message model)
@@ -145,10 +145,7 @@ Sizes
      - 1
 
 Two targets are the proof build's size and the smallest at which a list
-fills: with three requests to one line the third waits at issue. Before
-merging the pipeline model also ran with four requests and a queue of 3 and
-found no error. With merging that run did not finish in the time we had, so
-it is not claimed here.
+fills: with three requests to one line the third waits at issue.
 
 Checks
 ~~~~~~
@@ -281,6 +278,10 @@ Results
      - 52,417
      - 1,172 s
      - no error, every cover point reached
+   * - Pipeline model, four requests, queue of 3
+     - 292,565
+     - 1,099 s
+     - no error, every cover point reached
    * - Pipeline model, appends exempt from the same-set hold
      - 25,451
      - 249 s
@@ -306,8 +307,8 @@ Times are on two threads, measured while the machine ran other jobs (a load
 of 60 to 100 on 8 cores), so an idle machine runs them several times
 faster. ``make model`` runs the two defaults and the two pipeline variants
 that must fail. The other rows are runs by hand with the constants changed,
-and the runs with two ways and with two-beat fills take longer than
-``make model`` allows.
+and the runs with two ways, with four requests and with two-beat fills take
+longer than ``make model`` allows.
 A run that stops at an error explores a slightly different number of states
 each time, because the threads race. To check that the checks can fail, we
 also ran the default with one change each. All of these fail as listed. The
