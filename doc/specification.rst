@@ -206,8 +206,9 @@ cycle before issue.
 #. Initialisation is done and no configuration drain is requested.
 #. No operation on the same set is in the lookup, check, decide or commit
    stage of that bank.
-#. No MSHR holds its line. A request whose line has an MSHR is appended to
-   it instead ("MSHR merging"). A replay is exempt only from its own MSHR.
+#. No MSHR holds its line. A replay is exempt only from its own MSHR. In
+   this release a request whose line has an MSHR waits here. Once merging is
+   built it is appended to that MSHR instead ("MSHR merging").
 #. Its line has no write-around WBB entry and no OWT entry.
 #. The bank holds a reserved WBB index and a data queue credit for the data
    bank of its set for every read and write, replays included. Reads need
