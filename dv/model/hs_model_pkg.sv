@@ -43,6 +43,16 @@ package hs_model_pkg;
     int unsigned new_pos;
   } hs_result_t;
 
+  // The line a maintenance commit acts on, as the model holds it before the
+  // commit
+  typedef struct packed {
+    int       way;     // -1 when the line is absent
+    bit       valid;
+    bit       dirty;
+    hs_line_t line;
+    bit       tag_ue;
+  } hs_maint_view_t;
+
   class hs_model;
 
     // Cache state
@@ -79,6 +89,7 @@ package hs_model_pkg;
     int unsigned steals_dropped;
     int unsigned steals_scheduled;
     int unsigned steals_by_write;
+    int unsigned steals_by_maint;
     int unsigned steals_by_bypass;
     int unsigned dominant_changes;
     int unsigned reseeds;
@@ -116,6 +127,8 @@ package hs_model_pkg;
     longint unsigned counters[CNT_COUNT];
 
     // Statistics and errors
+    int unsigned maint_commits;
+    int unsigned maint_writebacks;
     int unsigned commits;
     int unsigned mismatches;
     int unsigned max_reports = 20;
@@ -167,11 +180,14 @@ package hs_model_pkg;
       for (int m = 0; m < NUM_MSHRS; m++) mshr_way[m] = 0;
       for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
       commits = 0;
+      maint_commits = 0;
+      maint_writebacks = 0;
       commit_number = 0;
       steals = 0;
       steals_dropped = 0;
       steals_scheduled = 0;
       steals_by_write = 0;
+      steals_by_maint = 0;
       steals_by_bypass = 0;
       dominant_changes = 0;
       reseeds = 0;
@@ -282,6 +298,7 @@ package hs_model_pkg;
           live_leaders[steal_winner]++;
           steals++;
           if (rec.op == OP_WRITE) steals_by_write++;
+          if (rec.op == OP_MAINT) steals_by_maint++;
           if (outcome == OUT_BYPASS) steals_by_bypass++;
           last_steal_set = set;
           if (verbose)
@@ -613,6 +630,11 @@ package hs_model_pkg;
         return;
       end
 
+      if (rec.op == OP_MAINT) begin
+        maint_commit(rec, set, p);
+        return;
+      end
+
       hit_way = find_way(rec.line);
 
       if (rec.policy != hs_policy_t'(p))
@@ -741,6 +763,95 @@ package hs_model_pkg;
       if (rec.resp != resp)
         report(rec, $sformatf("resp %s, model %s", rec.resp.name(), resp.name()));
       compare(rec, res);
+    endfunction
+
+    // Way and line state that a maintenance commit acts on. By address the
+    // line is looked up like an access, so a way with an uncorrectable tag
+    // never matches; by set and way the way is taken as it is. For a way with
+    // an uncorrectable tag, line is the line it held before the damage.
+    function hs_maint_view_t maint_view(hs_commit_t rec);
+      hs_maint_view_t view;
+      int unsigned set = rec.line[SET_W-1:0];
+      view.way    = rec.maint.by_way ? int'(rec.maint.way) : find_way(rec.line);
+      view.valid  = 0;
+      view.dirty  = 0;
+      view.line   = rec.line;
+      view.tag_ue = 0;
+      if (view.way < 0) return view;
+      view.tag_ue = tag_ue[set][view.way];
+      view.valid  = valid[set][view.way] && !view.tag_ue;
+      view.dirty  = view.valid && dirty[set][view.way];
+      if (valid[set][view.way]) view.line = line_of[set][view.way];
+      return view;
+    endfunction
+
+    // A dropped line keeps its position and loses its reuse and lastmiss
+    // bits
+    function void drop_way(int unsigned set, int unsigned way);
+      valid[set][way]    = 0;
+      dirty[set][way]    = 0;
+      tag_ue[set][way]   = 0;
+      lastmiss[set][way] = 0;
+      for (int q = 0; q < NUM_POLICIES; q++) reuse[set][way][q] = 0;
+    endfunction
+
+    // Maintenance commit: a clean drops the dirty bit, an invalidate the
+    // line, and an invalidate by set and way also clears an uncorrectable
+    // tag. Nothing is predicted, trained, scored or counted, but a pending
+    // steal executes as at a write.
+    function void maint_commit(hs_commit_t rec, int unsigned set, int unsigned p);
+      hs_maint_view_t view = maint_view(rec);
+      bit cleans = rec.maint.kind == MAINT_CLEAN || rec.maint.kind == MAINT_CINV;
+      bit drops = rec.maint.kind == MAINT_INVAL || rec.maint.kind == MAINT_CINV;
+
+      maint_commits++;
+      compare_maint(rec, view);
+
+      if (view.valid) begin
+        if (view.dirty && cleans) maint_writebacks++;
+        if (cleans) dirty[set][view.way] = 0;
+        if (drops) drop_way(set, view.way);
+      end else if (view.tag_ue && drops && rec.maint.by_way) drop_way(set, view.way);
+
+      steal_step(rec, set, p, view.valid ? OUT_HIT : OUT_NOALLOC);
+      commit_number++;
+    endfunction
+
+    // Record fields of a maintenance commit, which describe the line acted
+    // on in the victim fields
+    function void compare_maint(hs_commit_t rec, hs_maint_view_t view);
+      int unsigned set = rec.line[SET_W-1:0];
+      hs_outcome_e outcome = view.valid ? OUT_HIT : OUT_NOALLOC;
+      int way = rec.maint.by_way ? int'(rec.maint.way) : (view.valid ? view.way : 0);
+      if (rec.maint.kind == MAINT_NONE) report(rec, "maintenance commit of kind none");
+      if (rec.maint.by_way && rec.line[LINE_W-1:SET_W] != '0)
+        report(rec, "tag bits of a maintenance commit by set and way are not zero");
+      if (!rec.maint.by_way && rec.maint.way != '0)
+        report(rec, $sformatf("maintenance by address names way %0d", rec.maint.way));
+      if (rec.maint.by_way && rec.pending[rec.maint.way])
+        report(rec, $sformatf("way %0d acted on with a fill pending", rec.maint.way));
+      if (rec.predicted || rec.replay || rec.mshr != '0 || rec.yout != '0)
+        report(rec, "maintenance commit has prediction, replay or MSHR fields set");
+      if (rec.pc != '0 || rec.part != '0 || rec.offset != '0)
+        report(rec, "maintenance commit has request fields set");
+      if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
+      if (rec.policy != hs_policy_t'(set_policy(set)))
+        report(rec, $sformatf("policy %0d, model %0d", rec.policy, set_policy(set)));
+      if (rec.outcome != outcome)
+        report(rec, $sformatf("maintenance outcome %s, model %s", rec.outcome.name(), outcome.name()
+               ));
+      if (rec.way != hs_way_t'(way))
+        report(rec, $sformatf("maintenance way %0d, model %0d", rec.way, way));
+      if (rec.new_pos != hs_pos_t'(pos[set][way]))
+        report(rec, $sformatf("maintenance new_pos %0d, model %0d", rec.new_pos, pos[set][way]));
+      if (rec.victim_valid != view.valid)
+        report(rec, $sformatf(
+               "maintenance victim_valid %0d, model %0d", rec.victim_valid, view.valid));
+      if (rec.victim_dirty != view.dirty)
+        report(rec, $sformatf(
+               "maintenance victim_dirty %0d, model %0d", rec.victim_dirty, view.dirty));
+      if (view.valid && rec.victim_line != view.line)
+        report(rec, $sformatf("maintenance victim_line %h, model %h", rec.victim_line, view.line));
     endfunction
 
     function void compare(hs_commit_t rec, hs_result_t res);

@@ -30,7 +30,7 @@ module hs_tb_apb
 
   task automatic transfer(input bit write, input bit [APB_ADDR_W-1:0] addr,
                           input bit [APB_DATA_W-1:0] wdata, output bit [APB_DATA_W-1:0] rdata,
-                          output bit error);
+                          output bit error, input bit [APB_DATA_W/8-1:0] strb = '1);
     while (busy) @(posedge clk_i);
     busy = 1;
     @(negedge clk_i);
@@ -39,7 +39,7 @@ module hs_tb_apb
     pwrite_o  = write;
     paddr_o   = addr;
     pwdata_o  = wdata;
-    pstrb_o   = write ? '1 : '0;
+    pstrb_o   = write ? strb : '0;
     @(negedge clk_i);
     penable_o = 1'b1;
     do @(posedge clk_i); while (!pready_i);

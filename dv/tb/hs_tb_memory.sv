@@ -57,6 +57,11 @@ module hs_tb_memory
   int unsigned                      slow_writes = 0;
   int unsigned                      slow_write_latency = 0;
 
+  // B responses are held back while hold_b is set, and the next write of a
+  // line in fail_next_write is answered with the given response
+  bit                               hold_b = 0;
+  hs_resp_e                         fail_next_write         [hs_line_t];
+
   typedef struct {
     int unsigned id;
     hs_line_t    line;
@@ -266,6 +271,10 @@ module hs_tb_memory
         wr.strb  = '0;
         wr.beats = 0;
         wr.resp  = chance(write_error_pct) ? RESP_SLVERR : RESP_OKAY;
+        if (fail_next_write.exists(wr.line)) begin
+          wr.resp = fail_next_write[wr.line];
+          fail_next_write.delete(wr.line);
+        end
         check_line_free("write", wr.line, 0);
         writes.push_back(wr);
         write_log_index[wr.id] = write_log.size();
@@ -314,12 +323,13 @@ module hs_tb_memory
 
       if (bvalid_o && bready_i) begin
         write_log[write_log_index[responses[b_sel].id]].b_cycle = cycle;
+        sb.mem_b(responses[b_sel].line);
         responses.delete(b_sel);
         bvalid_o <= 1'b0;
         b_sel = -1;
       end
       if (!bvalid_o || bready_i) begin
-        automatic int i = chance(bgap_pct) ? -1 : pick_response();
+        automatic int i = (hold_b || chance(bgap_pct)) ? -1 : pick_response();
         if (i >= 0) begin
           b_sel = i;
           bid_o    <= M_ID_W'(responses[i].id);

@@ -183,6 +183,12 @@ package hs_tb_pkg;
     // Line halves of a cached copy that hold an uncorrectable data error
     bit          [BEATS_PER_LINE-1:0] poison             [hs_line_t];
 
+    // Writebacks of each line expected since reset, and B responses that
+    // memory has given for the line, for the completion rule of maintenance
+    int unsigned                      wb_pushed          [hs_line_t];
+    int unsigned                      wb_answered        [hs_line_t];
+    int unsigned                      wb_written         [hs_line_t];
+
     int unsigned                      errors;
     int unsigned                      max_reports                         = 20;
     int unsigned                      reads_done;
@@ -212,6 +218,9 @@ package hs_tb_pkg;
       fetch_line.delete();
       wb_q.delete();
       poison.delete();
+      wb_pushed.delete();
+      wb_answered.delete();
+      wb_written.delete();
     endfunction
 
     function line_data_t get_image(hs_line_t line);
@@ -219,10 +228,14 @@ package hs_tb_pkg;
       return mem.read(line);
     endfunction
 
+    // Bytes written since the last clear, for the guarantees of a flush
+    line_strb_t touched[hs_line_t];
+
     function void apply(hs_txn t);
       line_data_t data = get_image(t.line);
       for (int j = 0; j < LINE_BYTES; j++) if (t.line_strb[j]) data[j*8+:8] = t.line_data[j*8+:8];
-      image[t.line] = data;
+      image[t.line]   = data;
+      touched[t.line] = (touched.exists(t.line) ? touched[t.line] : '0) | t.line_strb;
     endfunction
 
     // Address handshakes, in arrival order
@@ -247,6 +260,40 @@ package hs_tb_pkg;
       wb.strb     = strb;
       wb.poisoned = poisoned;
       wb_q[line].push_back(wb);
+      wb_pushed[line] = writebacks_expected(line) + 1;
+    endfunction
+
+    function int unsigned writebacks_expected(hs_line_t line);
+      return wb_pushed.exists(line) ? wb_pushed[line] : 0;
+    endfunction
+
+    function int unsigned writebacks_written(hs_line_t line);
+      return wb_written.exists(line) ? wb_written[line] : 0;
+    endfunction
+
+    function int unsigned writebacks_answered(hs_line_t line);
+      return wb_answered.exists(line) ? wb_answered[line] : 0;
+    endfunction
+
+    // B response at the memory model
+    function void mem_b(hs_line_t line);
+      wb_answered[line] = writebacks_answered(line) + 1;
+    endfunction
+
+    // Maintenance commit, with the line's state before it as the reference
+    // model holds it. A clean of a dirty line writes it back and keeps the
+    // data; an invalidate drops dirty data, so the line falls back to what
+    // memory will hold. A poisoned line is written with no strobes, as a
+    // victim is.
+    function void maint(hs_maint_kind_e kind, bit valid, bit dirty, hs_line_t line);
+      bit cleans = kind == MAINT_CLEAN || kind == MAINT_CINV;
+      bit drops = kind == MAINT_INVAL || kind == MAINT_CINV;
+      bit poisoned = poison.exists(line) && poison[line] != '0;
+      if (!valid) return;
+      if (dirty && cleans && poisoned) push_writeback(line, '0, '0, 1);
+      else if (dirty && cleans) push_writeback(line, get_image(line), '1);
+      if (dirty && (drops && (poisoned || !cleans))) image[line] = memory_after_writebacks(line);
+      if (drops) poison.delete(line);
     endfunction
 
     // Memory contents of a line once every writeback still on its way is in
@@ -272,6 +319,12 @@ package hs_tb_pkg;
         return;
       end
       if (rec.victim_dirty) push_writeback(rec.victim_line, get_image(rec.victim_line), '1);
+    endfunction
+
+    // A line whose copy in the cache is lost falls back to memory's
+    function void drop_line(hs_line_t line);
+      image[line] = memory_after_writebacks(line);
+      poison.delete(line);
     endfunction
 
     // Write hit on a line with poisoned halves: a half written with every
@@ -305,6 +358,8 @@ package hs_tb_pkg;
     function void commit(hs_commit_t rec);
       hs_txn t;
 
+      // Maintenance is applied through maint(), from the model's state
+      if (rec.op == OP_MAINT) return;
       evict(rec);
 
       case (rec.op)
@@ -476,6 +531,7 @@ package hs_tb_pkg;
       end
       wb = wb_q[line].pop_front();
       writebacks_checked++;
+      wb_written[line] = writebacks_written(line) + 1;
       if (strb != wb.strb)
         fail($sformatf("writeback of line %h strobes %h, expected %h", line, strb, wb.strb));
       // Data is not checked once a refused writeback has made the line unknown

@@ -43,6 +43,26 @@ package hs_tb_regs_pkg;
   localparam bit [11:0] REG_PART_BASE = 12'(H_PART_MASK_0);
   localparam bit [31:0] PART_MASK_RESET = H_PART_MASK_RESET;
 
+  // Maintenance registers. Their offsets and fields are fixed by the
+  // interface, so they are written here rather than taken from the header.
+  localparam bit [11:0] REG_MAINT_CTRL = 12'h058;
+  localparam bit [11:0] REG_MAINT_ADDR_LO = 12'h05C;
+  localparam bit [11:0] REG_MAINT_ADDR_HI = 12'h060;
+  localparam bit [11:0] REG_MAINT_SETWAY = 12'h064;
+  localparam bit [11:0] REG_MAINT_STATUS = 12'h068;
+  localparam int unsigned MAINT_CTRL_KIND = 0;
+  localparam int unsigned MAINT_CTRL_MODE = 2;
+  localparam int unsigned MAINT_CTRL_START = 31;
+  localparam int unsigned MAINT_SETWAY_WAY = 16;
+  localparam int unsigned MAINT_STATUS_BUSY = 0;
+  localparam int unsigned MAINT_STATUS_DONE = 1;
+  localparam int unsigned MAINT_STATUS_ERROR = 2;
+  localparam int unsigned MAINT_MODE_ADDR = 0;
+  localparam int unsigned MAINT_MODE_SETWAY = 1;
+  localparam int unsigned MAINT_MODE_FLUSH = 2;
+  localparam int unsigned MAINT_MODE_RESERVED = 3;
+  localparam int unsigned IRQ_MAINT_DONE = 8;
+
   // Error sources of the log
   localparam int unsigned ERR_SRC_TAG = 0;
   localparam int unsigned ERR_SRC_DATA = 1;

@@ -366,6 +366,8 @@ module tb;
   initial verbose = $test$plusargs("VERBOSE");
 
   // Commit monitor: bank 0 first in a shared cycle
+  hs_maint_view_t maint_view;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < NUM_TAG_BANKS; b++) begin
@@ -388,8 +390,17 @@ module tb;
                 rec.mshr,
                 rec.resp.name()
             );
+          // Maintenance moves data as the model's state before the commit
+          // says
+          if (rec.op == OP_MAINT) begin
+            maint_view = model.maint_view(rec);
+            sb.maint(rec.maint.kind, maint_view.valid, maint_view.dirty, maint_view.line);
+            if (maint_view.tag_ue && rec.maint.by_way && rec.maint.kind != MAINT_CLEAN)
+              sb.drop_line(maint_view.line);
+          end
           sb.commit(rec);
           model.commit(rec);
+          maint_monitor(rec, maint_view);
           commit_log.push_back(rec);
           commit_cycle.push_back(cycle);
           stat_commits++;

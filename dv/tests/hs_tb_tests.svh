@@ -724,6 +724,7 @@ endtask
 `include "hs_tb_faults.svh"
 `include "hs_tb_steal.svh"
 `include "hs_tb_sequences.svh"
+`include "hs_tb_maint.svh"
 
 // Test selection
 initial begin
@@ -782,6 +783,15 @@ initial begin
     "seq_around_read":    test_seq_around_read();
     "seq_wb_aw":          test_seq_wb_aw();
     "seq_wb_w":           test_seq_wb_w();
+    "maint_lines":        test_maint_lines();
+    "maint_backpressure": test_maint_backpressure();
+    "maint_flush_random": test_maint_flush_random();
+    "maint_flush_steal":  test_maint_flush_steal();
+    "maint_flush_drain":  test_maint_flush_drain();
+    "maint_flush_error":  test_maint_flush_error();
+    "maint_reset":        test_maint_reset();
+    "maint_regs":         test_maint_regs();
+    "fig_flush":          test_fig_flush();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
