@@ -291,8 +291,8 @@ Manager port
 Every read is one line, ARLEN = 1 and ARSIZE = 5 with INCR and ARID equal to
 the index of the MSHR that fetches it, so at most one read per ARID is
 outstanding. Every write is one line with AWLEN = 1, AWSIZE = 5 and INCR,
-and AWID is the index of its OWT entry. A dirty victim is written with all
-strobes set. If either beat of its readout met a double-bit error, both beats
+and AWID is the index of its OWT entry. A dirty victim, and the writeback of a
+clean or a clean and invalidate, is written with all strobes set. If either beat of its readout met a double-bit error, both beats
 are written with all strobes low instead, so memory keeps its older copy of
 the line. A write-around is written with the strobes of the original write.
 
@@ -370,6 +370,58 @@ commit order. Every operation that issues commits exactly once, replays and
    * - ``epoch``
      - configuration epoch the operation ran under
 
+A maintenance commit (op ``OP_MAINT``) describes the line that it acted on in
+the victim fields, so that the model can follow it without a tag lookup of
+its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - ``OP_MAINT``
+   * - ``maint``
+     - ``{kind, by_way, way}``: the kind (``MAINT_CLEAN``, ``MAINT_INVAL``,
+       ``MAINT_CINV``), 1 for an operation by set and way, and the named way
+       (0 by address). A flush commits one entry per set and way with
+       ``MAINT_CINV`` and ``by_way`` = 1.
+   * - ``line``, ``set``
+     - by address, the requested line and its set; by set and way, the named
+       set in the set bits of ``line`` with the tag bits zero
+   * - ``outcome``
+     - ``OUT_HIT`` when there was a line to act on (by address, a tag match
+       in a way without an uncorrectable tag; by set and way, the way valid
+       with a correctable tag), otherwise ``OUT_NOALLOC``
+   * - ``way``
+     - by set and way, the named way; by address, the matching way on
+       ``OUT_HIT`` and 0 otherwise
+   * - ``victim_valid``
+     - 1 exactly when ``outcome`` is ``OUT_HIT``
+   * - ``victim_dirty``
+     - the line acted on was dirty before the commit; with a clean or a
+       clean and invalidate this is exactly when a writeback is allocated
+   * - ``victim_line``
+     - the line acted on, valid when ``victim_valid`` is set (by address it
+       equals ``line``)
+   * - ``wbb``
+     - the WBB entry of the writeback when ``victim_dirty`` is set and the
+       kind is not ``MAINT_INVAL``; otherwise no meaning
+   * - ``new_pos``
+     - the recency position of the way in ``way``, which maintenance never
+       changes
+   * - ``pending``, ``policy``, ``epoch``
+     - as for every operation
+   * - ``predicted``, ``yout``, ``replay``, ``mshr``
+     - 0
+   * - ``resp``
+     - always OKAY
+   * - ``pc``, ``part``, ``offset``
+     - 0
+
+An ``OP_MAINT`` by set and way whose way holds an uncorrectable tag has
+``outcome`` ``OUT_NOALLOC`` and ``victim_valid`` 0. With kind ``MAINT_INVAL``
+or ``MAINT_CINV`` it clears that way (``specification.rst``, "Maintenance").
+
 Reset
 -----
 
@@ -432,6 +484,48 @@ the outcome wherever requests meet on one resource.
      - A commit in the clearing write's access phase or later is counted.
    * - Several error sources in one cycle
      - The log keeps the highest source number, the count grows by all.
+   * - Maintenance by address and an access to the same line
+     - Their order is free. Each takes effect in commit order, as the commit
+       record shows.
+   * - Maintenance by address on a line with an MSHR (a fill in flight)
+     - Waits at issue until the MSHR frees, then acts on the filled line.
+   * - Maintenance by address on a line with a write-around WBB entry or an
+       OWT entry
+     - Waits at issue until that write has its B from memory.
+   * - Maintenance by set and way on a way with a fill pending
+     - Waits at issue until the MSHR holding the way frees.
+   * - Clean of a line, then an access to it
+     - The access waits at issue while the clean's writeback is in the OWT
+       (as for any writeback of the line), then hits the clean line.
+   * - Clean of a dirty line, then a write to it
+     - The writeback carries the data as of the clean's commit. The write
+       makes the line dirty again and reaches memory only by a later
+       writeback.
+   * - Invalidate of a dirty line, then a read of it
+     - The dirty data is discarded. The read misses and is filled from the
+       newest full WBB entry of the line if one exists, else from memory.
+   * - Clean and invalidate of a dirty line, then a read of it
+     - The read misses and is forwarded from the writeback's WBB entry while
+       it is there, or waits for its B while it is in the OWT and then
+       fetches from memory.
+   * - A clean and an earlier eviction of the same line in the WBB or OWT
+     - The writebacks reach memory in commit order, and the clean completes
+       only when both have their B.
+   * - A writeback covered by a clean or flush answered SLVERR or DECERR
+     - Logged as ``WRITEBACK``. The operation completes, with ``ERROR`` set,
+       once all its covered writebacks have their B.
+   * - Maintenance operation and a queued request eligible in one bank
+     - The bank alternates between them. Replays go ahead of both.
+   * - ``START`` while ``BUSY``
+     - PSLVERR; the write is ignored and the running operation goes on.
+   * - Maintenance and a configuration drain or re-seed walk
+     - No maintenance operation issues until the drain or walk is over.
+   * - Maintenance commit in a leader set of a pending steal's loser
+     - The steal executes at that commit, as for a write. Maintenance never
+       changes a score.
+   * - Full flush and traffic
+     - Both go on. The flush guarantees what the specification lists under
+       "Full flush".
 
 Registers
 ---------
@@ -497,7 +591,7 @@ ignored and answered with OKAY. Reserved bits read as zero.
    * - 0x030
      - ``IRQ_STATUS``
      - W1C
-     - one bit per error kind, see below
+     - one bit per error kind and [8] ``MAINT_DONE``, see below
    * - 0x034
      - ``IRQ_ENABLE``
      - RW
@@ -531,6 +625,29 @@ ignored and answered with OKAY. Reserved bits read as zero.
      - ``ERR_ADDR_HI``
      - RO
      - [15:0] byte address of the line, bits 47:32
+   * - 0x058
+     - ``MAINT_CTRL``
+     - RW
+     - [1:0] ``KIND`` (1 clean, 2 invalidate, 3 clean and invalidate, 0
+       none), [3:2] ``MODE`` (0 by address, 1 by set and way, 2 full flush, 3
+       reserved), [31] ``START`` (write 1 to start the operation, reads 0)
+   * - 0x05C
+     - ``MAINT_ADDR_LO``
+     - RW
+     - byte address bits 31:0 of a maintenance operation by address (bits
+       5:0 are stored but ignored)
+   * - 0x060
+     - ``MAINT_ADDR_HI``
+     - RW
+     - [15:0] byte address bits 47:32
+   * - 0x064
+     - ``MAINT_SETWAY``
+     - RW
+     - [10:0] set, [19:16] way of a maintenance operation by set and way
+   * - 0x068
+     - ``MAINT_STATUS``
+     - RO, W1C
+     - [0] ``BUSY`` (RO), [1] ``DONE`` (W1C), [2] ``ERROR`` (W1C)
    * - 0x080 + 4n
      - ``PART_MASK[n]``
      - RW
@@ -590,6 +707,10 @@ Reset values
      - 0
      -
    * - ``ERR_*``
+     - 0
+     -
+   * - ``MAINT_CTRL``, ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``,
+       ``MAINT_SETWAY``, ``MAINT_STATUS``
      - 0
      -
    * - ``PART_MASK[n]``
@@ -777,10 +898,50 @@ lowest value, so every sampler miss inserts.
      - 2p + 1
      - odd offsets, which no leader set of the reset walk uses
 
+Maintenance registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The maintenance registers are not shadowed and act at once, without a
+configuration drain. Software writes the address or the set and way first,
+then writes ``MAINT_CTRL`` with ``KIND``, ``MODE`` and ``START`` = 1, and
+waits for ``DONE`` (by polling ``MAINT_STATUS`` or through ``IRQ_STATUS``
+bit 8). The operations are described in the specification under
+"Maintenance".
+
+* ``KIND``, ``MODE``, ``MAINT_ADDR_*`` and ``MAINT_SETWAY`` are sampled when
+  the write that sets ``START`` is applied, after its own byte strobes. A
+  later write of them changes only the next operation.
+* By address, the line is bits 47:6 of ``{MAINT_ADDR_HI[15:0],
+  MAINT_ADDR_LO}``. By set and way, set bits at or above the build's set
+  width and way bits at or above its way width are ignored. Every field reads
+  back as written.
+* ``MODE`` = 2 is a full flush, a clean and invalidate of every line, whatever
+  ``KIND`` holds.
+* ``BUSY`` is high from the access phase of the ``START`` write until
+  completion. At completion ``BUSY`` falls and ``DONE`` and
+  ``IRQ_STATUS.MAINT_DONE`` are set in the same cycle, and ``ERROR`` with
+  them when a writeback that the operation covers was answered SLVERR or
+  DECERR.
+* A ``START`` with ``KIND`` = 0 in mode 0 or 1, or with ``MODE`` = 3, does
+  nothing and completes at once: ``DONE``, ``ERROR`` and ``MAINT_DONE`` are set
+  from the cycle after the access phase, and ``BUSY`` never reads 1.
+* A write of ``MAINT_CTRL`` with ``START`` = 1 while ``BUSY`` is set is
+  ignored as a whole, including ``KIND`` and ``MODE``, and answered with
+  PSLVERR. The running operation is not affected. A write with ``START`` =
+  0 is applied normally, busy or not. A ``START`` bit whose byte strobe
+  (PSTRB[3]) is low is not written.
+* ``DONE`` and ``ERROR`` stay set until software clears them, also across
+  later operations. A completion and a write-one-to-clear of the same bit in
+  one cycle leave the bit set.
+* Reset clears every maintenance register and abandons an operation in
+  progress. Writebacks that it had already started are abandoned with the
+  rest of the slice.
+
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every error event sets its kind's bit in ``IRQ_STATUS``, and ``irq_o`` is high
+Every error event sets its kind's bit in ``IRQ_STATUS``, and the completion
+of every maintenance operation sets bit 8 (``MAINT_DONE``). ``irq_o`` is high
 while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
 .. list-table:: Error kinds
@@ -887,7 +1048,9 @@ access phase or later are counted after the clear, and earlier ones are not.
      - ``FILL_INVAL``
      - invalidations of a way after a failed fill
 
-A commit record entry with op ``OP_FILL_INVAL`` counts only in ``FILL_INVAL``,
+A commit record entry with op ``OP_MAINT`` counts in no counter, and the
+writebacks of maintenance are not counted in ``WRITEBACK``. One with op
+``OP_FILL_INVAL`` counts only in ``FILL_INVAL``,
 and one whose ``resp`` is not OKAY counts only in ``ERROR_RESP``. The others
 count by outcome, in the ``PRED_*`` counters when ``predicted`` is set and in
 the ``WRITE_*`` counters when the op is a write, and an allocation also counts

@@ -20,9 +20,9 @@ The predictor follows *Dynamic Set Stealing to Improve Cache Performance*
 (sections V and VI). Where that paper leaves a rule as prose, the rule below
 is the one we build.
 
-This release builds four policies with set stealing. MSHR merging, atomics
-and maintenance operations have their rules written here and are marked as
-not yet built.
+This release builds four policies with set stealing and the maintenance
+operations. MSHR merging and atomics have their rules written here and are
+marked as not yet built.
 
 Parameters
 ----------
@@ -217,6 +217,9 @@ cycle before issue.
 #. The lookup slot is free. The tag SRAM has one port, so when the operation
    in check will rewrite its set row at commit, the issue stage leaves empty
    the lookup slot that falls in that commit cycle.
+
+Maintenance operations follow these rules with the differences given in
+"Maintenance".
 
 Replays from the MSHR file go ahead of new requests. Each bank takes the
 oldest eligible request from its queue, so a held request can be passed by a
@@ -589,10 +592,11 @@ commit's row rewrite.
 An uncorrectable tag error makes its way unusable. That way never matches, is
 never chosen as victim and is never written back, and its stored code is kept:
 the row rewrite writes the old code back unchanged for that way. It stays so
-until maintenance invalidates it (not yet built) or reset. An operation to
+until an invalidate by set and way clears it, or reset. An operation to
 that set that hits another way proceeds normally. One that hits no other way
 gets SLVERR and allocates nothing: a read returns SLVERR beats, a write gets
-BRESP SLVERR. Such a commit has outcome ``NOALLOC`` and resp SLVERR. A read of
+BRESP SLVERR. Such a commit has outcome ``NOALLOC`` and resp SLVERR.
+Maintenance is the exception: it is never answered with an error at commit. A read of
 this kind is still a predicted operation (insert = 1), so it pushes the
 history and trains the samplers like any other.
 
@@ -758,14 +762,145 @@ AtomicCompare, writes the line back dirty and returns the old value. On a
 miss it allocates, fetches and is replayed as a hit. With no candidate way it
 is fetched, computed on the fill data and written around.
 
-Maintenance (not yet built)
----------------------------
+Maintenance
+-----------
 
-Clean, invalidate and clean-and-invalidate by address and by set and way, and
-a full flush, are operations of the tag pipeline. Maintenance by set and way
-on a way with a fill pending waits at issue. A clean or flush is reported
-complete only when every writeback it covers has received its B response,
-including earlier evictions of the covered lines still in the WBB or OWT.
+Software starts a maintenance operation through the ``MAINT_*`` registers
+(``interface.rst``). A small engine beside the tag pipeline turns it into
+``OP_MAINT`` operations, which issue and commit in the tag banks like any other
+operation and appear in the commit record. There are three kinds:
+
+* clean: a valid dirty line is written back to memory and stays valid and
+  clean, and a clean line is left alone;
+* invalidate: the line is dropped, and dirty data is discarded;
+* clean and invalidate: a valid dirty line is written back, and the line is
+  dropped.
+
+Each kind can name its line by address (one ``OP_MAINT`` on that line) or by
+set and way (one ``OP_MAINT`` on whatever that way holds). A full flush is a
+clean and invalidate of every line: one ``OP_MAINT`` by set and way with kind
+``MAINT_CINV`` for every set and way of the slice. Only one operation runs at
+a time.
+
+What a commit does
+~~~~~~~~~~~~~~~~~~
+
+A maintenance commit acts on at most one line, the line acted on:
+
+* by address, the way whose tag matches the line, found like the hit of an
+  access (a way with an uncorrectable tag never matches);
+* by set and way, the named way if it is valid and its tag is correctable.
+
+When there is such a line, a clean of it writes it back if it is dirty: a
+WBB entry is allocated at the commit, the line's two beats are read out of
+the data array into it before any later operation can touch the way, and it
+becomes one writeback with every strobe set, exactly like a dirty victim. The
+tag is rewritten clean and stays valid. An invalidate rewrites the tag invalid
+and allocates nothing. A clean and invalidate does both: a dirty line is read
+out into a WBB entry and the tag is rewritten invalid. When there is no line
+to act on, the commit changes nothing in the set apart from the scrub of a
+corrected tag.
+
+An invalidate or clean and invalidate by set and way of a way whose tag is
+uncorrectable clears that way: its tag word is rewritten invalid with fresh
+check bits, and its data is discarded, because it cannot be trusted. From then
+on the way is an ordinary invalid way. A clean by set and way of such a way
+does nothing. An uncorrectable tag in the row is logged at every maintenance
+commit that reads it, as for any other operation.
+
+Maintenance is never predicted. It takes no prediction, pushes nothing into
+the history, never reaches a sampler and never changes a score. It keeps
+every recency position. A line that is dropped (an invalidate, or a clean and
+invalidate, that finds a line, or the clearing of an uncorrectable way) keeps
+its position, and its reuse bits for every policy and its lastmiss bit are
+cleared. A clean changes no position, reuse or lastmiss bit. A maintenance
+commit takes a commit number like every other commit, and, being an operation
+other than ``OP_FILL_INVAL``, it executes a pending steal when it commits in a
+leader set of the loser, exactly as a write does.
+
+For example, a set holds A at position 3 (dirty, reuse bits 1 for every
+policy) and B at position 7. A clean and invalidate by address of A writes A
+back, leaves the way invalid at position 3 with all its reuse bits and its
+lastmiss bit clear, and leaves B alone. The next miss to the set that has
+that way among its candidates finds it dead, because it is invalid, so it is
+the victim if no dead candidate sits above position 3.
+
+Issue
+~~~~~
+
+An ``OP_MAINT`` issues from the engine, beside MSHR replays and the bank's
+request queue, and obeys the same hold rules as an access, with these
+differences:
+
+* A maintenance operation by address waits while its line has an MSHR, a
+  write-around WBB entry or an OWT entry (rules 3 and 4). A line with a fill
+  in flight therefore waits until its MSHR frees, and the operation then sees
+  the filled line.
+* A maintenance operation by set and way waits while an MSHR holds that set
+  and way (a fill is pending to it). It does not look at the line the way
+  holds, because that line has no MSHR.
+* A clean or a clean and invalidate holds a reserved WBB index and a data
+  queue credit at issue, which the commit returns if it allocates nothing. An
+  invalidate needs neither. No maintenance operation takes an MSHR.
+* The same-set rule, the configuration drain and the tag port rule apply
+  unchanged, so nothing issues during the initialisation walk, a re-seed walk
+  or a drain.
+
+Replays go first. When a maintenance operation and a queued request of one
+bank are both eligible, the bank alternates between them, so neither can shut
+the other out.
+
+Completion
+~~~~~~~~~~
+
+An invalidate is complete once its commit has been made. A clean or a clean
+and invalidate (by address or by set and way) is complete once it has
+committed and every writeback that it covers has its B response from memory.
+It covers the writeback that its own commit allocates and every earlier
+writeback of the same line that is still in the WBB or the OWT at its commit,
+such as an eviction of the line that has not yet reached memory. A full
+flush covers every writeback that is in the WBB or the OWT when it starts and
+every writeback allocated by any commit from its start up to its last
+``OP_MAINT`` commit, its own and those of other traffic.
+
+If any covered writeback is answered SLVERR or DECERR, the operation still
+completes when all its covered writebacks have their B, and it completes with
+``MAINT_STATUS.ERROR`` set. The failing writeback is logged in the error log
+as kind ``WRITEBACK`` like any other. A writeback that the operation does not
+cover never sets ``ERROR``.
+
+Full flush
+~~~~~~~~~~
+
+The engine walks the slice way by way: for way 0, every set, then way 1, and
+so on. Each tag bank takes the sets of its own half in increasing order, so
+the two banks run side by side and a bank never issues two flush operations
+to one set in a row. A flush operation can issue in every cycle that the
+bank's hold rules allow, one per bank, and it waits only for a free WBB index
+and data queue credit, the same-set rule, a pending fill in its way, the tag
+port and its turn against queued requests. It never waits for an earlier
+writeback to complete. The walk's writebacks leave at the manager port's
+write bandwidth, two W beats per dirty line.
+
+Traffic may go on during a flush. Lines can then be allocated into ways that
+the walk has already passed, and they stay in the cache. When a flush
+completes, the following hold:
+
+* every write whose B response was given before the write of
+  ``MAINT_CTRL.START`` is in memory, or has been overwritten in memory by a
+  later write of the same bytes, unless its writeback was answered SLVERR or
+  DECERR (``ERROR`` is then set), its line met an uncorrectable data error on
+  readout (the writeback is sent with all strobes low, so memory keeps its
+  older copy) or its line sits in a way with an uncorrectable tag;
+* a line is valid in the cache only if its allocation committed after the
+  walk's operation on its set and way;
+* with no traffic during the flush, the cache holds no valid line and the
+  WBB and the OWT are empty.
+
+For example, a dirty line L in set 5, way 9 that a read miss evicts while the
+walk is at way 3 goes to memory through its eviction, which the flush covers.
+If a later read brings L back into way 2 of set 5, which the walk has already
+passed, L stays in the cache, clean, after the flush.
 
 Protocol models
 ---------------
