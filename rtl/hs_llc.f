@@ -40,4 +40,5 @@ rtl/hs_pred_engine.sv
 rtl/hs_pred_finish.sv
 rtl/hs_steal_ctrl.sv
 rtl/hs_regs.sv
+rtl/hs_maint.sv
 rtl/hs_llc.sv

@@ -193,6 +193,17 @@ module hs_llc
   logic                              reseed;
   logic                              score_clear;
 
+  // Maintenance
+  logic                              maint_start;
+  hs_maint_cmd_t                     maint_cmd;
+  logic                              maint_done;
+  logic                              maint_error;
+  logic [NUM_TAG_BANKS-1:0]          maint_valid;
+  hs_req_t [NUM_TAG_BANKS-1:0]       maint_req;
+  logic [NUM_TAG_BANKS-1:0]          maint_hold;
+  logic [NUM_TAG_BANKS-1:0]          maint_issue;
+  logic                              m_b_take;
+
   // Commit record and errors. The testbench's commit monitor binds to
   // commit_valid and commit_rec.
   logic [NUM_TAG_BANKS-1:0]          commit_valid;
@@ -267,6 +278,10 @@ module hs_llc
     .replay_valid_i      (replay_valid),
     .replay_i            (replay),
     .replay_ready_o      (replay_ready),
+    .maint_valid_i       (maint_valid),
+    .maint_i             (maint_req),
+    .maint_hold_i        (maint_hold),
+    .maint_issue_o       (maint_issue),
     .mshr_valid_i        (mshr_valid),
     .mshr_line_i         (mshr_line),
     .mshr_holds_way_i    (mshr_holds_way),
@@ -494,7 +509,46 @@ module hs_llc
     .commit_i            (commit_rec),
     .err_valid_i         (err_valid),
     .err_i               (err),
+    .maint_start_o       (maint_start),
+    .maint_cmd_o         (maint_cmd),
+    .maint_done_i        (maint_done),
+    .maint_error_i       (maint_error),
     .irq_o               (irq_o)
+  );
+
+  // B responses as the OWT retires them
+  assign m_b_take = m_bvalid_i && m_bready_o;
+
+  hs_maint u_maint (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .start_i             (maint_start),
+    .cmd_i               (maint_cmd),
+    .done_o              (maint_done),
+    .error_o             (maint_error),
+    .req_valid_o         (maint_valid),
+    .req_o               (maint_req),
+    .req_hold_o          (maint_hold),
+    .req_issue_i         (maint_issue),
+    .mshr_valid_i        (mshr_valid),
+    .mshr_line_i         (mshr_line),
+    .mshr_holds_way_i    (mshr_holds_way),
+    .mshr_way_i          (mshr_way),
+    .wbb_valid_i         (wbb_valid),
+    .wbb_line_i          (wbb_line),
+    .wbb_around_i        (wbb_around),
+    .owt_valid_i         (owt_valid),
+    .owt_line_i          (owt_line),
+    .owt_alloc_valid_i   (owt_alloc_valid),
+    .owt_alloc_wbb_i     (owt_alloc_wbb),
+    .owt_alloc_idx_i     (owt_alloc_idx),
+    .wbb_alloc_valid_i   (wbb_alloc_valid),
+    .wbb_alloc_i         (wbb_alloc),
+    .b_valid_i           (m_b_take),
+    .b_idx_i             (hs_owt_idx_t'(m_bid_i)),
+    .b_resp_i            (hs_resp_e'(m_bresp_i)),
+    .commit_valid_i      (commit_valid),
+    .commit_i            (commit_rec)
   );
 
 endmodule

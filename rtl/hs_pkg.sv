@@ -267,6 +267,22 @@ package hs_pkg;
     hs_way_t                   way;
   } hs_maint_t;
 
+  typedef enum logic [1:0] {
+    MAINT_BY_ADDR  = 2'd0,
+    MAINT_BY_WAY   = 2'd1,
+    MAINT_FLUSH    = 2'd2,
+    MAINT_RESERVED = 2'd3
+  } hs_maint_mode_e;
+
+  // Maintenance command from the registers, sampled at START
+  typedef struct packed {
+    hs_maint_kind_e            kind;
+    hs_maint_mode_e            mode;
+    hs_line_t                  line;
+    hs_set_t                   set;
+    hs_way_t                   way;
+  } hs_maint_cmd_t;
+
   // Ingress to the tag pipeline, one entry of a bank's request queue. Replays
   // from the MSHR file use the same type.
   typedef struct packed {

@@ -40,6 +40,12 @@ module hs_regs
     input logic        [ERR_SOURCES-1:0] err_valid_i,
     input hs_err_evt_t [ERR_SOURCES-1:0] err_i,
 
+    // Maintenance engine
+    output logic          maint_start_o,
+    output hs_maint_cmd_t maint_cmd_o,
+    input  logic          maint_done_i,
+    input  logic          maint_error_i,
+
     output logic irq_o
 );
 
@@ -66,6 +72,11 @@ module hs_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_INFO = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CTRL = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_LO = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_ADDR_HI = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_SETWAY = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_STATUS = 12'h068;
 
   // Address regions: partition masks, counters and policy blocks
   localparam logic [5:0] PART_REGION = 6'h02;  // 0x080 to 0x0BF
@@ -125,8 +136,20 @@ module hs_regs
   localparam int unsigned COUNTER_W = 64;
   localparam int unsigned CNT_INDEX_W = 5;
 
-  // Error log
-  localparam int unsigned IRQ_W = 6;
+  // Maintenance fields
+  localparam int unsigned MAINT_START = 31;
+  localparam int unsigned MAINT_SET_FIELD_W = 11;
+  localparam int unsigned MAINT_WAY_LSB = 16;
+  localparam int unsigned MAINT_WAY_FIELD_W = 4;
+  localparam int unsigned MAINT_ADDR_HI_W = ADDR_W - 32;
+  localparam int unsigned STATUS_DONE = 1;
+  localparam int unsigned STATUS_ERROR = 2;
+
+  // Error log and interrupt. Bits 0 to 5 follow the error kinds, bit 8 is the
+  // maintenance completion and the bits between are reserved.
+  localparam int unsigned IRQ_W = 9;
+  localparam int unsigned IRQ_MAINT_DONE = 8;
+  localparam logic [IRQ_W-1:0] IRQ_MASK = 9'h13F;
   localparam int unsigned ERR_SRC_W = 2;
   localparam int unsigned ERR_COUNT_W = 32;
 
@@ -334,7 +357,8 @@ module hs_regs
       ADDR_LEADERS_MIN, ADDR_LEADERS_0, ADDR_LEADERS_1, ADDR_LEADERS_2,
       ADDR_LEADERS_3, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_STEAL_THRESHOLD, ADDR_CNT_CLEAR,
       ADDR_ERR_COUNT, ADDR_ERR_STATUS, ADDR_ERR_INFO, ADDR_ERR_ADDR_LO,
-      ADDR_ERR_ADDR_HI:
+      ADDR_ERR_ADDR_HI, ADDR_MAINT_CTRL, ADDR_MAINT_ADDR_LO, ADDR_MAINT_ADDR_HI,
+      ADDR_MAINT_SETWAY, ADDR_MAINT_STATUS:
       mapped = 1'b1;
       default: mapped = aligned && (in_part || in_cnt || in_policy);
     endcase
@@ -387,6 +411,17 @@ module hs_regs
 
   logic           [   APB_DATA_W-1:0]                   rdata_q;
   logic                                                 slverr_q;
+
+  hs_maint_kind_e                                       maint_kind_q;
+  hs_maint_mode_e                                       maint_mode_q;
+  logic           [             31:0]                   maint_addr_lo_q;
+  logic           [  MAINT_ADDR_HI_W-1:0]               maint_addr_hi_q;
+  logic           [MAINT_SET_FIELD_W-1:0]               maint_set_q;
+  logic           [MAINT_WAY_FIELD_W-1:0]               maint_way_q;
+  logic                                                 maint_busy_q;
+  logic                                                 maint_done_q;
+  logic                                                 maint_error_q;
+  logic                                                 maint_start_q;
 
   // Read mux
   logic           [             31:0]                   read_value;
@@ -445,6 +480,11 @@ module hs_regs
         ADDR_ERR_INFO:        read_value = err_info;
         ADDR_ERR_ADDR_LO:     read_value = err_addr[31:0];
         ADDR_ERR_ADDR_HI:     read_value = 32'(err_addr[ADDR_W-1:32]);
+        ADDR_MAINT_CTRL:      read_value = {28'b0, maint_mode_q, maint_kind_q};
+        ADDR_MAINT_ADDR_LO:   read_value = maint_addr_lo_q;
+        ADDR_MAINT_ADDR_HI:   read_value = 32'(maint_addr_hi_q);
+        ADDR_MAINT_SETWAY:    read_value = {12'b0, maint_way_q, 5'b0, maint_set_q};
+        ADDR_MAINT_STATUS:    read_value = {29'b0, maint_error_q, maint_done_q, maint_busy_q};
         default:              read_value = '0;
       endcase
     end
@@ -613,6 +653,75 @@ module hs_regs
     end
   end
 
+  // Maintenance. A START while busy is refused in the setup phase, and the
+  // access phase then leaves the whole write out.
+  logic maint_refuse;
+  logic maint_ctrl_write;
+  logic maint_start;
+  logic maint_malformed;
+  logic maint_complete;
+  logic [1:0] maint_clear;
+
+  assign maint_refuse = setup && pwrite_i && (paddr_i == ADDR_MAINT_CTRL) && pwdata_i[MAINT_START]
+      && pstrb_i[MAINT_START/8] && maint_busy_q;
+  assign maint_ctrl_write = write && (paddr_i == ADDR_MAINT_CTRL) && !slverr_q;
+  assign maint_start = maint_ctrl_write && merged[MAINT_START];
+  assign maint_malformed = (hs_maint_mode_e'(merged[3:2]) == MAINT_RESERVED) ||
+      ((hs_maint_mode_e'(merged[3:2]) != MAINT_FLUSH) && (hs_maint_kind_e'(merged[1:0]) == MAINT_NONE));
+  assign maint_complete = (maint_start && maint_malformed) || (maint_busy_q && maint_done_i);
+  assign maint_clear = (paddr_i == ADDR_MAINT_STATUS) ? clear_bits[STATUS_ERROR:STATUS_DONE] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_kind_q    <= MAINT_NONE;
+      maint_mode_q    <= MAINT_BY_ADDR;
+      maint_addr_lo_q <= '0;
+      maint_addr_hi_q <= '0;
+      maint_set_q     <= '0;
+      maint_way_q     <= '0;
+      maint_busy_q    <= 1'b0;
+      maint_done_q    <= 1'b0;
+      maint_error_q   <= 1'b0;
+      maint_start_q   <= 1'b0;
+    end else begin
+      if (maint_ctrl_write) begin
+        maint_kind_q <= hs_maint_kind_e'(merged[1:0]);
+        maint_mode_q <= hs_maint_mode_e'(merged[3:2]);
+      end
+      if (write && paddr_i == ADDR_MAINT_ADDR_LO) begin
+        maint_addr_lo_q <= merged;
+      end
+      if (write && paddr_i == ADDR_MAINT_ADDR_HI) begin
+        maint_addr_hi_q <= merged[MAINT_ADDR_HI_W-1:0];
+      end
+      if (write && paddr_i == ADDR_MAINT_SETWAY) begin
+        maint_set_q <= merged[MAINT_SET_FIELD_W-1:0];
+        maint_way_q <= merged[MAINT_WAY_LSB+:MAINT_WAY_FIELD_W];
+      end
+      maint_start_q <= maint_start && !maint_malformed;
+      if (maint_start && !maint_malformed) begin
+        maint_busy_q <= 1'b1;
+      end else if (maint_done_i) begin
+        maint_busy_q <= 1'b0;
+      end
+      maint_done_q <= (maint_done_q && !maint_clear[0]) || maint_complete;
+      maint_error_q <= (maint_error_q && !maint_clear[1]) ||
+          (maint_start && maint_malformed) || (maint_busy_q && maint_done_i && maint_error_i);
+    end
+  end
+
+  // The engine reads the command in the cycle after the START write
+  always_comb begin
+    maint_cmd_o      = '0;
+    maint_cmd_o.kind = maint_kind_q;
+    maint_cmd_o.mode = maint_mode_q;
+    maint_cmd_o.line = hs_line_t'({maint_addr_hi_q, maint_addr_lo_q} >> OFFSET_W);
+    maint_cmd_o.set  = maint_set_q[SET_W-1:0];
+    maint_cmd_o.way  = maint_way_q[WAY_W-1:0];
+  end
+
+  assign maint_start_o = maint_start_q;
+
   // Error log
   logic                   err_any;
   logic [            2:0] err_events;
@@ -647,7 +756,7 @@ module hs_regs
   assign err_count_next = cnt_clear ? ERR_COUNT_W'(err_events) :
       err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
   assign irq_clear = (paddr_i == ADDR_IRQ_STATUS) ? clear_bits : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set | (IRQ_W'(maint_complete) << IRQ_MAINT_DONE);
   assign err_clear = (paddr_i == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
   assign err_overflow = err_any && (err_valid_q || err_events > 3'd1);
 
@@ -663,7 +772,7 @@ module hs_regs
     end else begin
       irq_status_q <= irq_status_d;
       if (write && paddr_i == ADDR_IRQ_ENABLE) begin
-        irq_enable_q <= merged[IRQ_W-1:0];
+        irq_enable_q <= merged[IRQ_W-1:0] & IRQ_MASK;
       end
       err_count_q <= err_count_next;
       if (err_any) begin
@@ -684,7 +793,7 @@ module hs_regs
       slverr_q <= 1'b0;
     end else if (setup) begin
       rdata_q  <= (!pwrite_i && mapped) ? read_value : '0;
-      slverr_q <= !mapped;
+      slverr_q <= !mapped || maint_refuse;
     end else begin
       rdata_q  <= '0;
       slverr_q <= 1'b0;
@@ -718,6 +827,9 @@ module hs_regs
   `HS_ASSERT(drain_holds_until_copy, drain_q && !copy |=> drain_q)
   `HS_ASSERT(reseed_needs_drain, reseed_req_q |-> drain_q)
   `HS_ASSERT(reseed_after_copy, reseed_o |-> $past(copy))
+  `HS_ASSERT(maint_done_when_busy, maint_done_i |-> maint_busy_q)
+  `HS_ASSERT(maint_start_when_idle, maint_start && !maint_malformed |-> !maint_busy_q)
+  `HS_ASSERT(maint_busy_until_done, maint_busy_q && !maint_done_i |=> maint_busy_q)
 
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
     `HS_ASSERT(err_kind_valid,

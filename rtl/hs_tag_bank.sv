@@ -34,6 +34,12 @@ module hs_tag_bank
     input  hs_wbb_idx_t replay_pin_i,
     output logic        replay_issue_o,
 
+    // Maintenance operation from the engine, with its line or way hold
+    input  logic    maint_valid_i,
+    input  hs_req_t maint_i,
+    input  logic    maint_hold_i,
+    output logic    maint_issue_o,
+
     // Issue candidates and grant from the cross-bank arbiter
     output logic    any_valid_o,
     output logic    any_pred_o,
@@ -176,6 +182,8 @@ module hs_tag_bank
   end
 
   // Request queue
+  logic        side_issue;
+  hs_line_t    side_line;
   logic        q_any_valid;
   hs_req_t     q_any_req;
   logic        q_any_pin_valid;
@@ -213,8 +221,8 @@ module hs_tag_bank
       .wbb_alloc_line_i  (wbb_alloc_o.line),
       .busy_valid_i      (busy_valid),
       .busy_set_i        (busy_set),
-      .replay_issue_i    (replay_issue_o),
-      .replay_line_i     (replay_i.line),
+      .replay_issue_i    (side_issue),
+      .replay_line_i     (side_line),
       .mshr_credit_i     (mshr_rsv_valid_i),
       .wbb_credit_i      (wbb_rsv_valid_i),
       .data_credit_i     (credit_ok),
@@ -255,14 +263,30 @@ module hs_tag_bank
   assign replay_any = replay_ok && (!replay_pred || pred_ready_i);
   assign replay_np = replay_ok && !replay_pred;
 
-  assign any_valid_o = gate && (replay_any || q_any_valid);
-  assign any_pred_o = replay_any ? replay_pred : is_predicted(q_any_req.op);
+  // Maintenance is never predicted. It takes turns with the queue, behind
+  // the replays.
+  logic maint_ok;
+  logic maint_cleans_req;
+  logic maint_turn_q;
+  logic maint_any;
+  logic maint_np;
+
+  assign maint_cleans_req = maint_cleans(maint_i.maint.kind);
+  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK))
+                 && !set_held(line_set(maint_i.line), busy_valid, busy_set)
+                 && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok[line_dq(maint_i.line)]));
+  assign maint_any = maint_ok && !replay_any && (maint_turn_q || !q_any_valid);
+  assign maint_np = maint_ok && !replay_np && (maint_turn_q || !q_np_valid);
+
+  assign any_valid_o = gate && (replay_any || maint_ok || q_any_valid);
+  assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(q_any_req.op));
   assign any_replay_o = replay_any;
-  assign np_valid_o = gate && (replay_np || q_np_valid);
+  assign np_valid_o = gate && (replay_np || maint_ok || q_np_valid);
 
   // Issue
   logic        issue;
   logic        from_replay;
+  logic        from_maint;
   hs_req_t     issue_req;
   logic        issue_pinned;
   hs_wbb_idx_t issue_pin;
@@ -270,12 +294,17 @@ module hs_tag_bank
 
   assign issue       = grant_any_i || grant_np_i;
   assign from_replay = grant_any_i ? replay_any : replay_np;
+  assign from_maint  = grant_any_i ? maint_any : maint_np;
 
   always_comb begin
     if (from_replay) begin
       issue_req    = replay_i;
       issue_pinned = replay_pin_valid_i;
       issue_pin    = replay_pin_i;
+    end else if (from_maint) begin
+      issue_req    = maint_i;
+      issue_pinned = 1'b0;
+      issue_pin    = '0;
     end else if (grant_any_i) begin
       issue_req    = q_any_req;
       issue_pinned = q_any_pin_valid;
@@ -287,9 +316,24 @@ module hs_tag_bank
     end
   end
 
-  assign pop_any        = grant_any_i && !replay_any;
-  assign pop_np         = grant_np_i && !replay_np;
+  assign pop_any        = grant_any_i && !replay_any && !maint_any;
+  assign pop_np         = grant_np_i && !replay_np && !maint_np;
   assign replay_issue_o = issue && from_replay;
+  assign maint_issue_o  = issue && from_maint;
+
+  // Replays and maintenance enter lookup beside the queue, which holds their set
+  assign side_issue = replay_issue_o || maint_issue_o;
+  assign side_line  = from_maint ? maint_i.line : replay_i.line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_turn_q <= 1'b0;
+    end else if (maint_issue_o) begin
+      maint_turn_q <= 1'b0;
+    end else if (pop_any || pop_np) begin
+      maint_turn_q <= 1'b1;
+    end
+  end
   assign issue_o        = issue;
   assign issue_req_o    = issue_req;
 
@@ -297,10 +341,12 @@ module hs_tag_bank
     issue_op           = '0;
     issue_op.req       = issue_req;
     issue_op.predicted = is_predicted(issue_req.op);
-    issue_op.data_took = needs_data(issue_req.op);
+    issue_op.data_took = needs_data(issue_req.op) ||
+        ((issue_req.op == OP_MAINT) && maint_cleans(issue_req.maint.kind));
     issue_op.mshr_took = needs_mshr(issue_req.op, issue_req.replay, issue_req.full_line);
     issue_op.mshr_rsv  = mshr_rsv_idx_i;
-    issue_op.wbb_took  = needs_wbb(issue_req.op);
+    issue_op.wbb_took  = needs_wbb(issue_req.op) ||
+        ((issue_req.op == OP_MAINT) && maint_cleans(issue_req.maint.kind));
     issue_op.wbb_rsv   = wbb_rsv_idx_i;
     issue_op.pinned    = issue_pinned;
     issue_op.pin       = issue_pin;
@@ -450,6 +496,13 @@ module hs_tag_bank
   always_comb begin
     if (op_c_q.req.op == OP_FILL_INVAL) begin
       may_write = check.hit || (tag_ce != '0);
+    end else if (op_c_q.req.op == OP_MAINT) begin
+      if (op_c_q.req.maint.by_way) begin
+        may_write = tag_raw[op_c_q.req.maint.way].valid || tag_ue[op_c_q.req.maint.way] ||
+            (tag_ce != '0);
+      end else begin
+        may_write = check.hit || (tag_ce != '0);
+      end
     end else begin
       may_write = !check.hit || (tag_ce != '0) || ((op_c_q.req.op != OP_READ) && !clean_dirty);
     end
@@ -606,6 +659,12 @@ module hs_tag_bank
   `HS_ASSERT(
       write_replay_hits,
       (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+
+  `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
+  `HS_ASSERT(maint_way_not_pending,
+             (valid_d_q && (op_d_q.req.op == OP_MAINT) && op_d_q.req.maint.by_way)
+             |-> !commit_d.rec.pending[op_d_q.req.maint.way])
+  `HS_ASSERT(maint_no_mshr, (valid_d_q && (op_d_q.req.op == OP_MAINT)) |-> !commit_d.mshr_alloc_valid)
 
   for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
     `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)

@@ -117,6 +117,25 @@ module hs_tag_decide
   hs_way_t       way;
   hs_outcome_e   outcome;
 
+  // Maintenance acts on the matching way by address, or on the named way if
+  // it is valid with a correctable tag. A drop by set and way also clears a
+  // way whose tag cannot be corrected.
+  logic    maint;
+  hs_way_t maint_way;
+  logic    maint_found;
+  logic    maint_ue;
+  logic    maint_writeback;
+  logic    maint_drop;
+  logic    maint_clear;
+
+  assign maint           = req.op == OP_MAINT;
+  assign maint_way       = req.maint.by_way ? req.maint.way : hit_way;
+  assign maint_found     = maint && (req.maint.by_way ? valid_ways[req.maint.way] : hit);
+  assign maint_ue        = maint && req.maint.by_way && check_i.ue[req.maint.way];
+  assign maint_writeback = maint_found && entry[maint_way].dirty && maint_cleans(req.maint.kind);
+  assign maint_drop      = (maint_found || maint_ue) && maint_drops(req.maint.kind);
+  assign maint_clear     = maint_found && entry[maint_way].dirty && (req.maint.kind == MAINT_CLEAN);
+
   assign access       = is_access(req.op);
   assign write        = req.op == OP_WRITE;
   assign inval        = req.op == OP_FILL_INVAL;
@@ -128,12 +147,14 @@ module hs_tag_decide
   assign alloc        = miss && victim_valid && !(write && req.replay);
   assign fetch        = miss && (!write || (alloc && !req.full_line));
   assign around       = miss && write && !alloc;
-  assign victim       = entry[victim_way];
+  assign victim       = entry[maint ? maint_way : victim_way];
   assign dirty_victim = alloc && victim.valid && victim.dirty;
-  assign way          = hit ? hit_way : victim_way;
+  assign way          = maint ? maint_way : (hit ? hit_way : victim_way);
 
   always_comb begin
-    if (hit) begin
+    if (maint) begin
+      outcome = maint_found ? OUT_HIT : OUT_NOALLOC;
+    end else if (hit) begin
       outcome = OUT_HIT;
     end else if (miss && bypass) begin
       outcome = OUT_BYPASS;
@@ -151,7 +172,17 @@ module hs_tag_decide
   always_comb begin
     tag_modify = 1'b0;
     tag_entry  = entry[way];
-    if (alloc) begin
+    if (maint_drop) begin
+      tag_modify      = 1'b1;
+      tag_entry.valid = 1'b0;
+      tag_entry.dirty = 1'b0;
+      if (maint_ue) begin
+        tag_entry = '0;
+      end
+    end else if (maint_clear) begin
+      tag_modify      = 1'b1;
+      tag_entry.dirty = 1'b0;
+    end else if (alloc) begin
       tag_modify      = 1'b1;
       tag_entry.tag   = line_tag(req.line);
       tag_entry.valid = 1'b1;
@@ -178,7 +209,7 @@ module hs_tag_decide
     dop.beats   = req.beats;
     dop.rdb_row = req.rdb_row;
     dop.wslot   = req.wslot;
-    dop.readout = dirty_victim;
+    dop.readout = dirty_victim || maint_writeback;
     dop.act     = DACT_NONE;
     if (hit && (req.op == OP_READ)) begin
       dop.act = DACT_READ;
@@ -198,7 +229,19 @@ module hs_tag_decide
   // Commit
   hs_mshr_idx_t mshr_idx;
 
-  assign mshr_idx = req.replay ? req.mshr : op_i.mshr_rsv;
+  assign mshr_idx = maint ? '0 : (req.replay ? req.mshr : op_i.mshr_rsv);
+
+  // A dropped line keeps its position and loses its reuse and lastmiss bits
+  hs_repl_move_t maint_move;
+
+  always_comb begin
+    maint_move          = '0;
+    maint_move.way      = maint_way;
+    maint_move.from     = check_i.state[maint_way].pos;
+    maint_move.to       = check_i.state[maint_way].pos;
+    maint_move.reuse    = '0;
+    maint_move.lastmiss = 1'b0;
+  end
 
   always_comb begin
     commit_o                    = '0;
@@ -208,9 +251,9 @@ module hs_tag_decide
     commit_o.tag_way            = way;
     commit_o.tag_entry          = tag_entry;
 
-    commit_o.state_write        = access && (alloc || (hit && op_i.predicted));
+    commit_o.state_write        = (access && (alloc || (hit && op_i.predicted))) || maint_drop;
     commit_o.state              = check_i.state;
-    commit_o.move               = move;
+    commit_o.move               = maint ? maint_move : move;
 
     commit_o.dop_valid          = dop_valid;
     commit_o.dop                = dop;
@@ -225,11 +268,11 @@ module hs_tag_decide
     commit_o.mshr_alloc.primary = req;
     commit_o.mshr_unrsv         = op_i.mshr_took && !fetch;
 
-    commit_o.wbb_alloc_valid    = dirty_victim || around;
+    commit_o.wbb_alloc_valid    = dirty_victim || around || maint_writeback;
     commit_o.wbb_alloc.idx      = op_i.wbb_rsv;
     commit_o.wbb_alloc.line     = around ? req.line : {victim.tag, set};
     commit_o.wbb_alloc.around   = around;
-    commit_o.wbb_unrsv          = op_i.wbb_took && !(dirty_victim || around);
+    commit_o.wbb_unrsv          = op_i.wbb_took && !(dirty_victim || around || maint_writeback);
 
     commit_o.unpin              = op_i.pinned && !fetch;
     commit_o.data_return        = op_i.data_took && !dop_valid;
@@ -270,14 +313,14 @@ module hs_tag_decide
     commit_o.rec.offset       = req.offset;
     commit_o.rec.outcome      = outcome;
     commit_o.rec.way          = way;
-    commit_o.rec.victim_valid = alloc && victim.valid;
-    commit_o.rec.victim_dirty = dirty_victim;
+    commit_o.rec.victim_valid = (alloc && victim.valid) || maint_found;
+    commit_o.rec.victim_dirty = dirty_victim || (maint_found && victim.dirty);
     commit_o.rec.victim_line  = {victim.tag, set};
     commit_o.rec.pending      = pending;
     commit_o.rec.policy       = check_i.policy;
     commit_o.rec.predicted    = op_i.predicted;
     commit_o.rec.yout         = op_i.predicted ? yout : '0;
-    commit_o.rec.new_pos      = new_pos;
+    commit_o.rec.new_pos      = maint ? check_i.state[maint_way].pos : new_pos;
     commit_o.rec.mshr         = mshr_idx;
     commit_o.rec.wbb          = op_i.wbb_rsv;
     commit_o.rec.resp         = tag_error ? RESP_SLVERR : RESP_OKAY;

@@ -25,6 +25,12 @@ module hs_tag_pipe
     input  hs_req_t replay_i,
     output logic    replay_ready_o,
 
+    // Maintenance operations, one offer per bank
+    input  logic    [NUM_TAG_BANKS-1:0] maint_valid_i,
+    input  hs_req_t [NUM_TAG_BANKS-1:0] maint_i,
+    input  logic    [NUM_TAG_BANKS-1:0] maint_hold_i,
+    output logic    [NUM_TAG_BANKS-1:0] maint_issue_o,
+
     // MSHR state for the issue checks and pending-way masks
     input logic     [NUM_MSHRS-1:0] mshr_valid_i,
     input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
@@ -188,6 +194,10 @@ module hs_tag_pipe
         .replay_pin_valid_i(replay_pin_valid),
         .replay_pin_i      (replay_pin),
         .replay_issue_o    (replay_issue[b]),
+        .maint_valid_i     (maint_valid_i[b]),
+        .maint_i           (maint_i[b]),
+        .maint_hold_i      (maint_hold_i[b]),
+        .maint_issue_o     (maint_issue_o[b]),
         .any_valid_o       (any_valid[b]),
         .any_pred_o        (any_pred[b]),
         .any_replay_o      (any_replay[b]),
@@ -317,6 +327,8 @@ module hs_tag_pipe
   `HS_ASSERT(pred_issue_ready, pred_valid_o |-> pred_ready_i)
   `HS_ASSERT(no_issue_in_drain, cfg_drain_req_i |-> (issue == '0))
   `HS_ASSERT(replay_to_one_bank, $onehot0(replay_issue))
+  `HS_ASSERT(maint_not_with_replay, (maint_issue_o & replay_issue) == '0)
+  `HS_ASSERT(no_maint_in_drain, cfg_drain_req_i |-> (maint_issue_o == '0))
   `HS_ASSERT_KNOWN(commit_valid_known, commit_valid_o)
   `HS_ASSERT_KNOWN(req_ready_known, req_ready_o)
 

@@ -129,4 +129,13 @@ package hs_tag_pkg;
     return is_access(op);
   endfunction
 
+  // A clean may write its line back, so it reserves what a dirty victim needs
+  function automatic logic maint_cleans(hs_maint_kind_e kind);
+    return (kind == MAINT_CLEAN) || (kind == MAINT_CINV);
+  endfunction
+
+  function automatic logic maint_drops(hs_maint_kind_e kind);
+    return (kind == MAINT_INVAL) || (kind == MAINT_CINV);
+  endfunction
+
 endpackage

@@ -51,7 +51,7 @@
 #define HS_LLC_STEAL_THRESHOLD         0x038u
 #define HS_LLC_STEAL_THRESHOLD_RESET   0x00000000u /* 0: stealing off */
 
-/* Interrupt, one status bit per error kind */
+/* Interrupt, one status bit per error kind and one for maintenance */
 #define HS_LLC_IRQ_STATUS              0x030u
 #define HS_LLC_IRQ_ENABLE              0x034u
 #define HS_LLC_IRQ_DATA_CE             0x00000001u
@@ -60,7 +60,8 @@
 #define HS_LLC_IRQ_TAG_UE              0x00000008u
 #define HS_LLC_IRQ_FILL                0x00000010u
 #define HS_LLC_IRQ_WRITEBACK           0x00000020u
-#define HS_LLC_IRQ_ALL                 0x0000003Fu
+#define HS_LLC_IRQ_MAINT_DONE          0x00000100u
+#define HS_LLC_IRQ_ALL                 0x0000013Fu
 #define HS_LLC_IRQ_STATUS_RESET        0x00000000u
 #define HS_LLC_IRQ_ENABLE_RESET        0x00000000u
 
@@ -83,6 +84,39 @@
 #define HS_LLC_ERR_ADDR_LO             0x04Cu
 #define HS_LLC_ERR_ADDR_HI             0x050u
 #define HS_LLC_ERR_ADDR_HI_MASK        0x0000FFFFu
+
+/* Maintenance: clean, invalidate, by address, by set and way, full flush */
+#define HS_LLC_MAINT_CTRL              0x058u
+#define HS_LLC_MAINT_CTRL_KIND_SHIFT   0
+#define HS_LLC_MAINT_CTRL_KIND_MASK    0x00000003u
+#define HS_LLC_MAINT_CTRL_MODE_SHIFT   2
+#define HS_LLC_MAINT_CTRL_MODE_MASK    0x0000000Cu
+#define HS_LLC_MAINT_CTRL_START        0x80000000u
+#define HS_LLC_MAINT_KIND_CLEAN        1u
+#define HS_LLC_MAINT_KIND_INVAL        2u
+#define HS_LLC_MAINT_KIND_CLEAN_INVAL  3u
+#define HS_LLC_MAINT_MODE_ADDR         0u
+#define HS_LLC_MAINT_MODE_SETWAY       1u
+#define HS_LLC_MAINT_MODE_FLUSH        2u
+#define HS_LLC_MAINT_ADDR_LO           0x05Cu
+#define HS_LLC_MAINT_ADDR_HI           0x060u
+#define HS_LLC_MAINT_ADDR_HI_MASK      0x0000FFFFu
+#define HS_LLC_MAINT_SETWAY            0x064u
+#define HS_LLC_MAINT_SETWAY_SET_SHIFT  0
+#define HS_LLC_MAINT_SETWAY_SET_MASK   0x000007FFu
+#define HS_LLC_MAINT_SETWAY_WAY_SHIFT  16
+#define HS_LLC_MAINT_SETWAY_WAY_MASK   0x000F0000u
+#define HS_LLC_MAINT_STATUS            0x068u
+#define HS_LLC_MAINT_STATUS_BUSY       0x00000001u
+#define HS_LLC_MAINT_STATUS_DONE       0x00000002u
+#define HS_LLC_MAINT_STATUS_ERROR      0x00000004u
+#define HS_LLC_MAINT_RESET             0x00000000u
+#define HS_LLC_MAINT_CTRL_VALUE(kind, mode) \
+  ((((kind) << HS_LLC_MAINT_CTRL_KIND_SHIFT) & HS_LLC_MAINT_CTRL_KIND_MASK) | \
+   (((mode) << HS_LLC_MAINT_CTRL_MODE_SHIFT) & HS_LLC_MAINT_CTRL_MODE_MASK))
+#define HS_LLC_MAINT_SETWAY_VALUE(set, way) \
+  ((((set) << HS_LLC_MAINT_SETWAY_SET_SHIFT) & HS_LLC_MAINT_SETWAY_SET_MASK) | \
+   (((way) << HS_LLC_MAINT_SETWAY_WAY_SHIFT) & HS_LLC_MAINT_SETWAY_WAY_MASK))
 
 /* Error kinds (ERR_INFO.KIND) and sources (ERR_INFO.SOURCE) */
 #define HS_LLC_ERR_KIND_DATA_CE        1u

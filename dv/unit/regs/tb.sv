@@ -33,6 +33,11 @@ module tb;
   logic        [  ERR_SOURCES-1:0] err_valid;
   hs_err_evt_t [  ERR_SOURCES-1:0] err;
   logic                            irq;
+  logic                            maint_start;
+  hs_maint_cmd_t                   maint_cmd;
+  logic                            maint_done;
+  logic                            maint_error;
+  int unsigned                     maint_starts;
 
   int                              failures;
 
@@ -59,6 +64,10 @@ module tb;
       .commit_i        (commit),
       .err_valid_i     (err_valid),
       .err_i           (err),
+      .maint_start_o   (maint_start),
+      .maint_cmd_o     (maint_cmd),
+      .maint_done_i    (maint_done),
+      .maint_error_i   (maint_error),
       .irq_o           (irq)
   );
 
@@ -72,6 +81,7 @@ module tb;
 
   // Re-seed and score-clear requests, each one cycle long
   always @(posedge clk) begin
+    if (rst_n && maint_start === 1'b1) maint_starts++;
     if (rst_n && reseed === 1'b1) reseed_pulses++;
     if (rst_n && score_clear === 1'b1) clear_pulses++;
   end
@@ -233,6 +243,11 @@ module tb;
     expect_reg(APB_ADDR_W'(H_ERR_INFO), 0);
     expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), 0);
     expect_reg(APB_ADDR_W'(H_ERR_ADDR_HI), 0);
+    expect_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_RESET);
+    expect_reg(APB_ADDR_W'(H_MAINT_ADDR_LO), H_MAINT_RESET);
+    expect_reg(APB_ADDR_W'(H_MAINT_ADDR_HI), H_MAINT_RESET);
+    expect_reg(APB_ADDR_W'(H_MAINT_SETWAY), H_MAINT_RESET);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_RESET);
     for (int n = 0; n < H_PART_COUNT; n++) begin
       expect_reg(APB_ADDR_W'(H_PART_MASK_0 + n * H_PART_MASK_STRIDE),
                  H_PART_MASK_RESET & ((32'd1 << NUM_WAYS) - 1));
@@ -392,7 +407,7 @@ module tb;
 
     // Unmapped and misaligned addresses
     expect_slverr(1'b0, 12'h00C);
-    expect_slverr(1'b0, 12'h058);
+    expect_slverr(1'b0, 12'h06C);
     expect_slverr(1'b0, 12'h054);
     expect_slverr(1'b0, 12'h0C0);
     expect_slverr(1'b0, APB_ADDR_W'(H_CNT_LO_0 + H_CNT_COUNT * H_CNT_STRIDE));
@@ -674,6 +689,99 @@ module tb;
     write_reg(APB_ADDR_W'(H_IRQ_ENABLE), 0);
   endtask
 
+  // Maintenance registers against an engine stand-in that the test drives
+  task automatic finish_maint(logic error);
+    @(negedge clk);
+    maint_done  = 1'b1;
+    maint_error = error;
+    @(negedge clk);
+    maint_done  = 1'b0;
+    maint_error = 1'b0;
+  endtask
+
+  task automatic check_maint();
+    logic [31:0] data;
+    logic        slverr;
+    logic [47:0] addr;
+
+    addr = 48'hA5C3_1234_5678;
+    write_reg(APB_ADDR_W'(H_MAINT_ADDR_LO), addr[31:0]);
+    write_reg(APB_ADDR_W'(H_MAINT_ADDR_HI), 32'hFFFF_0000 | 32'(addr[47:32]));
+    write_reg(APB_ADDR_W'(H_MAINT_SETWAY), H_MAINT_SETWAY_VALUE | 32'hFFF0_F800);
+    expect_reg(APB_ADDR_W'(H_MAINT_ADDR_LO), addr[31:0]);
+    expect_reg(APB_ADDR_W'(H_MAINT_ADDR_HI), 32'(addr[47:32]));
+    expect_reg(APB_ADDR_W'(H_MAINT_SETWAY), H_MAINT_SETWAY_VALUE);
+
+    // Clean by address: one start pulse with the sampled command
+    maint_starts = 0;
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_CLEAN_ADDR | H_MAINT_CTRL_START);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_BUSY);
+    expect_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_CLEAN_ADDR);
+    check("maintenance start pulses", maint_starts, 1);
+    check("command kind", 32'(maint_cmd.kind), 32'(MAINT_CLEAN));
+    check("command mode", 32'(maint_cmd.mode), 32'(MAINT_BY_ADDR));
+    check("command line", 32'(maint_cmd.line), 32'(addr[47:6]));
+    check("command set", 32'(maint_cmd.set), 32'(11'h5A5 & (NUM_SETS - 1)));
+    check("command way", 32'(maint_cmd.way), 32'(4'hB & (NUM_WAYS - 1)));
+
+    // A START while busy is refused whole, and a write without START is not
+    apb_access(1'b1, APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_FLUSH | H_MAINT_CTRL_START, 4'hF,
+               data, slverr);
+    check("START while busy, PSLVERR", 32'(slverr), 1);
+    expect_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_CLEAN_ADDR);
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_INVAL_SETWAY);
+    expect_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_INVAL_SETWAY);
+    check("no start while busy", maint_starts, 1);
+
+    write_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_MAINT_DONE);
+    check("no interrupt while busy", 32'(irq), 0);
+    finish_maint(1'b0);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE);
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_MAINT_DONE);
+    check("interrupt at completion", 32'(irq), 1);
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_MAINT_DONE);
+    write_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE, 4'h0);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE);
+    write_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_BUSY);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), 0);
+
+    // A flush ending with a writeback error
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_FLUSH | H_MAINT_CTRL_START);
+    @(negedge clk);
+    check("flush start", maint_starts, 2);
+    check("flush mode", 32'(maint_cmd.mode), 32'(MAINT_FLUSH));
+    finish_maint(1'b1);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_ERROR);
+    write_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_ERROR);
+
+    // START with its byte strobe low starts nothing
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_CLEAN_ADDR | H_MAINT_CTRL_START, 4'h7);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), 0);
+
+    // Malformed requests complete at once with an error and no start
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_RESERVED | H_MAINT_CTRL_START);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_ERROR);
+    write_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_ERROR);
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_START);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_ERROR);
+    check("no start for malformed requests", maint_starts, 2);
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_MAINT_DONE);
+    write_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_DONE | H_MAINT_ERROR);
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
+
+    // Reserved interrupt bits stay zero
+    write_reg(APB_ADDR_W'(H_IRQ_ENABLE), 32'hFFFF_FFFF);
+    expect_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_ALL);
+    write_reg(APB_ADDR_W'(H_IRQ_ENABLE), 0);
+
+    // Reset abandons a running operation
+    write_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_CTRL_INVAL_SETWAY | H_MAINT_CTRL_START);
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_BUSY);
+    do_reset();
+    expect_reg(APB_ADDR_W'(H_MAINT_STATUS), H_MAINT_RESET);
+    expect_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_RESET);
+  endtask
+
   // Reset in the middle of a drain, and an access in the first cycle after it
   task automatic check_reset_mid_drain();
     logic [31:0] data;
@@ -732,6 +840,9 @@ module tb;
     err           = '0;
     reseed_pulses = 0;
     clear_pulses  = 0;
+    maint_done    = 1'b0;
+    maint_error   = 1'b0;
+    maint_starts  = 0;
 
     #(CLK_PERIOD * 3);
     @(negedge clk);
@@ -744,6 +855,7 @@ module tb;
     check_leaders();
     check_counters();
     check_errors();
+    check_maint();
     check_reset_mid_drain();
 
     if (failures == 0) begin
