@@ -45,8 +45,9 @@ function automatic void maint_monitor(hs_commit_t rec, hs_maint_view_t view);
 
   // The walk goes way by way, and each bank takes its sets in increasing order
   walk_number[key] = stat_commits + 1;
-  if (int'(rec.way) * NUM_SETS + int'(rec.set) <= walk_last[rec.set[0]]) maint_flush_order_errors++;
-  walk_last[rec.set[0]] = int'(rec.way) * NUM_SETS + int'(rec.set);
+  if (int'(rec.way) * int'(NUM_SETS) + int'(rec.set) <= walk_last[rec.set[0]])
+    maint_flush_order_errors++;
+  walk_last[rec.set[0]] = int'(rec.way) * int'(NUM_SETS) + int'(rec.set);
   maint_flush_commits++;
 
   // Its last commit covers every writeback allocated so far
@@ -887,6 +888,13 @@ task automatic test_maint_regs();
   int last;
   hs_addr_t later = make_addr(40, 33);
 
+  // The offsets of the interface, as the software header gives them
+  check(
+      REG_MAINT_CTRL == 12'(H_MAINT_CTRL) && REG_MAINT_ADDR_LO == 12'(H_MAINT_ADDR_LO) &&
+            REG_MAINT_ADDR_HI == 12'(H_MAINT_ADDR_HI) && REG_MAINT_SETWAY == 12'(H_MAINT_SETWAY) &&
+            REG_MAINT_STATUS == 12'(H_MAINT_STATUS) && (32'h1 << IRQ_MAINT_DONE) == H_IRQ_MAINT_DONE,
+      "maintenance offsets agree with the software header");
+
   // Reset values and read-back
   foreach (maint_regs[i]) begin
     reg_read(maint_regs[i], value);
@@ -1050,8 +1058,8 @@ task automatic test_fig_flush();
   maint_wait(1, status, "flush of a full dirty slice");
   taken = maint_done_cycle - start;
   $display(
-      "figure: full flush of %0d dirty lines took %0d cycles; the manager port's write bandwidth bound for them is %0d cycles (%0.2f of the bound)",
-      dirty, taken, bound, real'(bound) / real'(taken));
+      "figure: full flush of %0d dirty lines took %0d cycles; at the manager port's write bandwidth those lines need %0d cycles (flush time %0.2f times that bound)",
+      dirty, taken, bound, real'(taken) / real'(bound));
   flush_check_guarantees("flush of a full dirty slice", 1);
   maint_clear("flush of a full dirty slice");
   check_memory_image("flush of a full dirty slice");
