@@ -15,8 +15,10 @@ longint alloc_number[NUM_SETS*NUM_WAYS];
 longint walk_number[NUM_SETS*NUM_WAYS];
 int walk_last[NUM_TAG_BANKS];
 
-// Memory image when the flush started
+// Memory image when the flush started, and lines held by ways with an
+// uncorrectable tag then, which the flush does not write back
 line_data_t flush_snapshot[hs_line_t];
+bit flush_skip[hs_line_t];
 
 bit [11:0] maint_regs[5] = '{
     REG_MAINT_CTRL,
@@ -95,6 +97,10 @@ task automatic maint_start(int unsigned kind, int unsigned mode, hs_addr_t addr 
     for (int k = 0; k < NUM_SETS * NUM_WAYS; k++) walk_number[k] = 0;
     flush_snapshot.delete();
     foreach (sb.image[line]) flush_snapshot[line] = sb.image[line];
+    flush_skip.delete();
+    for (int s = 0; s < NUM_SETS; s++)
+    for (int w = 0; w < NUM_WAYS; w++)
+    if (model.tag_ue[s][w] && model.valid[s][w]) flush_skip[model.line_of[s][w]] = 1;
     sb.touched.delete();
     foreach (sb.wb_pushed[line]) maint_cover[line] = sb.wb_pushed[line];
   end
@@ -120,6 +126,8 @@ task automatic maint_wait(bit use_irq, output bit [31:0] status, input string wh
     do begin
       u_apb.read(REG_MAINT_STATUS, status);
       waited += 4;
+      check(status[MAINT_STATUS_BUSY] != status[MAINT_STATUS_DONE], $sformatf(
+            "%s: MAINT_STATUS %h while waiting, BUSY falls as DONE rises", what, status));
     end while (!status[MAINT_STATUS_DONE] && waited < limit);
     maint_done_cycle = cycle;
     maint_check_cover(what);
@@ -198,7 +206,7 @@ task automatic flush_check_guarantees(string what, bit idle);
     line_data_t now = mem.read(line);
     line_strb_t skip = sb.touched.exists(line) ? sb.touched[line] : '0;
     bit bad = 0;
-    if (sb.unknown.exists(line)) continue;
+    if (sb.unknown.exists(line) || flush_skip.exists(line)) continue;
     for (int j = 0; j < LINE_BYTES; j++)
     if (!skip[j] && now[j*8+:8] != flush_snapshot[line][j*8+:8]) begin
       if (!bad && bad_lines < 5)
@@ -789,8 +797,12 @@ task automatic test_maint_flush_error();
                   bystander), count, 1);
   maint_clear("clean beside a failing eviction");
 
-  // A flush with failing writebacks among many good ones
+  // A flush with failing writebacks among many good ones, and a dirty line
+  // whose tag is uncorrectable, which the flush clears and does not write
   make_dirty(30, 40, 84);
+  flip_tag(60, 0, TAG_BIT_TAG);
+  flip_tag(60, 0, TAG_BIT_TAG + 1);
+  model.inject_tag_ue(60, 0);
   err_count(count);
   u_mem.fail_next_write[line_at(make_addr(84, 35))] = RESP_SLVERR;
   u_mem.fail_next_write[line_at(make_addr(84, 50))] = RESP_DECERR;
@@ -800,12 +812,19 @@ task automatic test_maint_flush_error();
   begin
     int unsigned now;
     err_count(now);
-    check(now == count + 2, $sformatf("flush: %0d writeback errors logged", now - count));
+    check(now == count + 3, $sformatf(
+          "flush: %0d errors logged, expected two writebacks and one tag", now - count));
   end
   flush_check_guarantees("flush with failing writebacks", 1);
+  check(!model.set_has_tag_ue(60), "the flush cleared the uncorrectable way");
   maint_clear("flush with failing writebacks");
   u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
   u_apb.write(REG_IRQ_STATUS, 32'h3f);
+  err_count(count);
+  void'(read_line(make_addr(84, 60), 12'h325, make_user(16'hf302)));
+  void'(read_line(make_addr(85, 60), 12'h326, make_user(16'hf302)));
+  wait_idle();
+  check_no_error("reads of the set whose uncorrectable way the flush cleared", count);
   check_counters();
 endtask
 
