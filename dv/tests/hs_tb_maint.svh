@@ -1084,3 +1084,64 @@ task automatic test_fig_flush();
   check_memory_image("flush of a full dirty slice");
   check_counters();
 endtask
+
+// Operations by address and by set and way, of every kind, started back to
+// back under random traffic on a few sets, so that they meet accesses to
+// their lines, fills, evictions and write-arounds
+task automatic test_maint_random(int unsigned count = 200);
+  int unsigned sets[6];
+  bit stop = 0;
+  int unsigned kinds[4];
+  maint_irq_only();
+  u_mem.reorder = 1;
+  u_mem.jitter  = 30;
+  set_backpressure(10);
+  reg_write(reg_part(1), 32'h0000_0003);
+  reg_write(reg_part(2), 32'h0000_0000);
+  for (int i = 0; i < 6; i++) sets[i] = (i * 53 + 9) % NUM_SETS;
+  fork
+    while (!stop) begin
+      hs_addr_t addr = make_addr($urandom_range(20), sets[$urandom_range(5)]);
+      void'(random_burst(
+          $urandom_range(
+              99
+          ) < 50,
+          addr,
+          sid_t'($urandom_range(
+              15
+          )),
+          make_user(
+              16'hf600 + $urandom_range(3) * 16'h0111, $urandom_range(2)
+          ),
+          0
+      ));
+      wait_transfers(24);
+    end
+    begin
+      for (int i = 0; i < count; i++) begin
+        bit error;
+        bit [31:0] status;
+        int unsigned kind = 1 + $urandom_range(2);
+        int unsigned mode = $urandom_range(1);
+        int unsigned set = sets[$urandom_range(5)];
+        string what = $sformatf("operation %0d (kind %0d, mode %0d)", i, kind, mode);
+        cycles($urandom_range(30));
+        maint_start(kind, mode, make_addr($urandom_range(20), set, $urandom_range(63)), set,
+                    $urandom_range(NUM_WAYS - 1), error);
+        check(!error, $sformatf("%s: START answered OKAY", what));
+        maint_wait($urandom_range(1), status, what);
+        check(!status[MAINT_STATUS_ERROR], $sformatf("%s: ERROR is clear", what));
+        maint_clear(what);
+        kinds[kind]++;
+      end
+      stop = 1;
+    end
+  join
+  wait_idle();
+  $display("maint_random: %0d cleans, %0d invalidates, %0d cleans and invalidates, %0d writebacks",
+           kinds[1], kinds[2], kinds[3], model.maint_writebacks);
+  check(model.maint_commits == count, $sformatf(
+        "%0d maintenance commits for %0d operations", model.maint_commits, count));
+  check_counters();
+  model.check_permutations();
+endtask

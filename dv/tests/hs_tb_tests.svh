@@ -791,6 +791,7 @@ initial begin
     "maint_flush_error":  test_maint_flush_error();
     "maint_reset":        test_maint_reset();
     "maint_regs":         test_maint_regs();
+    "maint_random":       test_maint_random();
     "fig_flush":          test_fig_flush();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
