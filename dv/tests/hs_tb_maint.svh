@@ -1038,8 +1038,47 @@ task automatic test_maint_regs();
   check(maint_commits_since(start, last) == 1 && last >= 0 && commit_log[last].line == line_at(later
         ), "the operation after the flush uses the address written while busy");
 
-  // A completion with W1C of DONE pending
   maint_clear("invalidate after the flush");
+
+  // KIND and MODE come from the register when the START byte is written
+  // alone, and a high address names its line by both address registers
+  begin
+    hs_addr_t high = make_addr(longint'(1) << (40 - SET_W - OFFSET_W), 35, 8);
+    void'(write_line(high, 12'h331, make_user(16'hf400)));
+    wait_idle();
+    u_apb.write(REG_MAINT_CTRL, maint_ctrl(MAINT_CLEAN, MAINT_MODE_ADDR, 0));
+    u_apb.write(REG_MAINT_ADDR_LO, high[31:0]);
+    u_apb.write(REG_MAINT_ADDR_HI, 32'(high[ADDR_W-1:32]));
+    start = commit_log.size();
+    u_apb.transfer(1'b1, REG_MAINT_CTRL, maint_ctrl(MAINT_INVAL, MAINT_MODE_SETWAY), unused, error,
+                   4'b1000);
+    maint_wait(1, status, "START written alone");
+    check(maint_commits_since(start, last
+          ) == 1 && last >= 0 && commit_log[last].maint.kind == MAINT_CLEAN &&
+              !commit_log[last].maint.by_way && commit_log[last].line == line_at(
+          high), "START written alone cleans the high address");
+    check(maint_cover.exists(line_at(high)), "the clean of the high address covers its line");
+    maint_clear("START written alone");
+  end
+
+  // Set bits above the build's set width are ignored
+  begin
+    int unsigned set = 37;
+    int unsigned wide = (11'h7ff & ~((1 << SET_W) - 1)) | set;
+    int way;
+    void'(write_line(make_addr(9, set), 12'h332, make_user(16'hf400)));
+    wait_idle();
+    way   = model.find_way(line_at(make_addr(9, set)));
+    start = commit_log.size();
+    maint_start(MAINT_CINV, MAINT_MODE_SETWAY, '0, wide, way, error);
+    maint_wait(0, status, "set with high bits");
+    check(maint_commits_since(start, last
+          ) == 1 && last >= 0 && commit_log[last].set == SET_W'(set) &&
+              commit_log[last].outcome == OUT_HIT,
+          "a set number with high bits names its set");
+    maint_clear("set with high bits");
+  end
+  wait_idle();
   check_counters();
 endtask
 
