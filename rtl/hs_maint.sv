@@ -148,7 +148,8 @@ module hs_maint
   end
 
   // Walk and state
-  logic walk_last;
+  logic                     walk_last;
+  logic [NUM_TAG_BANKS-1:0] walk_end;
   logic tracking;
   logic done;
 
@@ -170,8 +171,13 @@ module hs_maint
         row_q   <= '0;
         way_q   <= '0;
         for (int b = 0; b < NUM_TAG_BANKS; b++) begin
-          walk_q[b] <= (cmd_i.mode == MAINT_FLUSH) || (cmd_i.mode == MAINT_BY_ADDR ?
-              cmd_i.line[0] == 1'(b) : cmd_i.set[0] == 1'(b));
+          if (cmd_i.mode == MAINT_FLUSH) begin
+            walk_q[b] <= 1'b1;
+          end else if (cmd_i.mode == MAINT_BY_ADDR) begin
+            walk_q[b] <= cmd_i.line[0] == 1'(b);
+          end else begin
+            walk_q[b] <= cmd_i.set[0] == 1'(b);
+          end
         end
       end else begin
         for (int b = 0; b < NUM_TAG_BANKS; b++) begin
@@ -180,7 +186,7 @@ module hs_maint
             if (row_q[b] == '1) begin
               way_q[b] <= way_q[b] + 1'b1;
             end
-            if (!flush || ((row_q[b] == '1) && (way_q[b] == '1))) begin
+            if (walk_end[b]) begin
               walk_q[b] <= 1'b0;
             end
           end
@@ -194,7 +200,13 @@ module hs_maint
     end
   end
 
-  assign walk_last = (walk_q & ~req_issue_i) == '0;
+  always_comb begin
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      walk_end[b] = req_issue_i[b] && (!flush || ((row_q[b] == '1) && (way_q[b] == '1)));
+    end
+  end
+
+  assign walk_last = (walk_q & ~walk_end) == '0;
 
   // Tracked writebacks. A flush tracks what is in flight at its start and
   // every allocation up to its last commit. A single clean tracks its own
@@ -277,7 +289,7 @@ module hs_maint
 
   assign pending_writebacks = ((wbb_track_q & wbb_valid_i) != '0) ||
       ((owt_track_q & owt_valid_i) != '0);
-  assign done = (state_q == ST_DRAIN) && (outstanding_q == '0) && !compare_q &&
+  assign done = (state_q == ST_DRAIN) && (walk_q == '0) && (outstanding_q == '0) && !compare_q &&
       !pending_writebacks;
 
   assign done_o  = done;
@@ -289,6 +301,7 @@ module hs_maint
   `HS_ASSERT(issue_not_held, (req_issue_i & req_hold_o) == '0)
   `HS_ASSERT(commit_outstanding, 32'(committed) <= 32'(outstanding_q))
   `HS_ASSERT(no_commit_idle, (state_q == ST_IDLE) |-> (committed == '0))
+  `HS_ASSERT(drain_after_walk, (state_q == ST_DRAIN) |-> (walk_q == '0))
   `HS_ASSERT(single_one_bank, (state_q == ST_ISSUE) && !flush |-> $onehot0(walk_q))
   `HS_ASSERT(error_needs_tracking, b_error |-> (state_q != ST_IDLE))
   `HS_ASSERT_KNOWN(done_known, done_o)
