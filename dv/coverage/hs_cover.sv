@@ -510,6 +510,20 @@ module hs_cover
     end
   end
 
+  // Flush walk steps with a manager write waiting for B. A clean and
+  // invalidate by set and way looks the same in the record, and counts too.
+  logic flush_pending;
+
+  always_comb begin
+    flush_pending = 1'b0;
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (commit_valid_i[b] && commit_i[b].op == OP_MAINT && commit_i[b].maint.by_way &&
+          commit_i[b].maint.kind == MAINT_CINV && m_outstanding_q != 0) begin
+        flush_pending = 1'b1;
+      end
+    end
+  end
+
   // Required cases
   `HS_COVER(cov_leader_commit, leader_commit)
   `HS_COVER(cov_sampled_leader, sampled_leader)
@@ -534,6 +548,7 @@ module hs_cover
   `HS_COVER(cov_all_lookup_dependent, all_lookup_dependent)
   `HS_COVER(cov_writes_beyond_wbb, m_outstanding_q > NUM_WBB)
   `HS_COVER(cov_tag_ue_slverr, tag_ue_slverr)
+  `HS_COVER(cov_flush_pending, flush_pending)
 
   // Resets. The reset cover is sampled with the reset itself, so it is not
   // disabled by it.
