@@ -207,7 +207,8 @@ Second review
      - A clean or flush completes only when every writeback it covers,
        earlier evictions in the WBB or OWT included, has its B response.
      - rule set, maintenance not built
-     - planned: ``flush_pending``
+     - ``maint_backpressure``, ``maint_lines``, ``maint_flush_random``,
+       cover point ``cov_flush_pending``
    * - S5
      - A configuration drain waits for pending training, but the K delay
        keeps updates pending until K more predicted commits, which the drain
