@@ -323,7 +323,7 @@ module hs_tb_memory
 
       if (bvalid_o && bready_i) begin
         write_log[write_log_index[responses[b_sel].id]].b_cycle = cycle;
-        sb.mem_b(responses[b_sel].line);
+        sb.mem_b(responses[b_sel].line, responses[b_sel].resp, cycle);
         responses.delete(b_sel);
         bvalid_o <= 1'b0;
         b_sel = -1;

@@ -183,11 +183,17 @@ package hs_tb_pkg;
     // Line halves of a cached copy that hold an uncorrectable data error
     bit          [BEATS_PER_LINE-1:0] poison             [hs_line_t];
 
+    // Lines left clean by a clean whose writeback was poisoned: the cache
+    // holds newer data than memory will
+    bit                               stale              [hs_line_t];
+
     // Writebacks of each line expected since reset, and B responses that
     // memory has given for the line, for the completion rule of maintenance
     int unsigned                      wb_pushed          [hs_line_t];
     int unsigned                      wb_answered        [hs_line_t];
     int unsigned                      wb_written         [hs_line_t];
+    int unsigned                      wb_failed_number   [hs_line_t] [$];
+    longint                           wb_failed_cycle    [hs_line_t] [$];
 
     int unsigned                      errors;
     int unsigned                      max_reports                         = 20;
@@ -221,6 +227,9 @@ package hs_tb_pkg;
       wb_pushed.delete();
       wb_answered.delete();
       wb_written.delete();
+      stale.delete();
+      wb_failed_number.delete();
+      wb_failed_cycle.delete();
     endfunction
 
     function line_data_t get_image(hs_line_t line);
@@ -275,9 +284,14 @@ package hs_tb_pkg;
       return wb_answered.exists(line) ? wb_answered[line] : 0;
     endfunction
 
-    // B response at the memory model
-    function void mem_b(hs_line_t line);
+    // B response at the memory model. The number and cycle of each error
+    // response are kept for the ERROR rule of maintenance.
+    function void mem_b(hs_line_t line, hs_resp_e resp, longint cycle);
       wb_answered[line] = writebacks_answered(line) + 1;
+      if (resp == RESP_SLVERR || resp == RESP_DECERR) begin
+        wb_failed_number[line].push_back(wb_answered[line]);
+        wb_failed_cycle[line].push_back(cycle);
+      end
     endfunction
 
     // Maintenance commit, with the line's state before it as the reference
@@ -292,8 +306,13 @@ package hs_tb_pkg;
       if (!valid) return;
       if (dirty && cleans && poisoned) push_writeback(line, '0, '0, 1);
       else if (dirty && cleans) push_writeback(line, get_image(line), '1);
-      if (dirty && (drops && (poisoned || !cleans))) image[line] = memory_after_writebacks(line);
-      if (drops) poison.delete(line);
+      if (dirty && poisoned && !drops) stale[line] = 1;
+      if (drops && ((dirty && (poisoned || !cleans)) || stale.exists(line)))
+        image[line] = memory_after_writebacks(line);
+      if (drops) begin
+        poison.delete(line);
+        stale.delete(line);
+      end
     endfunction
 
     // Memory contents of a line once every writeback still on its way is in
@@ -310,6 +329,15 @@ package hs_tb_pkg;
     // no strobes, so the line falls back to what memory will hold.
     function void evict(hs_commit_t rec);
       if (rec.outcome != OUT_MISS || !rec.victim_valid) return;
+      // A clean line whose newer data never reached memory is dropped
+      if (stale.exists(rec.victim_line)) begin
+        stale.delete(rec.victim_line);
+        if (!rec.victim_dirty) begin
+          poison.delete(rec.victim_line);
+          image[rec.victim_line] = memory_after_writebacks(rec.victim_line);
+          return;
+        end
+      end
       if (poison.exists(rec.victim_line) && poison[rec.victim_line] != '0) begin
         poison.delete(rec.victim_line);
         if (rec.victim_dirty) begin

@@ -3,6 +3,12 @@
 // The running operation, and the writebacks that it covers: a line's
 // writebacks up to the given number must have their B at completion
 int unsigned maint_cover[hs_line_t];
+
+// Responses given before these numbers, and in the cycles around the base
+// cycle (the START write of a flush, or the commit of a clean), are not
+// covered, or may not be
+int unsigned maint_base[hs_line_t];
+longint maint_base_cycle;
 bit maint_running_flush;
 int unsigned maint_flush_commits;
 int unsigned maint_flush_order_errors;
@@ -39,9 +45,13 @@ function automatic void maint_monitor(hs_commit_t rec, hs_maint_view_t view);
     if (rec.outcome == OUT_MISS) alloc_number[key] = stat_commits + 1;
     return;
   end
-  if (maint_cleans(rec.maint.kind)) begin
-    if (!rec.maint.by_way) maint_cover[rec.line] = sb.writebacks_expected(rec.line);
-    else if (view.valid) maint_cover[view.line] = sb.writebacks_expected(view.line);
+  if (maint_cleans(rec.maint.kind) && (!rec.maint.by_way || view.valid)) begin
+    hs_line_t line = rec.maint.by_way ? view.line : rec.line;
+    maint_cover[line] = sb.writebacks_expected(line);
+    if (!maint_running_flush) begin
+      maint_base[line] = sb.writebacks_answered(line);
+      maint_base_cycle = cycle;
+    end
   end
   if (!maint_running_flush || !rec.maint.by_way || rec.maint.kind != MAINT_CINV) return;
 
@@ -75,6 +85,37 @@ task automatic maint_check_cover(string what);
         "%s: complete with %0d covered lines still waiting for B (line %h)", what, missing, first));
 endtask
 
+int unsigned maint_error_sure;
+int unsigned maint_error_maybe;
+
+// ERROR at completion: set when a covered writeback was answered with an
+// error, clear when none was. An error response near the base cycle may or
+// may not be covered, and then either is accepted.
+task automatic maint_check_error(bit [31:0] status, string what);
+  bit sure = 0;
+  bit maybe = 0;
+  foreach (maint_cover[line]) begin
+    int unsigned base = maint_base.exists(line) ? maint_base[line] : 0;
+    if (!sb.wb_failed_number.exists(line)) continue;
+    foreach (sb.wb_failed_number[line][k]) begin
+      int unsigned number = sb.wb_failed_number[line][k];
+      longint at = sb.wb_failed_cycle[line][k];
+      bit near = at + 2 >= maint_base_cycle && at <= maint_base_cycle + 6;
+      if (number > maint_cover[line]) continue;
+      if (near) maybe = 1;
+      else if (number > base) sure = 1;
+    end
+  end
+  if (sure) maint_error_sure++;
+  else if (maybe) maint_error_maybe++;
+  if (sure)
+    check(status[MAINT_STATUS_ERROR], $sformatf(
+          "%s: ERROR is set, a covered writeback was answered with an error", what));
+  else if (!maybe)
+    check(!status[MAINT_STATUS_ERROR], $sformatf(
+          "%s: ERROR is clear, no covered writeback was answered with an error", what));
+endtask
+
 function automatic bit [31:0] maint_ctrl(int unsigned kind, int unsigned mode, bit start = 1);
   return (32'(start) << MAINT_CTRL_START) | (32'(mode) << MAINT_CTRL_MODE) |
       (32'(kind) << MAINT_CTRL_KIND);
@@ -89,6 +130,7 @@ task automatic maint_start(int unsigned kind, int unsigned mode, hs_addr_t addr 
   u_apb.write(REG_MAINT_ADDR_HI, 32'(addr[ADDR_W-1:32]));
   u_apb.write(REG_MAINT_SETWAY, (32'(way) << MAINT_SETWAY_WAY) | 32'(set));
   maint_cover.delete();
+  maint_base.delete();
   maint_running_flush = mode == MAINT_MODE_FLUSH;
   if (maint_running_flush) begin
     maint_flush_commits = 0;
@@ -101,8 +143,14 @@ task automatic maint_start(int unsigned kind, int unsigned mode, hs_addr_t addr 
     for (int s = 0; s < NUM_SETS; s++)
     for (int w = 0; w < NUM_WAYS; w++)
     if (model.tag_ue[s][w] && model.valid[s][w]) flush_skip[model.line_of[s][w]] = 1;
+    foreach (sb.poison[line]) if (sb.poison[line] != '0) flush_skip[line] = 1;
+    foreach (sb.stale[line]) flush_skip[line] = 1;
     sb.touched.delete();
-    foreach (sb.wb_pushed[line]) maint_cover[line] = sb.wb_pushed[line];
+    foreach (sb.wb_pushed[line]) begin
+      maint_cover[line] = sb.wb_pushed[line];
+      maint_base[line]  = sb.writebacks_answered(line);
+    end
+    maint_base_cycle = cycle;
   end
   maint_start_cycle = cycle;
   u_apb.transfer(1'b1, REG_MAINT_CTRL, maint_ctrl(kind, mode), unused, error);
@@ -1183,4 +1231,136 @@ task automatic test_maint_random(int unsigned count = 200);
         "%0d maintenance commits for %0d operations", model.maint_commits, count));
   check_counters();
   model.check_permutations();
+endtask
+
+// Operations of every kind and mode, flushes among them, under traffic
+// whose writebacks memory sometimes answers SLVERR. ERROR must follow the
+// writebacks each operation covers.
+task automatic test_maint_errors(int unsigned count = 120);
+  int unsigned sets[6];
+  bit stop = 0;
+  int unsigned errors_seen = 0;
+  int unsigned flushes = 0;
+  maint_irq_only();
+  u_mem.reorder = 1;
+  u_mem.jitter = 30;
+  u_mem.write_error_pct = 6;
+  set_backpressure(10);
+  reg_write(reg_part(1), 32'h0000_0003);
+  reg_write(reg_part(2), 32'h0000_0000);
+  for (int i = 0; i < 6; i++) sets[i] = (i * 41 + 14) % NUM_SETS;
+  fork
+    while (!stop) begin
+      hs_addr_t addr = make_addr($urandom_range(16), sets[$urandom_range(5)]);
+      void'(random_burst(
+          $urandom_range(
+              99
+          ) < 60,
+          addr,
+          sid_t'($urandom_range(
+              15
+          )),
+          make_user(
+              16'hf700 + $urandom_range(3) * 16'h0111, $urandom_range(2)
+          ),
+          0
+      ));
+      wait_transfers(24);
+    end
+    begin
+      for (int i = 0; i < count; i++) begin
+        bit error;
+        bit [31:0] status;
+        int unsigned kind = 1 + $urandom_range(2);
+        int unsigned mode = ($urandom_range(9) == 0) ? MAINT_MODE_FLUSH : $urandom_range(1);
+        int unsigned set = sets[$urandom_range(5)];
+        string what = $sformatf("operation %0d (kind %0d, mode %0d)", i, kind, mode);
+        cycles($urandom_range(40));
+        maint_start(kind, mode, make_addr($urandom_range(16), set), set, $urandom_range(NUM_WAYS - 1
+                    ), error);
+        maint_wait($urandom_range(1), status, what);
+        maint_check_error(status, what);
+        if (status[MAINT_STATUS_ERROR]) errors_seen++;
+        if (mode == MAINT_MODE_FLUSH) flushes++;
+        maint_clear(what);
+        u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+        u_apb.write(REG_IRQ_STATUS, 32'h3f);
+      end
+      stop = 1;
+    end
+  join
+  u_mem.write_error_pct = 0;
+  wait_idle();
+  $display(
+      "maint_errors: %0d operations, %0d flushes, %0d completed with ERROR (%0d had to, %0d near the boundary)",
+      count, flushes, errors_seen, maint_error_sure, maint_error_maybe);
+  check(errors_seen >= 3, $sformatf("%0d operations completed with ERROR", errors_seen));
+  check_counters();
+  model.check_permutations();
+endtask
+
+// A clean whose readout meets a double-bit error: the writeback goes out
+// with no strobes and the line stays valid and clean, so its newer data is
+// lost at its eviction; a clean and invalidate, and a flush, lose it at once.
+// DATA_UE is logged and ERROR is not set.
+task automatic test_maint_poison();
+  maint_irq_only();
+  reg_write(reg_part(1), 32'h0000_0001);
+  for (int round = 0; round < 3; round++) begin
+    int unsigned set = 26 + 2 * round;
+    hs_addr_t addr = make_addr(5, set);
+    hs_line_t line = line_at(addr);
+    string what = $sformatf(
+        "poisoned %s", (round == 0) ? "clean" : (round == 1) ? "clean and invalidate" : "flush"
+    );
+    int unsigned count;
+    int unsigned writebacks;
+    bit error;
+    bit [31:0] status;
+    void'(write_line(addr, 12'h340, make_user(16'hf800, 1)));
+    wait_idle();
+    check(model.find_way(line) == 0 && model.is_dirty(line), $sformatf(
+          "%s: the line is dirty in way 0", what));
+    flip_data(set, 0, 1, 0);
+    flip_data(set, 0, 1, 1);
+    sb.poison[line] = 2'b10;
+    err_count(count);
+    writebacks = sb.writebacks_checked;
+    case (round)
+      0: maint_start(MAINT_CLEAN, MAINT_MODE_ADDR, addr, 0, 0, error);
+      1: maint_start(MAINT_CINV, MAINT_MODE_SETWAY, '0, set, 0, error);
+      default: maint_start(0, MAINT_MODE_FLUSH, '0, 0, 0, error);
+    endcase
+    maint_wait(round % 2, status, what);
+    wait_idle();
+    check(!status[MAINT_STATUS_ERROR], $sformatf("%s: ERROR is clear", what));
+    check(sb.writebacks_checked == writebacks + 1, $sformatf(
+          "%s: one writeback, with no strobes", what));
+    check(mem.read(line) == init_line(line), $sformatf("%s: memory keeps its older copy", what));
+    check_error_log(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, '0, count, 1, 0);
+    if (round == 2) flush_check_guarantees(what, 1);
+    maint_clear(what);
+
+    // After the clean the good half still reads the newer data and the bad
+    // half SLVERR; after the eviction both read memory's older copy
+    if (round == 0) begin
+      check(model.find_way(line) == 0 && !model.is_dirty(line), $sformatf(
+            "%s: the line stays valid and clean", what));
+      err_count(count);
+      void'(read_line(addr, 12'h341, make_user(16'hf800)));
+      wait_idle();
+      check_error_log($sformatf("%s, read", what), ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, '0, count,
+                      1, 0);
+      writebacks = sb.writebacks_checked;
+      void'(read_line(make_addr(6, set), 12'h342, make_user(16'hf801, 1)));
+      wait_idle();
+      check(sb.writebacks_checked == writebacks, $sformatf(
+            "%s: the clean line leaves with no writeback", what));
+    end
+    void'(read_line(addr, 12'h343, make_user(16'hf800)));
+    wait_idle();
+    u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+    u_apb.write(REG_IRQ_STATUS, 32'h3f);
+  end
+  check_counters();
 endtask

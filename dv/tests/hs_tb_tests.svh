@@ -792,6 +792,8 @@ initial begin
     "maint_reset":        test_maint_reset();
     "maint_regs":         test_maint_regs();
     "maint_random":       test_maint_random();
+    "maint_errors":       test_maint_errors();
+    "maint_poison":       test_maint_poison();
     "fig_flush":          test_fig_flush();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
