@@ -62,17 +62,17 @@ module hs_maint
   } state_e;
 
   // Command and walk
-  state_e                                        state_q;
-  hs_maint_cmd_t                                 cmd_q;
-  logic          [NUM_TAG_BANKS-1:0]             walk_q;
-  logic          [NUM_TAG_BANKS-1:0][ ROW_W-1:0] row_q;
-  hs_way_t       [NUM_TAG_BANKS-1:0]             way_q;
-  logic          [OUTSTANDING_W-1:0]             outstanding_q;
-  logic                                          first_q;
-  logic                                          error_q;
+  state_e                                       state_q;
+  hs_maint_cmd_t                                cmd_q;
+  logic          [NUM_TAG_BANKS-1:0]            walk_q;
+  logic          [NUM_TAG_BANKS-1:0][ROW_W-1:0] row_q;
+  hs_way_t       [NUM_TAG_BANKS-1:0]            way_q;
+  logic          [OUTSTANDING_W-1:0]            outstanding_q;
+  logic                                         first_q;
+  logic                                         error_q;
 
-  logic                                          flush;
-  logic                                          cleans;
+  logic                                         flush;
+  logic                                         cleans;
 
   assign flush  = cmd_q.mode == MAINT_FLUSH;
   assign cleans = flush || (cmd_q.kind == MAINT_CLEAN) || (cmd_q.kind == MAINT_CINV);
@@ -150,8 +150,8 @@ module hs_maint
   // Walk and state
   logic                     walk_last;
   logic [NUM_TAG_BANKS-1:0] walk_end;
-  logic tracking;
-  logic done;
+  logic                     tracking;
+  logic                     done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,16 +211,16 @@ module hs_maint
   // Tracked writebacks. A flush tracks what is in flight at its start and
   // every allocation up to its last commit. A single clean tracks its own
   // allocation and, one cycle after its commit, every entry of its line.
-  logic                                  compare_q;
-  hs_line_t                              compare_line_q;
-  logic          [      NUM_WBB-1:0]     wbb_track_q;
-  logic          [      NUM_OWT-1:0]     owt_track_q;
-  logic          [      NUM_WBB-1:0]     wbb_new;
-  logic          [      NUM_OWT-1:0]     owt_new;
-  logic          [      NUM_WBB-1:0]     wbb_held;
-  logic                                  compare_d;
-  hs_line_t                              compare_line_d;
-  logic                                  b_error;
+  logic                   compare_q;
+  hs_line_t               compare_line_q;
+  logic     [NUM_WBB-1:0] wbb_track_q;
+  logic     [NUM_OWT-1:0] owt_track_q;
+  logic     [NUM_WBB-1:0] wbb_new;
+  logic     [NUM_OWT-1:0] owt_new;
+  logic     [NUM_WBB-1:0] wbb_held;
+  logic                   compare_d;
+  hs_line_t               compare_line_d;
+  logic                   b_error;
 
   assign tracking = flush && ((state_q == ST_ISSUE) || ((state_q == ST_DRAIN) && (outstanding_q != '0)));
 
@@ -292,7 +292,7 @@ module hs_maint
   assign done = (state_q == ST_DRAIN) && (walk_q == '0) && (outstanding_q == '0) && !compare_q &&
       !pending_writebacks;
 
-  assign done_o  = done;
+  assign done_o = done;
   assign error_o = error_q;
 
   // Assertions

@@ -412,17 +412,6 @@ module hs_regs
   logic           [   APB_DATA_W-1:0]                   rdata_q;
   logic                                                 slverr_q;
 
-  hs_maint_kind_e                                       maint_kind_q;
-  hs_maint_mode_e                                       maint_mode_q;
-  logic           [             31:0]                   maint_addr_lo_q;
-  logic           [  MAINT_ADDR_HI_W-1:0]               maint_addr_hi_q;
-  logic           [MAINT_SET_FIELD_W-1:0]               maint_set_q;
-  logic           [MAINT_WAY_FIELD_W-1:0]               maint_way_q;
-  logic                                                 maint_busy_q;
-  logic                                                 maint_done_q;
-  logic                                                 maint_error_q;
-  logic                                                 maint_start_q;
-
   // Read mux
   logic           [             31:0]                   read_value;
 
@@ -448,6 +437,18 @@ module hs_regs
     err_info[26:16] = 11'(err_evt_q.set);
     err_addr        = {err_evt_q.line, {OFFSET_W{1'b0}}};
   end
+
+  // Maintenance registers
+  hs_maint_kind_e                         maint_kind_q;
+  hs_maint_mode_e                         maint_mode_q;
+  logic           [                 31:0] maint_addr_lo_q;
+  logic           [  MAINT_ADDR_HI_W-1:0] maint_addr_hi_q;
+  logic           [MAINT_SET_FIELD_W-1:0] maint_set_q;
+  logic           [MAINT_WAY_FIELD_W-1:0] maint_way_q;
+  logic                                   maint_busy_q;
+  logic                                   maint_done_q;
+  logic                                   maint_error_q;
+  logic                                   maint_start_q;
 
   always_comb begin
     read_value = '0;
@@ -653,13 +654,14 @@ module hs_regs
     end
   end
 
+
   // Maintenance. A START while busy is refused in the setup phase, and the
   // access phase then leaves the whole write out.
-  logic maint_refuse;
-  logic maint_ctrl_write;
-  logic maint_start;
-  logic maint_malformed;
-  logic maint_complete;
+  logic       maint_refuse;
+  logic       maint_ctrl_write;
+  logic       maint_start;
+  logic       maint_malformed;
+  logic       maint_complete;
   logic [1:0] maint_clear;
 
   assign maint_refuse = setup && pwrite_i && (paddr_i == ADDR_MAINT_CTRL) && pwdata_i[MAINT_START]

@@ -272,9 +272,11 @@ module hs_tag_bank
   logic maint_np;
 
   assign maint_cleans_req = maint_cleans(maint_i.maint.kind);
-  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK))
-                 && !set_held(line_set(maint_i.line), busy_valid, busy_set)
-                 && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok[line_dq(maint_i.line)]));
+  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK)) && !set_held(
+      line_set(maint_i.line), busy_valid, busy_set
+  ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok[line_dq(
+      maint_i.line
+  )]));
   assign maint_any = maint_ok && !replay_any && (maint_turn_q || !q_any_valid);
   assign maint_np = maint_ok && !replay_np && (maint_turn_q || !q_np_valid);
 
@@ -322,8 +324,8 @@ module hs_tag_bank
   assign maint_issue_o  = issue && from_maint;
 
   // Replays and maintenance enter lookup beside the queue, which holds their set
-  assign side_issue = replay_issue_o || maint_issue_o;
-  assign side_line  = from_maint ? maint_i.line : replay_i.line;
+  assign side_issue     = replay_issue_o || maint_issue_o;
+  assign side_line      = from_maint ? maint_i.line : replay_i.line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,22 +336,22 @@ module hs_tag_bank
       maint_turn_q <= 1'b1;
     end
   end
-  assign issue_o        = issue;
-  assign issue_req_o    = issue_req;
+  assign issue_o     = issue;
+  assign issue_req_o = issue_req;
 
   always_comb begin
-    issue_op           = '0;
-    issue_op.req       = issue_req;
+    issue_op = '0;
+    issue_op.req = issue_req;
     issue_op.predicted = is_predicted(issue_req.op);
     issue_op.data_took = needs_data(issue_req.op) ||
         ((issue_req.op == OP_MAINT) && maint_cleans(issue_req.maint.kind));
     issue_op.mshr_took = needs_mshr(issue_req.op, issue_req.replay, issue_req.full_line);
-    issue_op.mshr_rsv  = mshr_rsv_idx_i;
-    issue_op.wbb_took  = needs_wbb(issue_req.op) ||
+    issue_op.mshr_rsv = mshr_rsv_idx_i;
+    issue_op.wbb_took = needs_wbb(issue_req.op) ||
         ((issue_req.op == OP_MAINT) && maint_cleans(issue_req.maint.kind));
-    issue_op.wbb_rsv   = wbb_rsv_idx_i;
-    issue_op.pinned    = issue_pinned;
-    issue_op.pin       = issue_pin;
+    issue_op.wbb_rsv = wbb_rsv_idx_i;
+    issue_op.pinned = issue_pinned;
+    issue_op.pin = issue_pin;
   end
 
   assign mshr_take_o     = issue && issue_op.mshr_took;
@@ -661,10 +663,11 @@ module hs_tag_bank
       (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
 
   `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
-  `HS_ASSERT(maint_way_not_pending,
-             (valid_d_q && (op_d_q.req.op == OP_MAINT) && op_d_q.req.maint.by_way)
-             |-> !commit_d.rec.pending[op_d_q.req.maint.way])
-  `HS_ASSERT(maint_no_mshr, (valid_d_q && (op_d_q.req.op == OP_MAINT)) |-> !commit_d.mshr_alloc_valid)
+  `HS_ASSERT(
+      maint_way_not_pending,
+      (valid_d_q && (op_d_q.req.op == OP_MAINT) && op_d_q.req.maint.by_way) |-> !commit_d.rec.pending[op_d_q.req.maint.way])
+  `HS_ASSERT(maint_no_mshr,
+             (valid_d_q && (op_d_q.req.op == OP_MAINT)) |-> !commit_d.mshr_alloc_valid)
 
   for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
     `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)

@@ -120,21 +120,23 @@ module hs_tag_decide
   // Maintenance acts on the matching way by address, or on the named way if
   // it is valid with a correctable tag. A drop by set and way also clears a
   // way whose tag cannot be corrected.
-  logic    maint;
-  hs_way_t maint_way;
-  logic    maint_found;
-  logic    maint_ue;
-  logic    maint_writeback;
-  logic    maint_drop;
-  logic    maint_clear;
+  logic          maint;
+  hs_way_t       maint_way;
+  logic          maint_found;
+  logic          maint_ue;
+  logic          maint_writeback;
+  logic          maint_drop;
+  logic          maint_clear;
 
-  assign maint           = req.op == OP_MAINT;
-  assign maint_way       = req.maint.by_way ? req.maint.way : hit_way;
-  assign maint_found     = maint && (req.maint.by_way ? valid_ways[req.maint.way] : hit);
-  assign maint_ue        = maint && req.maint.by_way && check_i.ue[req.maint.way];
-  assign maint_writeback = maint_found && entry[maint_way].dirty && maint_cleans(req.maint.kind);
-  assign maint_drop      = (maint_found || maint_ue) && maint_drops(req.maint.kind);
-  assign maint_clear     = maint_found && entry[maint_way].dirty && (req.maint.kind == MAINT_CLEAN);
+  always_comb begin
+    maint           = req.op == OP_MAINT;
+    maint_way       = req.maint.by_way ? req.maint.way : hit_way;
+    maint_found     = maint && (req.maint.by_way ? valid_ways[req.maint.way] : hit);
+    maint_ue        = maint && req.maint.by_way && check_i.ue[req.maint.way];
+    maint_writeback = maint_found && entry[maint_way].dirty && maint_cleans(req.maint.kind);
+    maint_drop      = (maint_found || maint_ue) && maint_drops(req.maint.kind);
+    maint_clear     = maint_found && entry[maint_way].dirty && (req.maint.kind == MAINT_CLEAN);
+  end
 
   assign access       = is_access(req.op);
   assign write        = req.op == OP_WRITE;
@@ -147,7 +149,7 @@ module hs_tag_decide
   assign alloc        = miss && victim_valid && !(write && req.replay);
   assign fetch        = miss && (!write || (alloc && !req.full_line));
   assign around       = miss && write && !alloc;
-  assign victim       = entry[maint ? maint_way : victim_way];
+  assign victim       = entry[maint?maint_way : victim_way];
   assign dirty_victim = alloc && victim.valid && victim.dirty;
   assign way          = maint ? maint_way : (hit ? hit_way : victim_way);
 
