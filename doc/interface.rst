@@ -925,8 +925,8 @@ bit 8). The operations are described in the specification under
 * A ``START`` with ``KIND`` = 0 in mode 0 or 1, or with ``MODE`` = 3, does
   nothing and completes at once: ``DONE``, ``ERROR`` and ``MAINT_DONE`` are set
   from the cycle after the access phase, and ``BUSY`` never reads 1.
-* A write of ``MAINT_CTRL`` with ``START`` = 1 while ``BUSY`` is set is
-  ignored as a whole, including ``KIND`` and ``MODE``, and answered with
+* A write of ``MAINT_CTRL`` with ``START`` = 1 while ``BUSY`` is set (as it
+  stands in the transfer's setup phase) is ignored as a whole, including ``KIND`` and ``MODE``, and answered with
   PSLVERR. The running operation is not affected. A write with ``START`` =
   0 is applied normally, busy or not. A ``START`` bit whose byte strobe
   (PSTRB[3]) is low is not written.

@@ -801,6 +801,16 @@ out into a WBB entry and the tag is rewritten invalid. When there is no line
 to act on, the commit changes nothing in the set apart from the scrub of a
 corrected tag.
 
+A clean's writeback is read out after its commit, so a double-bit data error
+in that readout is found only once the tag has been rewritten. The writeback
+is then poisoned and sent with every strobe low, as for a dirty victim, and
+the line stays valid and clean. Its beats still read from the cache as
+before (the bad half answers SLVERR), but its newer data never reaches
+memory. When the line later leaves the cache it is dropped with no
+writeback, and later reads return memory's older copy. The error is logged
+as ``DATA_UE``, and ``MAINT_STATUS.ERROR`` is not set. A clean and invalidate
+of such a line loses it at once in the same way.
+
 An invalidate or clean and invalidate by set and way of a way whose tag is
 uncorrectable clears that way: its tag word is rewritten invalid with fresh
 check bits, and its data is discarded, because it cannot be trusted. From then
