@@ -325,6 +325,7 @@ typedef enum int {
   MST_AROUND,
   MST_EVICTED,
   MST_TAG_UE,
+  MST_FILL_ERROR,
   MST_COUNT
 } maint_state_e;
 
@@ -369,6 +370,12 @@ task automatic maint_case(hs_maint_kind_e kind, int unsigned mode, maint_state_e
           start, (mode == MAINT_MODE_ADDR) ? OP_WRITE : OP_READ, line
       ) < 0)
       @(posedge clk);
+    end
+    MST_FILL_ERROR: begin
+      u_mem.read_latency = 200;
+      u_mem.fail_next_read[line] = 2'b01;
+      void'(read_line(addr, 12'h303, make_user(16'hf000, 1)));
+      while (find_commit(start, OP_READ, line) < 0) @(posedge clk);
     end
     MST_AROUND: begin
       u_mem.hold_b = 1;
@@ -450,6 +457,15 @@ task automatic maint_case(hs_maint_kind_e kind, int unsigned mode, maint_state_e
               u_mem.read_log[i].r_cycle,
               commit_cycle[last]
               ));
+    if (state == MST_FILL_ERROR) begin
+      int inval = find_commit(start, OP_FILL_INVAL, line);
+      check(inval >= 0 && inval < last, $sformatf(
+            "%s: the failed fill's invalidate (%0d) commits before the maintenance (%0d)",
+            what,
+            inval,
+            last
+            ));
+    end
     if ((state == MST_AROUND || state == MST_EVICTED) && mode == MAINT_MODE_ADDR)
       check(last_b_cycle(line) >= 0 && last_b_cycle(line) < commit_cycle[last], $sformatf(
             "%s: the line's write has its B (%0d) before the commit (%0d)",
@@ -472,6 +488,10 @@ task automatic maint_case(hs_maint_kind_e kind, int unsigned mode, maint_state_e
   void'(read_line(addr, 12'h306, make_user(16'hf003)));
   void'(read_line(other, 12'h307, make_user(16'hf003)));
   wait_idle();
+  if (state == MST_FILL_ERROR) begin
+    u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+    u_apb.write(REG_IRQ_STATUS, 32'h3f);
+  end
   if (state == MST_TAG_UE) begin
     check(model.set_has_tag_ue(set) == (mode == MAINT_MODE_ADDR || kind == MAINT_CLEAN), $sformatf(
           "%s: the uncorrectable way is cleared only by an invalidate by set and way", what));
