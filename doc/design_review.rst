@@ -184,7 +184,7 @@ Second review
        wrong address.
      - high
      - Log it and keep the stored code. The way never matches, is never a
-       victim and is never written back until maintenance invalidates it. An
+       victim and is never written back until an invalidate by set and way clears it. An
        access to the set that hits no other way gets SLVERR and allocates
        nothing.
      - built
@@ -206,8 +206,10 @@ Second review
      - high
      - A clean or flush completes only when every writeback it covers,
        earlier evictions in the WBB or OWT included, has its B response.
-     - rule set, maintenance not built
-     - planned: ``flush_pending``
+       The engine tracks each covered writeback by WBB index and, from its
+       AW on, by OWT index.
+     - built
+     - ``maint_backpressure``, ``maint_flush_drain``, ``maint_lines``
    * - S5
      - A configuration drain waits for pending training, but the K delay
        keeps updates pending until K more predicted commits, which the drain

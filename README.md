@@ -57,6 +57,11 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
   one pending steal, a minimum of leader sets, and re-seeding under traffic.
 * Way partitioning by AxUSER partition ID, with an all-zero mask making a
   partition uncached.
+* Maintenance through registers: clean, invalidate and clean-and-invalidate by
+  address or by set and way, and a full flush that walks both tag banks at
+  one operation per bank per cycle while traffic goes on. Completion waits for
+  the B response of every writeback the operation covers, and an invalidate
+  by set and way clears a way held by an uncorrectable tag.
 * APB registers for every threshold, feature descriptor, partition mask and
   leader count, applied at a configuration drain, plus event counters, an
   error log and an interrupt. The software header is `sw/hs_llc_regs.h`.
@@ -71,12 +76,14 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Streaming misses, 32-byte reads | 90% | 93% | `make test` (`fig_stream32`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
+| Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Line coverage of `rtl/` | 90% | 99.3% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.9% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
-four policies and stealing off. Coverage is measured in Verilator over every
+four policies and stealing off, except the flush, which runs on the 256-set
+build with a 20-cycle memory write latency. Coverage is measured in Verilator over every
 top-level and unit test.
 
 ## Using it
@@ -112,9 +119,20 @@ and their versions are in `tools/README.rst`.
 * MSHR merging is not built. A second request to a line with an MSHR waits
   at issue, and the tag request queues hold 32 requests each so that 32-byte
   streaming still reaches its figure.
-* Atomics are answered SLVERR with no effect, and maintenance operations
-  (clean and invalidate by address or by set and way, full flush) are not
-  built.
+* Atomics are answered SLVERR with no effect.
+* A clean of a dirty line whose readout meets a double-bit data error leaves
+  the line valid and clean while its writeback goes out with no strobes, so
+  the line's newer data is dropped without an error when the line is later
+  evicted (the `DATA_UE` event is logged).
+* After a clean, accesses to the line wait at issue while its writeback is in
+  the outstanding-write table, about one memory write latency. A flush under
+  traffic therefore slows accesses to the lines it has just written back.
+* A full flush covers every writeback in flight while it runs, including
+  evictions of other traffic, so a writeback error on any of them sets
+  `MAINT_STATUS.ERROR`.
+* The hold of a maintenance operation by address is a full search of the
+  MSHR, WBB and OWT lines in the issue cycle, beside the replay's search.
+  Its timing has not been checked by synthesis.
 * The replacement state array has no parity.
 * A data array error event gives set, way and beat but no address
   (`ERR_ADDR` reads zero for it).
