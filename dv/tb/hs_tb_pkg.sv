@@ -171,14 +171,14 @@ package hs_tb_pkg;
     hs_mem_store                      mem;
     line_data_t                       image              [hs_line_t];
     bit                               unknown            [hs_line_t];
-    hs_txn                            read_line_q        [hs_line_t] [$];
-    hs_txn                            write_line_q       [hs_line_t] [$];
-    hs_txn                            read_id_q          [    sid_t] [$];
-    hs_txn                            write_id_q         [    sid_t] [$];
+    hs_txn                            read_line_q        [hs_line_t]               [$];
+    hs_txn                            write_line_q       [hs_line_t]               [$];
+    hs_txn                            read_id_q          [    sid_t]               [$];
+    hs_txn                            write_id_q         [    sid_t]               [$];
     hs_txn                            held_write[int];
     hs_txn                            fetch_owner[int];
     hs_line_t                         fetch_line[int];
-    hs_wb_t                           wb_q               [hs_line_t] [$];
+    hs_wb_t                           wb_q               [hs_line_t]               [$];
 
     // Line halves of a cached copy that hold an uncorrectable data error
     bit          [BEATS_PER_LINE-1:0] poison             [hs_line_t];
@@ -192,11 +192,12 @@ package hs_tb_pkg;
     int unsigned                      wb_pushed          [hs_line_t];
     int unsigned                      wb_answered        [hs_line_t];
     int unsigned                      wb_written         [hs_line_t];
-    int unsigned                      wb_failed_number   [hs_line_t] [$];
-    longint                           wb_failed_cycle    [hs_line_t] [$];
+    bit                               wb_poisoned        [hs_line_t][int unsigned];
+    int unsigned                      wb_failed_number   [hs_line_t]               [$];
+    longint                           wb_failed_cycle    [hs_line_t]               [$];
 
     int unsigned                      errors;
-    int unsigned                      max_reports                         = 20;
+    int unsigned                      max_reports                                       = 20;
     int unsigned                      reads_done;
     longint                           read_done_cycle;
     int unsigned                      writes_done;
@@ -230,6 +231,7 @@ package hs_tb_pkg;
       stale.delete();
       wb_failed_number.delete();
       wb_failed_cycle.delete();
+      wb_poisoned.delete();
     endfunction
 
     function line_data_t get_image(hs_line_t line);
@@ -270,6 +272,7 @@ package hs_tb_pkg;
       wb.poisoned = poisoned;
       wb_q[line].push_back(wb);
       wb_pushed[line] = writebacks_expected(line) + 1;
+      if (poisoned) wb_poisoned[line][wb_pushed[line]] = 1;
     endfunction
 
     function int unsigned writebacks_expected(hs_line_t line);
@@ -285,10 +288,13 @@ package hs_tb_pkg;
     endfunction
 
     // B response at the memory model. The number and cycle of each error
-    // response are kept for the ERROR rule of maintenance.
+    // response, and of each poisoned writeback, are kept for the ERROR rule
+    // of maintenance.
     function void mem_b(hs_line_t line, hs_resp_e resp, longint cycle);
+      bit poisoned;
       wb_answered[line] = writebacks_answered(line) + 1;
-      if (resp == RESP_SLVERR || resp == RESP_DECERR) begin
+      poisoned = wb_poisoned.exists(line) && wb_poisoned[line].exists(wb_answered[line]);
+      if (resp == RESP_SLVERR || resp == RESP_DECERR || poisoned) begin
         wb_failed_number[line].push_back(wb_answered[line]);
         wb_failed_cycle[line].push_back(cycle);
       end

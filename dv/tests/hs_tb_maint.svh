@@ -1325,7 +1325,7 @@ endtask
 // A clean whose readout meets a double-bit error: the writeback goes out
 // with no strobes and the line stays valid and clean, so its newer data is
 // lost at its eviction; a clean and invalidate, and a flush, lose it at once.
-// DATA_UE is logged and ERROR is not set.
+// DATA_UE is logged and the operation completes with ERROR.
 task automatic test_maint_poison();
   maint_irq_only();
   reg_write(reg_part(1), 32'h0000_0001);
@@ -1356,7 +1356,8 @@ task automatic test_maint_poison();
     endcase
     maint_wait(round % 2, status, what);
     wait_idle();
-    check(!status[MAINT_STATUS_ERROR], $sformatf("%s: ERROR is clear", what));
+    check(status[MAINT_STATUS_ERROR], $sformatf("%s: ERROR is set", what));
+    maint_check_error(status, what);
     check(sb.writebacks_checked == writebacks + 1, $sformatf(
           "%s: one writeback, with no strobes", what));
     check(mem.read(line) == init_line(line), $sformatf("%s: memory keeps its older copy", what));
