@@ -514,6 +514,10 @@ the outcome wherever requests meet on one resource.
    * - A writeback covered by a clean or flush answered SLVERR or DECERR
      - Logged as ``WRITEBACK``. The operation completes, with ``ERROR`` set,
        once all its covered writebacks have their B.
+   * - A writeback covered by a clean or flush whose readout met a double-bit
+       error
+     - Sent with every strobe low and logged as ``DATA_UE``. The operation
+       completes with ``ERROR`` set.
    * - Maintenance operation and a queued request eligible in one bank
      - The bank alternates between them. Replays go ahead of both.
    * - ``START`` while ``BUSY``
@@ -921,7 +925,8 @@ bit 8). The operations are described in the specification under
   completion. At completion ``BUSY`` falls and ``DONE`` and
   ``IRQ_STATUS.MAINT_DONE`` are set in the same cycle, and ``ERROR`` with
   them when a writeback that the operation covers was answered SLVERR or
-  DECERR.
+  DECERR or was poisoned by a double-bit error in its readout (sent with
+  every strobe low).
 * A ``START`` with ``KIND`` = 0 in mode 0 or 1, or with ``MODE`` = 3, does
   nothing and completes at once: ``DONE``, ``ERROR`` and ``MAINT_DONE`` are set
   from the cycle after the access phase, and ``BUSY`` never reads 1.

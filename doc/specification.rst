@@ -808,8 +808,9 @@ the line stays valid and clean. Its beats still read from the cache as
 before (the bad half answers SLVERR), but its newer data never reaches
 memory. When the line later leaves the cache it is dropped with no
 writeback, and later reads return memory's older copy. The error is logged
-as ``DATA_UE``, and ``MAINT_STATUS.ERROR`` is not set. A clean and invalidate
-of such a line loses it at once in the same way.
+as ``DATA_UE``, and the operation completes with ``MAINT_STATUS.ERROR`` set
+(see "Completion"). A clean and invalidate of such a line loses it at once in
+the same way.
 
 An invalidate or clean and invalidate by set and way of a way whose tag is
 uncorrectable clears that way: its tag word is rewritten invalid with fresh
@@ -873,11 +874,13 @@ flush covers every writeback that is in the WBB or the OWT when it starts and
 every writeback allocated by any commit from its start up to its last
 ``OP_MAINT`` commit, its own and those of other traffic.
 
-If any covered writeback is answered SLVERR or DECERR, the operation still
-completes when all its covered writebacks have their B, and it completes with
-``MAINT_STATUS.ERROR`` set. The failing writeback is logged in the error log
-as kind ``WRITEBACK`` like any other. A writeback that the operation does not
-cover never sets ``ERROR``.
+If any covered writeback is answered SLVERR or DECERR, or is poisoned (its
+victim readout met a double-bit error, so it is sent with every strobe low),
+the operation still completes when all its covered writebacks have their B,
+and it completes with ``MAINT_STATUS.ERROR`` set, because that line's data did
+not reach memory. The failing writeback is logged in the error log as kind
+``WRITEBACK``, and the poisoned readout as ``DATA_UE``, like any other. A
+writeback that the operation does not cover never sets ``ERROR``.
 
 Full flush
 ~~~~~~~~~~
@@ -899,9 +902,10 @@ completes, the following hold:
 * every write whose B response was given before the write of
   ``MAINT_CTRL.START`` is in memory, or has been overwritten in memory by a
   later write of the same bytes, unless its writeback was answered SLVERR or
-  DECERR (``ERROR`` is then set), its line met an uncorrectable data error on
-  readout (the writeback is sent with all strobes low, so memory keeps its
-  older copy) or its line sits in a way with an uncorrectable tag;
+  DECERR or its line met an uncorrectable data error on readout (the
+  writeback is then sent with all strobes low, so memory keeps its older
+  copy), in which cases ``ERROR`` is set, or its line sits in a way with an
+  uncorrectable tag;
 * a line is valid in the cache only if its allocation committed after the
   walk's operation on its set and way;
 * with no traffic during the flush, the cache holds no valid line and the

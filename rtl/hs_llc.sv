@@ -544,6 +544,8 @@ module hs_llc
     .owt_alloc_idx_i     (owt_alloc_idx),
     .wbb_alloc_valid_i   (wbb_alloc_valid),
     .wbb_alloc_i         (wbb_alloc),
+    .wbb_poison_valid_i  (wbb_wr_valid && wbb_wr.poison),
+    .wbb_poison_idx_i    (wbb_wr.idx),
     .b_valid_i           (m_b_take),
     .b_idx_i             (hs_owt_idx_t'(m_bid_i)),
     .b_resp_i            (hs_resp_e'(m_bresp_i)),

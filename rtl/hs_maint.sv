@@ -41,6 +41,8 @@ module hs_maint
     input hs_owt_idx_t                       owt_alloc_idx_i,
     input logic          [NUM_TAG_BANKS-1:0] wbb_alloc_valid_i,
     input hs_wbb_alloc_t [NUM_TAG_BANKS-1:0] wbb_alloc_i,
+    input logic                              wbb_poison_valid_i,
+    input hs_wbb_idx_t                       wbb_poison_idx_i,
     input logic                              b_valid_i,
     input hs_owt_idx_t                       b_idx_i,
     input hs_resp_e                          b_resp_i,
@@ -264,6 +266,47 @@ module hs_maint
   assign b_error = b_valid_i && ((b_resp_i == RESP_SLVERR) || (b_resp_i == RESP_DECERR)) &&
       (owt_track_q[b_idx_i] || owt_new[b_idx_i]);
 
+  // Poisoned writebacks. A readout with a double-bit error marks its WBB
+  // entry, and the mark follows the entry into the OWT at its AW. A covered
+  // writeback that is poisoned never puts its data in memory, so it fails
+  // the operation like an error response.
+  logic [NUM_WBB-1:0] wbb_poison_q;
+  logic [NUM_OWT-1:0] owt_poison_q;
+  logic [NUM_WBB-1:0] wbb_poison_now;
+  logic [NUM_OWT-1:0] owt_poison_now;
+  logic [NUM_WBB-1:0] wbb_fresh;
+  logic               poison_error;
+
+  always_comb begin
+    wbb_fresh = '0;
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (wbb_alloc_valid_i[b]) begin
+        wbb_fresh[wbb_alloc_i[b].idx] = 1'b1;
+      end
+    end
+    wbb_poison_now = wbb_poison_q & ~wbb_fresh;
+    if (wbb_poison_valid_i) begin
+      wbb_poison_now[wbb_poison_idx_i] = 1'b1;
+    end
+    owt_poison_now = owt_poison_q;
+    if (owt_alloc_valid_i) begin
+      owt_poison_now[owt_alloc_idx_i] = wbb_poison_now[owt_alloc_wbb_i];
+    end
+  end
+
+  assign poison_error = ((wbb_held & wbb_poison_now) != '0) ||
+      (((owt_track_q | owt_new) & owt_poison_now) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbb_poison_q <= '0;
+      owt_poison_q <= '0;
+    end else begin
+      wbb_poison_q <= wbb_poison_now;
+      owt_poison_q <= owt_poison_now;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compare_q      <= 1'b0;
@@ -278,7 +321,7 @@ module hs_maint
       owt_track_q    <= (owt_track_q & owt_valid_i) | owt_new;
       if (start_i) begin
         error_q <= 1'b0;
-      end else if (b_error) begin
+      end else if ((state_q != ST_IDLE) && (b_error || poison_error)) begin
         error_q <= 1'b1;
       end
     end
@@ -304,6 +347,7 @@ module hs_maint
   `HS_ASSERT(drain_after_walk, (state_q == ST_DRAIN) |-> (walk_q == '0))
   `HS_ASSERT(single_one_bank, (state_q == ST_ISSUE) && !flush |-> $onehot0(walk_q))
   `HS_ASSERT(error_needs_tracking, b_error |-> (state_q != ST_IDLE))
+  `HS_ASSERT(poison_to_held_entry, wbb_poison_valid_i |-> !wbb_fresh[wbb_poison_idx_i])
   `HS_ASSERT_KNOWN(done_known, done_o)
 
 endmodule

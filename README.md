@@ -121,15 +121,15 @@ and their versions are in `tools/README.rst`.
   streaming still reaches its figure.
 * Atomics are answered SLVERR with no effect.
 * A clean of a dirty line whose readout meets a double-bit data error leaves
-  the line valid and clean while its writeback goes out with no strobes, so
-  the line's newer data is dropped without an error when the line is later
-  evicted (the `DATA_UE` event is logged).
+  the line valid and clean while its writeback goes out with no strobes. The
+  clean completes with `MAINT_STATUS.ERROR`, but the line's newer good half
+  is later dropped without a further error when the line is evicted.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. A flush under
   traffic therefore slows accesses to the lines it has just written back.
 * A full flush covers every writeback in flight while it runs, including
-  evictions of other traffic, so a writeback error on any of them sets
-  `MAINT_STATUS.ERROR`.
+  evictions of other traffic, so a writeback error or a poisoned writeback on
+  any of them sets `MAINT_STATUS.ERROR`.
 * The hold of a maintenance operation by address is a full search of the
   MSHR, WBB and OWT lines in the issue cycle, beside the replay's search.
   Its timing has not been checked by synthesis.
