@@ -217,12 +217,17 @@ module hs_cover
   hs_line_t        write_hit_line   [NUM_TAG_BANKS];
   longint unsigned write_hit_cycle  [NUM_TAG_BANKS];
   logic            write_hit_seen   [NUM_TAG_BANKS];
+  hs_line_t        atomic_hit_line  [NUM_TAG_BANKS];
+  longint unsigned atomic_hit_cycle [NUM_TAG_BANKS];
+  logic            atomic_hit_seen  [NUM_TAG_BANKS];
   logic            same_line_close;
   logic            write_hits_close;
+  logic            atomic_then_write;
 
   always_comb begin
     same_line_close  = 1'b0;
     write_hits_close = 1'b0;
+    atomic_then_write = 1'b0;
     for (int b = 0; b < NUM_TAG_BANKS; b++) begin
       if (commit_valid_i[b]) begin
         for (int r = 0; r < RECENT; r++) begin
@@ -235,6 +240,10 @@ module hs_cover
             write_hit_line[b] == commit_i[b].line && cycle - write_hit_cycle[b] < NEAR) begin
           write_hits_close = 1'b1;
         end
+        if (commit_i[b].op == OP_WRITE && atomic_hit_seen[b] &&
+            atomic_hit_line[b] == commit_i[b].line && cycle - atomic_hit_cycle[b] < NEAR) begin
+          atomic_then_write = 1'b1;
+        end
       end
     end
   end
@@ -243,6 +252,7 @@ module hs_cover
     if (!rst_ni) begin
       for (int b = 0; b < NUM_TAG_BANKS; b++) begin
         write_hit_seen[b] <= 1'b0;
+        atomic_hit_seen[b] <= 1'b0;
         for (int r = 0; r < RECENT; r++) begin
           recent_line[b][r]  <= '0;
           recent_cycle[b][r] <= 0;
@@ -261,6 +271,11 @@ module hs_cover
             write_hit_seen[b]  <= 1'b1;
             write_hit_line[b]  <= commit_i[b].line;
             write_hit_cycle[b] <= cycle;
+          end
+          if (commit_i[b].op == OP_ATOMIC && commit_i[b].outcome == OUT_HIT) begin
+            atomic_hit_seen[b]  <= 1'b1;
+            atomic_hit_line[b]  <= commit_i[b].line;
+            atomic_hit_cycle[b] <= cycle;
           end
         end
       end
@@ -526,6 +541,7 @@ module hs_cover
   `HS_COVER(cov_rewrite_victim, rewrite_victim)
   `HS_COVER(cov_rewrite_around, rewrite_around)
   `HS_COVER(cov_write_hits_close, write_hits_close)
+  `HS_COVER(cov_atomic_then_write, atomic_then_write)
   `HS_COVER(cov_forward_read, forward_read)
   `HS_COVER(cov_forward_near_b, forward_near_b)
   `HS_COVER(cov_ce_then_write, ce_then_write)

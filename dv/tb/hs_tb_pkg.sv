@@ -56,6 +56,100 @@ package hs_tb_pkg;
     return lanes;
   endfunction
 
+  // AWATOP: [5:4] class, [3] big-endian, [2:0] operation
+  localparam bit [1:0] ATOP_CLASS_NONE = 2'd0;
+  localparam bit [1:0] ATOP_CLASS_STORE = 2'd1;
+  localparam bit [1:0] ATOP_CLASS_LOAD = 2'd2;
+  localparam bit [1:0] ATOP_CLASS_SWAP = 2'd3;
+  localparam bit [2:0] AOP_ADD = 3'd0;
+  localparam bit [2:0] AOP_CLR = 3'd1;
+  localparam bit [2:0] AOP_EOR = 3'd2;
+  localparam bit [2:0] AOP_SET = 3'd3;
+  localparam bit [2:0] AOP_SMAX = 3'd4;
+  localparam bit [2:0] AOP_SMIN = 3'd5;
+  localparam bit [2:0] AOP_UMAX = 3'd6;
+  localparam bit [2:0] AOP_UMIN = 3'd7;
+  localparam bit [5:0] ATOP_SWAP = 6'h30;
+  localparam bit [5:0] ATOP_COMPARE = 6'h31;
+
+  // Bytes of an atomic operand, in address order, at most one beat
+  typedef bit [BEAT_BYTES*8-1:0] atomic_bytes_t;
+
+  function automatic bit [5:0] atop_code(bit [1:0] kind, bit big, bit [2:0] op);
+    return {kind, big, op};
+  endfunction
+
+  function automatic bit atop_reserved(bit [5:0] atop);
+    return atop[5:4] == ATOP_CLASS_SWAP && atop[3:1] != 3'd0;
+  endfunction
+
+  // AtomicLoad, AtomicSwap and AtomicCompare return the original value on R
+  function automatic bit atop_returns(bit [5:0] atop);
+    return atop[5:4] == ATOP_CLASS_LOAD || atop == ATOP_SWAP || atop == ATOP_COMPARE;
+  endfunction
+
+  function automatic string atop_name(bit [5:0] atop);
+    string ops[8] = '{"ADD", "CLR", "EOR", "SET", "SMAX", "SMIN", "UMAX", "UMIN"};
+    case (atop[5:4])
+      ATOP_CLASS_STORE: return $sformatf("Store%s%s", ops[atop[2:0]], atop[3] ? "BE" : "");
+      ATOP_CLASS_LOAD: return $sformatf("Load%s%s", ops[atop[2:0]], atop[3] ? "BE" : "");
+      ATOP_CLASS_SWAP:
+      return (atop == ATOP_SWAP) ? "Swap" : (atop == ATOP_COMPARE) ? "Compare" : "reserved";
+      default: return "none";
+    endcase
+  endfunction
+
+  // Integer value of n bytes in address order, either byte order
+  function automatic bit [63:0] bytes_to_value(atomic_bytes_t bytes, int n, bit big);
+    bit [63:0] value = '0;
+    for (int i = 0; i < n; i++)
+    if (big) value = (value << 8) | 64'(bytes[i*8+:8]);
+    else value |= 64'(bytes[i*8+:8]) << (8 * i);
+    return value;
+  endfunction
+
+  function automatic atomic_bytes_t value_to_bytes(bit [63:0] value, int n, bit big);
+    atomic_bytes_t bytes = '0;
+    for (int i = 0; i < n; i++) bytes[i*8+:8] = big ? value[(n-1-i)*8+:8] : value[i*8+:8];
+    return bytes;
+  endfunction
+
+  function automatic longint signed_value(bit [63:0] value, int n);
+    int shift = 64 - 8 * n;
+    return longint'(value << shift) >>> shift;
+  endfunction
+
+  // New memory value of an atomic from the original n bytes at its address.
+  // For AtomicCompare, n is the size of one half, and operand is the swap
+  // value and compare the compare value.
+  function automatic atomic_bytes_t atomic_result(bit [5:0] atop, int n, atomic_bytes_t original,
+                                                  atomic_bytes_t operand, atomic_bytes_t compare);
+    bit [63:0] a;
+    bit [63:0] b;
+    bit [63:0] r;
+    bit [63:0] mask;
+    bit big = atop[3];
+    if (atop == ATOP_COMPARE) begin
+      for (int i = 0; i < n; i++) if (original[i*8+:8] != compare[i*8+:8]) return original;
+      return operand;
+    end
+    if (atop == ATOP_SWAP) return operand;
+    a    = bytes_to_value(original, n, big);
+    b    = bytes_to_value(operand, n, big);
+    mask = (n >= 8) ? '1 : (64'd1 << (8 * n)) - 1;
+    case (atop[2:0])
+      AOP_ADD:  r = a + b;
+      AOP_CLR:  r = a & ~b;
+      AOP_EOR:  r = a ^ b;
+      AOP_SET:  r = a | b;
+      AOP_SMAX: r = (signed_value(a, n) > signed_value(b, n)) ? a : b;
+      AOP_SMIN: r = (signed_value(a, n) < signed_value(b, n)) ? a : b;
+      AOP_UMAX: r = (a > b) ? a : b;
+      default:  r = (a < b) ? a : b;
+    endcase
+    return value_to_bytes(r & mask, n, big);
+  endfunction
+
   // One AXI transaction of the requester
   class hs_txn;
     bit                              is_write;
@@ -83,6 +177,16 @@ package hs_tb_pkg;
     bit         [BEATS_PER_LINE-1:0] error_half;
     bit                              unknown;
     line_data_t                      snapshot;
+
+    // Atomics: bytes read and written at addr, the data value (the swap
+    // value of a compare), the compare value, and the value found at commit
+    bit                              is_atomic;
+    bit                              returns_data;
+    int                              in_bytes;
+    atomic_bytes_t                   operand;
+    atomic_bytes_t                   compare;
+    atomic_bytes_t                   original;
+    bit                              executed;
     int                              beats_seen;
     int                              number;
 
@@ -92,10 +196,53 @@ package hs_tb_pkg;
     longint                          t_first;
     longint                          t_last;
 
+    // Accepted atomics: one beat; Store, Load and Swap of 1 to 8 bytes aligned
+    // to their size with INCR; Compare of 2 to 32 bytes outbound aligned to one
+    // half, INCR when aligned to the whole and WRAP when not
+    function bit atomic_legal();
+      int bytes = 1 << size;
+      if (atop_reserved(atop) || len != 0 || size > 5) return 0;
+      if (atop == ATOP_COMPARE) begin
+        if (size == 0 || (addr % (bytes / 2)) != 0) return 0;
+        return burst == (((addr % bytes) == 0) ? BURST_INCR : BURST_WRAP);
+      end
+      return size <= 3 && (addr % bytes) == 0 && burst == BURST_INCR;
+    endfunction
+
+    // Operand lanes of an atomic's single W beat
+    function void prepare_atomic();
+      int bytes = 1 << size;
+      int lane = addr % BEAT_BYTES;
+      int other;
+      is_atomic    = 1;
+      returns_data = atop_returns(atop);
+      in_bytes     = (atop == ATOP_COMPARE) ? bytes / 2 : bytes;
+      if (in_bytes < 1) in_bytes = 1;
+      operand = '0;
+      compare = '0;
+      if (wdata.size() == 0) return;
+      if (atop == ATOP_COMPARE) begin
+        // The compare value sits at the address and the swap value in the
+        // other half of the outbound data
+        other = lane ^ in_bytes;
+        for (int i = 0; i < in_bytes && lane + i < BEAT_BYTES && other + i < BEAT_BYTES; i++) begin
+          compare[i*8+:8] = wdata[0][(lane+i)*8+:8];
+          operand[i*8+:8] = wdata[0][(other+i)*8+:8];
+        end
+      end else
+        for (int i = 0; i < in_bytes && lane + i < BEAT_BYTES; i++)
+        operand[i*8+:8] = wdata[0][(lane+i)*8+:8];
+    endfunction
+
     function void prepare();
       hs_addr_t last_byte;
       line  = line_of_addr(addr);
       legal = (atop == 0) && (burst != 2'd3) && (size <= 5);
+      if (atop != 0) begin
+        prepare_atomic();
+        legal = atomic_legal();
+        return;
+      end
       if (burst == BURST_FIXED && len != 0) legal = 0;
       if (burst == BURST_WRAP) begin
         if (!(len == 1 || len == 3 || len == 7 || len == 15)) legal = 0;
@@ -112,7 +259,7 @@ package hs_tb_pkg;
       end
       line_data = '0;
       line_strb = '0;
-      if (is_write)
+      if (is_write && !is_atomic)
         for (int i = 0; i <= len && i < wdata.size(); i++) begin
           hs_addr_t a = beat_addr(addr, len, size, burst, i);
           beat_strb_t lanes = beat_lanes(addr, len, size, burst, i);
@@ -126,13 +273,13 @@ package hs_tb_pkg;
       full_line = line_strb == '1;
       // A write with every strobe low changes nothing and is answered
       // without entering the tag pipeline.
-      if (is_write && line_strb == '0) no_bytes = 1;
+      if (is_write && !is_atomic && line_strb == '0) no_bytes = 1;
     endfunction
 
     function string describe();
       return $sformatf(
           "%s id %h addr %h len %0d size %0d burst %0d",
-          is_write ? "write" : "read",
+          is_atomic ? $sformatf("atomic %s", atop_name(atop)) : is_write ? "write" : "read",
           id,
           addr,
           len,
@@ -176,6 +323,10 @@ package hs_tb_pkg;
     hs_txn                            read_id_q          [    sid_t] [$];
     hs_txn                            write_id_q         [    sid_t] [$];
     hs_txn                            held_write[int];
+    hs_txn                            held_atomic[int];
+    hs_txn                            around_atomic[int];
+    line_data_t                       around_before[int];
+    bit                               around_pushed[int];
     hs_txn                            fetch_owner[int];
     hs_line_t                         fetch_line[int];
     hs_wb_t                           wb_q               [hs_line_t] [$];
@@ -208,6 +359,10 @@ package hs_tb_pkg;
       read_id_q.delete();
       write_id_q.delete();
       held_write.delete();
+      held_atomic.delete();
+      around_atomic.delete();
+      around_before.delete();
+      around_pushed.delete();
       fetch_owner.delete();
       fetch_line.delete();
       wb_q.delete();
@@ -238,6 +393,66 @@ package hs_tb_pkg;
         $display("%0d AW %s line %h strobes %h", t.t_addr, t.describe(), t.line, t.line_strb);
       write_id_q[t.id].push_back(t);
       if (t.legal && !t.no_bytes) write_line_q[t.line].push_back(t);
+    endfunction
+
+    // The R beat of an atomic joins the read order of its ID when its last W
+    // beat is taken
+    function void atomic_data_accepted(hs_txn t);
+      if (verbose) $display("%0d W of %s taken", t.t_addr, t.describe());
+      if (t.returns_data) read_id_q[t.id].push_back(t);
+    endfunction
+
+    // Write-around of an atomic: only the bytes at its address are strobed
+    bit around_full_line = 0;
+
+    // An atomic takes effect on the line's image. A double-bit error in the
+    // cached half it touches makes it fail with no effect. A write-around
+    // also owes its writeback to memory.
+    function void atomic_execute(hs_txn t, bit around, int mshr = 0);
+      line_data_t data = get_image(t.line);
+      line_strb_t strb = '0;
+      atomic_bytes_t result;
+      int base = t.addr % LINE_BYTES;
+      for (int i = 0; i < t.in_bytes; i++) t.original[i*8+:8] = data[(base+i)*8+:8];
+      t.snapshot = data;
+      t.unknown  = unknown.exists(t.line);
+      t.executed = 1;
+      if (!around && poison.exists(t.line) && poison[t.line][t.addr[OFFSET_W-1]]) begin
+        t.expect_error = 1;
+        return;
+      end
+      result = atomic_result(t.atop, t.in_bytes, t.original, t.operand, t.compare);
+      for (int i = 0; i < t.in_bytes; i++) begin
+        data[(base+i)*8+:8] = result[i*8+:8];
+        strb[base+i] = 1;
+      end
+      if (verbose)
+        $display("atomic %s at %h: original %h operand %h compare %h result %h", atop_name(t.atop),
+                 t.addr, t.original, t.operand, t.compare, result);
+      if (around) begin
+        around_atomic[mshr] = t;
+        around_before[mshr] = get_image(t.line);
+        around_pushed[mshr] = 1;
+        push_writeback(t.line, data, around_full_line ? '1 : strb);
+      end
+      image[t.line] = data;
+    endfunction
+
+    // The oldest write or atomic waiting on a line, of the kind committed.
+    // One line's writes and atomics issue in the order of their addresses.
+    function hs_txn take_write(hs_line_t line, bit atomic);
+      hs_txn t;
+      if (!write_line_q.exists(line)) return null;
+      for (int k = 0; k < write_line_q[line].size(); k++) begin
+        if (write_line_q[line][k].is_atomic != atomic) continue;
+        t = write_line_q[line][k];
+        if (k != 0)
+          fail($sformatf(
+               "%s commits ahead of the older %s", t.describe(), write_line_q[line][0].describe()));
+        write_line_q[line].delete(k);
+        return t;
+      end
+      return null;
     endfunction
 
     function void push_writeback(hs_line_t line, line_data_t data, line_strb_t strb,
@@ -347,11 +562,11 @@ package hs_tb_pkg;
             apply(t);
             return;
           end
-          if (!write_line_q.exists(rec.line) || write_line_q[rec.line].size() == 0) begin
+          t = take_write(rec.line, 0);
+          if (t == null) begin
             fail($sformatf("write commit of line %h with no write waiting", rec.line));
             return;
           end
-          t           = write_line_q[rec.line].pop_front();
           t.committed = 1;
           check_offset(rec, t);
           if (rec.resp != RESP_OKAY) begin
@@ -375,10 +590,64 @@ package hs_tb_pkg;
             default: fail($sformatf("write to line %h bypassed", rec.line));
           endcase
         end
+        OP_ATOMIC: commit_atomic(rec);
         OP_FILL_INVAL: begin
           if (held_write.exists(rec.mshr)) held_write.delete(rec.mshr);
+          if (held_atomic.exists(rec.mshr)) held_atomic.delete(rec.mshr);
         end
         default: ;
+      endcase
+    endfunction
+
+    // Atomic commit. A hit computes in the line at once, an allocating miss
+    // when its replay hits, and one that allocates nothing computes on the
+    // fetched line and writes the result around.
+    function void commit_atomic(hs_commit_t rec);
+      hs_txn t;
+      bit poisoned_forward = wb_q.exists(rec.line) && wb_q[rec.line].size() > 0 &&
+          wb_q[rec.line][$].poisoned;
+      if (rec.replay) begin
+        if (!held_atomic.exists(rec.mshr)) begin
+          fail($sformatf(
+               "atomic replay of line %h from MSHR %0d with no atomic held", rec.line, rec.mshr));
+          return;
+        end
+        t = held_atomic[rec.mshr];
+        held_atomic.delete(rec.mshr);
+        if (t.line != rec.line)
+          fail($sformatf("atomic replay of line %h holds line %h", rec.line, t.line));
+        if (rec.resp != RESP_OKAY) t.expect_error = 1;
+        else if (rec.outcome == OUT_HIT) atomic_execute(t, 0);
+        else fail($sformatf("atomic replay of line %h missed", rec.line));
+        return;
+      end
+      t = take_write(rec.line, 1);
+      if (t == null) begin
+        fail($sformatf("atomic commit of line %h with no atomic waiting", rec.line));
+        return;
+      end
+      t.committed = 1;
+      check_offset(rec, t);
+      if (rec.resp != RESP_OKAY) begin
+        t.expect_error = 1;
+        return;
+      end
+      if (rec.outcome != OUT_HIT) begin
+        fetch_owner[rec.mshr] = t;
+        fetch_line[rec.mshr]  = rec.line;
+        // A fill forwarded from a poisoned WBB entry fails. Without a way the
+        // write-around still goes to memory, with no strobes.
+        if (poisoned_forward) begin
+          t.expect_error = 1;
+          t.executed = 1;
+          if (rec.outcome != OUT_MISS) push_writeback(t.line, '0, '0);
+          return;
+        end
+      end
+      case (rec.outcome)
+        OUT_HIT:  atomic_execute(t, 0);
+        OUT_MISS: held_atomic[rec.mshr] = t;
+        default:  atomic_execute(t, 1, rec.mshr);
       endcase
     endfunction
 
@@ -393,6 +662,21 @@ package hs_tb_pkg;
     // gets it on B.
     function void fill_error(int mshr, hs_line_t line, bit [BEATS_PER_LINE-1:0] halves);
       if (!fetch_owner.exists(mshr) || fetch_line[mshr] != line) return;
+      // An atomic without a way has already been computed. It fails only when
+      // the beat of its half is bad, and then its write-around goes to memory
+      // with no strobes.
+      if (around_atomic.exists(mshr) && around_atomic[mshr] == fetch_owner[mshr]) begin
+        hs_txn t = around_atomic[mshr];
+        if (!halves[t.addr[OFFSET_W-1]]) return;
+        t.expect_error = 1;
+        image[line] = around_before[mshr];
+        if (around_pushed[mshr] && wb_q.exists(line) && wb_q[line].size() > 0) begin
+          wb_q[line][$].strb = '0;
+          wb_q[line][$].data = '0;
+        end
+        around_atomic.delete(mshr);
+        return;
+      end
       if (fetch_owner[mshr].is_write) fetch_owner[mshr].expect_error = 1;
       else fetch_owner[mshr].error_half |= halves;
     endfunction
@@ -406,6 +690,10 @@ package hs_tb_pkg;
         return;
       end
       t = read_id_q[id][0];
+      if (t.is_atomic) begin
+        atomic_beat(cycle, t, data, resp, last);
+        return;
+      end
       if (t.beats_seen == 0) t.t_first = cycle;
       if (t.legal && !t.committed) fail($sformatf("R beat before commit: %s", t.describe()));
       want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
@@ -448,6 +736,55 @@ package hs_tb_pkg;
       end
     endfunction
 
+    // The single R beat of an atomic carries the half of the line that holds
+    // it as it was before the atomic, so the original value is on the lanes
+    // of its address. A refused atomic returns zero data.
+    function void atomic_beat(longint cycle, hs_txn t, beat_data_t data, hs_resp_e resp, bit last);
+      hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
+      int lane = t.addr % BEAT_BYTES;
+      int base = t.addr[OFFSET_W-1] * BEAT_BYTES;
+      t.t_first = cycle;
+      t.t_last  = cycle;
+      if (want == RESP_OKAY && !t.executed)
+        fail($sformatf("R beat before the atomic took effect: %s", t.describe()));
+      if (resp != want)
+        fail($sformatf("RRESP %s, expected %s: %s", resp.name(), want.name(), t.describe()));
+      else if (!t.legal && data != '0)
+        fail($sformatf("R beat of refused %s carries data %h", t.describe(), data));
+      else if (want == RESP_OKAY && !t.unknown) begin
+        for (int i = 0; i < t.in_bytes && lane + i < BEAT_BYTES; i++)
+        if (data[(lane+i)*8+:8] != t.original[i*8+:8]) begin
+          fail($sformatf(
+               "atomic RDATA byte %0d is %h, expected original %h: %s",
+               lane + i,
+               data[(lane+i)*8+:8],
+               t.original[i*8+:8],
+               t.describe()
+               ));
+          break;
+        end
+        for (int j = 0; j < BEAT_BYTES; j++)
+        if (data[j*8+:8] != t.snapshot[(base+j)*8+:8]) begin
+          fail($sformatf(
+               "atomic RDATA byte %0d is %h, expected %h from the line before the atomic: %s",
+               j,
+               data[j*8+:8],
+               t.snapshot[(base+j)*8+:8],
+               t.describe()
+               ));
+          break;
+        end
+        beats_checked++;
+        atomic_values_checked++;
+      end
+      if (!last) fail($sformatf("RLAST low on the R beat of %s", t.describe()));
+      void'(read_id_q[t.id].pop_front());
+      reads_done++;
+      read_done_cycle = cycle;
+    endfunction
+
+    int unsigned atomic_values_checked;
+
     // B response at the subordinate port
     function void write_resp(longint cycle, sid_t id, hs_resp_e resp);
       hs_txn t;
@@ -462,6 +799,8 @@ package hs_tb_pkg;
       if (t.legal && !t.no_bytes && !t.committed)
         fail($sformatf("B before commit: %s", t.describe()));
       want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
+      if (t.is_atomic && want == RESP_OKAY && !t.executed)
+        fail($sformatf("B before the atomic took effect: %s", t.describe()));
       if (resp != want)
         fail($sformatf("BRESP %s, expected %s: %s", resp.name(), want.name(), t.describe()));
       writes_done++;

@@ -109,6 +109,37 @@ module hs_tb_requester
     return t;
   endfunction
 
+  // An atomic of one beat. For AtomicCompare, value is the swap value and
+  // compare the compare value, each placed in its half by the address, and
+  // the burst is INCR or WRAP as the address requires unless one is given.
+  // The strobes cover the container unless given.
+  function automatic hs_txn atomic(sid_t id, hs_addr_t addr, int size, bit [5:0] atop,
+                                   bit [S_USER_W-1:0] user, atomic_bytes_t value,
+                                   atomic_bytes_t compare = '0, int len = 0, int burst = -1,
+                                   beat_strb_t strb = '0, bit strb_given = 0);
+    beat_data_t data[$];
+    beat_strb_t strobes[$];
+    beat_data_t beat = '0;
+    beat_strb_t lanes = '0;
+    int bytes = 1 << size;
+    int lane = addr % BEAT_BYTES;
+    int half = (atop == ATOP_COMPARE) ? bytes / 2 : bytes;
+    int base = (bytes <= BEAT_BYTES) ? (lane / bytes) * bytes : 0;
+    for (int i = 0; i < half && lane + i < BEAT_BYTES; i++)
+      beat[(lane+i)*8+:8] = (atop == ATOP_COMPARE) ? compare[i*8+:8] : value[i*8+:8];
+    if (atop == ATOP_COMPARE && half > 0)
+      for (int i = 0; i < half && (lane ^ half) + i < BEAT_BYTES; i++)
+        beat[((lane^half)+i)*8+:8] = value[i*8+:8];
+    for (int j = base; j < base + bytes && j < BEAT_BYTES; j++) lanes[j] = 1;
+    if (burst < 0)
+      burst = (atop == ATOP_COMPARE && (addr % bytes) != 0) ? BURST_WRAP : BURST_INCR;
+    for (int b = 0; b <= len; b++) begin
+      data.push_back(beat);
+      strobes.push_back(strb_given ? strb : lanes);
+    end
+    return write(id, addr, len, size, 2'(burst), user, data, strobes, atop);
+  endfunction
+
   function automatic void flush();
     ar_queue.delete();
     aw_queue.delete();
@@ -121,6 +152,18 @@ module hs_tb_requester
   endfunction
 
   always_ff @(posedge clk_i) cycle <= cycle + 1;
+
+  // The R beat of an atomic takes its place among the reads of its ID when
+  // its W beat is taken, so an AR of that ID and that W beat are never
+  // offered together, and the order the slice sees is the requester's.
+  function automatic bit returning_atomic(hs_txn t, sid_t id);
+    return t != null && t.is_atomic && t.returns_data && t.id == id;
+  endfunction
+
+  function automatic bit atomic_data_waits(sid_t id);
+    if (returning_atomic(w_current, id)) return 1;
+    return w_current == null && w_queue.size() > 0 && returning_atomic(w_queue[0], id);
+  endfunction
 
   // Read address
   always @(posedge clk_i or negedge rst_ni) begin
@@ -135,7 +178,8 @@ module hs_tb_requester
         arvalid_o <= 1'b0;
         ar_current = null;
       end
-      if (ar_current == null && ar_queue.size() > 0 && !chance(addr_gap_pct)) begin
+      if (ar_current == null && ar_queue.size() > 0 && !atomic_data_waits(ar_queue[0].id) &&
+          !chance(addr_gap_pct)) begin
         ar_current = ar_queue.pop_front();
         arid_o    <= ar_current.id;
         araddr_o  <= ar_current.addr;
@@ -186,12 +230,15 @@ module hs_tb_requester
         wvalid_o <= 1'b0;
         w_beat++;
         if (w_beat > w_current.len) begin
+          if (w_current.is_atomic) sb.atomic_data_accepted(w_current);
           w_current = null;
           w_beat    = 0;
         end
       end
       if (w_current == null && w_queue.size() > 0) w_current = w_queue.pop_front();
-      if (w_current != null && (!wvalid_o || wready_i) && !chance(data_gap_pct)) begin
+      if (w_current != null && (!wvalid_o || wready_i) &&
+          !(returning_atomic(w_current, w_current.id) && ar_current != null &&
+            ar_current.id == w_current.id) && !chance(data_gap_pct)) begin
         wdata_o  <= w_current.wdata[w_beat];
         wstrb_o  <= w_current.wstrb[w_beat];
         wlast_o  <= (w_beat == w_current.len);

@@ -222,7 +222,8 @@ task automatic test_smoke();
 endtask
 
 // Mixed random traffic over a few sets with backpressure and reordering
-task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0, bit faults = 0);
+task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0, bit faults = 0,
+                           int unsigned atomic_pct = 0);
   int unsigned sets[8];
   bit done = 0;
   for (int i = 0; i < 8; i++) sets[i] = (i * 37 + 1) % NUM_SETS;
@@ -243,7 +244,9 @@ task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0
         bit [S_USER_W-1:0] user = make_user(
             16'h4000 + $urandom_range(7) * 16'h0111, ($urandom_range(9) < 7) ? 0 : $urandom_range(3)
         );
-        void'(random_burst($urandom_range(99) < 40, addr, id, user, 2));
+        if (atomic_pct > 0 && $urandom_range(99) < atomic_pct)
+          void'(random_atomic(addr, id, user, 2));
+        else void'(random_burst($urandom_range(99) < 40, addr, id, user, 2));
         wait_transfers(48);
       end
       done = 1;
@@ -724,6 +727,7 @@ endtask
 `include "hs_tb_faults.svh"
 `include "hs_tb_steal.svh"
 `include "hs_tb_sequences.svh"
+`include "hs_tb_atomics.svh"
 
 // Test selection
 initial begin
@@ -733,8 +737,10 @@ initial begin
   if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
   void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
   #1;
-  if (test_name == "model_scan" || test_name == "model_random") begin
+  if (test_name == "model_scan" || test_name == "model_random" || test_name == "model_atomics")
+  begin
     if (test_name == "model_scan") test_model_scan();
+    else if (test_name == "model_atomics") test_model_atomics();
     else test_model_random();
     finish_test();
   end
@@ -782,6 +788,24 @@ initial begin
     "seq_around_read":    test_seq_around_read();
     "seq_wb_aw":          test_seq_wb_aw();
     "seq_wb_w":           test_seq_wb_w();
+    "atomic_ops_hit":     test_atomic_ops(AT_HIT);
+    "atomic_ops_miss":    test_atomic_ops(AT_MISS);
+    "atomic_ops_bypass":  test_atomic_ops(AT_BYPASS);
+    "atomic_ops_uncached": test_atomic_ops(AT_UNCACHED);
+    "atomic_ops_excluded": test_atomic_ops(AT_EXCLUDED);
+    "atomic_compare":     test_atomic_compare();
+    "atomic_refused":     test_atomic_refused();
+    "atomic_storm":       test_atomic_storm();
+    "atomic_order":       test_atomic_order();
+    "atomic_then_write":  test_atomic_then_write();
+    "atomic_ecc":         test_atomic_ecc();
+    "atomic_fill_error":  test_atomic_fill_error();
+    "atomic_steal":       test_atomic_steal();
+    "atomic_drain":       test_atomic_drain();
+    "atomic_reset":       test_atomic_reset();
+    "random_atomics":     test_random(2000, 0, 0, 25);
+    "random_atomics_errors": test_random(2000, 5, 0, 25);
+    "random_atomics_faults": test_random(2000, 0, 1, 25);
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();

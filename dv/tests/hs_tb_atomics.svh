@@ -1,0 +1,835 @@
+// Atomic tests, included in module tb
+
+// Atomic tests use fresh lines in even sets. No policy samples an even set at
+// the reset offsets, so nothing trains and every prediction stays at zero.
+longint unsigned atomic_next_tag = 3000;
+
+function automatic hs_addr_t atomic_fresh(int unsigned set);
+  atomic_next_tag++;
+  return make_addr(atomic_next_tag, set);
+endfunction
+
+function automatic int unsigned atomic_set(int unsigned k);
+  return (2 * (k + 37)) % NUM_SETS;
+endfunction
+
+// Partitions of the atomic tests: one uncached, one with way 1 only
+localparam int unsigned PART_UNCACHED = 3;
+localparam int unsigned PART_ONE_WAY = 6;
+localparam int unsigned REFUSED_FORMS = 13;
+
+typedef enum int {
+  AT_HIT,
+  AT_MISS,
+  AT_BYPASS,
+  AT_UNCACHED,
+  AT_EXCLUDED
+} atomic_place_e;
+
+function automatic string place_name(atomic_place_e place);
+  case (place)
+    AT_HIT:      return "hit";
+    AT_MISS:     return "allocating miss";
+    AT_BYPASS:   return "bypass";
+    AT_UNCACHED: return "uncached partition";
+    default:     return "every way excluded";
+  endcase
+endfunction
+
+function automatic hs_outcome_e place_outcome(atomic_place_e place);
+  case (place)
+    AT_HIT:    return OUT_HIT;
+    AT_MISS:   return OUT_MISS;
+    AT_BYPASS: return OUT_BYPASS;
+    default:   return OUT_NOALLOC;
+  endcase
+endfunction
+
+// Every AWATOP code of a legal atomic other than AtomicCompare
+function automatic void store_load_swap_codes(ref bit [5:0] codes[$]);
+  codes.delete();
+  for (int kind = 1; kind <= 2; kind++)
+  for (int big = 0; big <= 1; big++)
+  for (int op = 0; op < 8; op++) codes.push_back(atop_code(2'(kind), 1'(big), 3'(op)));
+  codes.push_back(ATOP_SWAP);
+endfunction
+
+// Original value and operand pairs at the signed and unsigned limits of n
+// bytes, and one random pair
+function automatic void limit_pairs(int n, ref bit [63:0] originals[$], ref bit [63:0] operands[$]);
+  bit [63:0] mask = (n >= 8) ? '1 : (64'd1 << (8 * n)) - 1;
+  bit [63:0] smax = mask >> 1;
+  bit [63:0] smin = smax + 1;
+  bit [63:0] pairs[$];
+  originals.delete();
+  operands.delete();
+  pairs = '{0, 0, mask, 1, smax, 1, smin, smax, smin, mask, 1, smin, mask, mask, smax, smin, 0, mask};
+  for (int i = 0; i < pairs.size(); i += 2) begin
+    originals.push_back(pairs[i]);
+    operands.push_back(pairs[i+1]);
+  end
+  originals.push_back({$urandom(), $urandom()} & mask);
+  operands.push_back({$urandom(), $urandom()} & mask);
+endfunction
+
+function automatic atomic_bytes_t random_bytes();
+  atomic_bytes_t bytes;
+  for (int i = 0; i < BEAT_BYTES / 4; i++) bytes[i*32+:32] = $urandom();
+  return bytes;
+endfunction
+
+// Places bytes at an address of a line that no request has touched yet
+function automatic void preset_bytes(hs_addr_t addr, atomic_bytes_t bytes, int n);
+  hs_line_t line = line_of_addr(addr);
+  line_data_t data = mem.read(line);
+  int base = addr % LINE_BYTES;
+  for (int i = 0; i < n; i++) data[(base+i)*8+:8] = bytes[i*8+:8];
+  mem.lines[line] = data;
+endfunction
+
+// The current architectural bytes at an address
+function automatic atomic_bytes_t image_bytes(hs_addr_t addr, int n);
+  line_data_t data = sb.get_image(line_of_addr(addr));
+  atomic_bytes_t bytes = '0;
+  int base = addr % LINE_BYTES;
+  for (int i = 0; i < n && base + i < LINE_BYTES; i++) bytes[i*8+:8] = data[(base+i)*8+:8];
+  return bytes;
+endfunction
+
+// Register setup of each placement
+task automatic atomic_place_setup(atomic_place_e place);
+  for (int p = 0; p < NUM_POLICIES; p++)
+    reg_write(reg_pol(p, POL_T_BYPASS), (place == AT_BYPASS) ? 32'hffff_ffff : 32'd96);
+  reg_write(reg_part(PART_UNCACHED), 32'h0);
+  reg_write(reg_part(PART_ONE_WAY), 32'h0000_0002);
+  u_mem.read_latency = (place == AT_EXCLUDED) ? 80 : 20;
+endtask
+
+function automatic int unsigned place_part(atomic_place_e place);
+  case (place)
+    AT_UNCACHED: return PART_UNCACHED;
+    AT_EXCLUDED: return PART_ONE_WAY;
+    default:     return 0;
+  endcase
+endfunction
+
+// One atomic on a fresh line of a set, after the accesses that give it its
+// placement: a read that caches the line for a hit, and a read of another
+// line of the set that holds the partition's only way pending.
+function automatic hs_txn atomic_case(atomic_place_e place, int unsigned set, hs_addr_t addr,
+                                      int size, bit [5:0] atop, atomic_bytes_t value,
+                                      atomic_bytes_t compare, sid_t id);
+  bit [S_USER_W-1:0] user = make_user(16'h7a00 + 16'(id % 8), place_part(place));
+  if (place == AT_HIT) void'(read_line(addr, sid_t'(id + 12'h100), user));
+  if (place == AT_EXCLUDED)
+    void'(read_line(atomic_fresh(set), sid_t'(id + 12'h100), make_user(16'h7b00, PART_ONE_WAY)));
+  return u_req.atomic(id, addr, size, atop, user, value, compare);
+endfunction
+
+// The first commit of an atomic after start, not its replay
+function automatic int atomic_commit(int start, hs_line_t line);
+  return find_commit(start, OP_ATOMIC, line);
+endfunction
+
+// Checks that every atomic of a batch committed with the placement's
+// outcome, and that an allocating miss was replayed as a hit
+function automatic int unsigned check_outcomes(int start, hs_txn batch[$], atomic_place_e place);
+  int unsigned wrong = 0;
+  foreach (batch[i]) begin
+    int c = atomic_commit(start, batch[i].line);
+    if (c < 0 || commit_log[c].outcome != place_outcome(place)) begin
+      wrong++;
+      if (wrong <= 4)
+        $error("check: %s on a %s committed as %s", batch[i].describe(), place_name(place),
+               (c < 0) ? "nothing" : commit_log[c].outcome.name());
+      continue;
+    end
+    if (place == AT_MISS) begin
+      int replay = -1;
+      for (int k = c + 1; k < commit_log.size() && replay < 0; k++)
+      if (commit_log[k].op == OP_ATOMIC && commit_log[k].replay && commit_log[k].line == batch[i].line)
+        replay = k;
+      if (replay < 0 || commit_log[replay].outcome != OUT_HIT) begin
+        wrong++;
+        if (wrong <= 4) $error("check: %s missed and was not replayed as a hit", batch[i].describe());
+      end
+    end
+  end
+  checks_failed += wrong;
+  return wrong;
+endfunction
+
+// Reads every line of a batch back, so the scoreboard compares the result
+// with the cached copy or with memory
+task automatic read_back(hs_txn batch[$]);
+  foreach (batch[i]) void'(read_line(batch[i].addr, sid_t'(12'h200 + i), batch[i].user));
+  wait_idle();
+endtask
+
+// Every AtomicStore, AtomicLoad and AtomicSwap at every size, both byte
+// orders, with operands at the signed and unsigned limits, in one placement
+task automatic test_atomic_ops(atomic_place_e place);
+  bit [5:0] codes[$];
+  hs_txn batch[$];
+  int unsigned done = 0;
+  int unsigned slot = 0;
+  int start = commit_log.size();
+  store_load_swap_codes(codes);
+  max_cycles = 2000000;
+  atomic_place_setup(place);
+  foreach (codes[c]) begin
+    for (int size = 0; size <= 3; size++) begin
+      bit [63:0] originals[$];
+      bit [63:0] operands[$];
+      int n = 1 << size;
+      limit_pairs(n, originals, operands);
+      // The hit runs every pair; the other placements a rotating three
+      for (int k = 0; k < originals.size(); k++) begin
+        int unsigned set;
+        hs_addr_t addr;
+        if (place != AT_HIT && (k + c + size) % 3 != 0) continue;
+        set  = atomic_set(slot);
+        addr = atomic_fresh(set) + hs_addr_t'($urandom_range(LINE_BYTES / n - 1) * n);
+        preset_bytes(addr, value_to_bytes(originals[k], n, codes[c][3]), n);
+        batch.push_back(atomic_case(place, set, addr, size, codes[c],
+                                    value_to_bytes(operands[k], n, codes[c][3]), '0,
+                                    sid_t'(slot % 16)));
+        slot++;
+        if (batch.size() == 16) begin
+          wait_idle();
+          void'(check_outcomes(start, batch, place));
+          read_back(batch);
+          done += batch.size();
+          batch.delete();
+          start = commit_log.size();
+        end
+      end
+    end
+  end
+  wait_idle();
+  void'(check_outcomes(start, batch, place));
+  read_back(batch);
+  done += batch.size();
+  $display("atomic_ops on a %s: %0d atomics, %0d original values checked", place_name(place), done,
+           sb.atomic_values_checked);
+  check(done >= codes.size() * 4, "every code at every size ran");
+  check_counters();
+  model.check_permutations();
+endtask
+
+// AtomicCompare at every outbound size, with the compare value in the low
+// and in the high half, matching and not, in every placement
+task automatic test_atomic_compare();
+  int unsigned slot = 0;
+  int unsigned done = 0;
+  int unsigned matched = 0;
+  max_cycles = 2000000;
+  for (int place = AT_HIT; place <= AT_EXCLUDED; place++) begin
+    hs_txn batch[$];
+    int start = commit_log.size();
+    atomic_place_setup(atomic_place_e'(place));
+    for (int round = 0; round < 2; round++)
+    for (int size = 1; size <= 5; size++)
+    for (int upper = 0; upper <= 1; upper++)
+    for (int match = 0; match <= 1; match++) begin
+      int outbound = 1 << size;
+      int n = outbound / 2;
+      int unsigned set = atomic_set(slot);
+      hs_addr_t container = atomic_fresh(
+          set
+      ) + hs_addr_t'($urandom_range(LINE_BYTES / outbound - 1) * outbound);
+      hs_addr_t addr = container + hs_addr_t'(upper * n);
+      atomic_bytes_t original = random_bytes();
+      atomic_bytes_t compare = original;
+      if (!match) begin
+        int which = $urandom_range(n - 1);
+        compare[which*8+:8] = compare[which*8+:8] ^ 8'(1 << $urandom_range(7));
+      end
+      // The first round keeps the original at the signed limits
+      if (round == 0) begin
+        original = '0;
+        original[(n-1)*8+:8] = 8'h80;
+        compare = original;
+        if (!match) compare[0+:8] = 8'h01;
+      end
+      preset_bytes(addr, original, n);
+      batch.push_back(atomic_case(atomic_place_e'(place), set, addr, size, ATOP_COMPARE,
+                                  random_bytes(), compare, sid_t'(slot % 16)));
+      matched += match;
+      slot++;
+      if (batch.size() == 16) begin
+        wait_idle();
+        void'(check_outcomes(start, batch, atomic_place_e'(place)));
+        read_back(batch);
+        done += batch.size();
+        batch.delete();
+        start = commit_log.size();
+      end
+    end
+    wait_idle();
+    void'(check_outcomes(start, batch, atomic_place_e'(place)));
+    read_back(batch);
+    done += batch.size();
+  end
+  $display("atomic_compare: %0d compares, %0d matching, %0d original values checked", done,
+           matched, sb.atomic_values_checked);
+  check(done == 5 * 2 * 2 * 2 * 5, "every compare case ran");
+  check_counters();
+endtask
+
+// A random legal atomic inside a line. A compare takes the current value as
+// its compare value half of the time, so that some match.
+function automatic hs_txn random_atomic(hs_addr_t line_addr, sid_t id, bit [S_USER_W-1:0] user,
+                                        int unsigned illegal_pct = 0, int unsigned max_offset = 63);
+  int kind = $urandom_range(9);
+  int size;
+  int n;
+  bit [5:0] atop;
+  hs_addr_t base = {line_addr[ADDR_W-1:OFFSET_W], 6'b0};
+  hs_addr_t addr;
+  atomic_bytes_t compare = '0;
+  if (kind == 9) begin
+    size = $urandom_range(1, 5);
+    n    = (1 << size) / 2;
+    addr = base + hs_addr_t'(($urandom_range(max_offset) / (2 * n)) * (2 * n)) +
+        hs_addr_t'($urandom_range(1) * n);
+    atop = ATOP_COMPARE;
+    compare = $urandom_range(1) ? image_bytes(addr, n) : random_bytes();
+  end else begin
+    size = $urandom_range(3);
+    n    = 1 << size;
+    addr = base + hs_addr_t'(($urandom_range(max_offset) / n) * n);
+    atop = (kind == 8) ? ATOP_SWAP : atop_code(
+        (kind < 4) ? ATOP_CLASS_STORE : ATOP_CLASS_LOAD, 1'($urandom_range(1)), 3'($urandom())
+    );
+  end
+  if ($urandom_range(99) < illegal_pct)
+    return refused_atomic(addr, id, user, $urandom_range(REFUSED_FORMS - 1));
+  // WSTRB is ignored, so some atomics carry random or no strobes
+  if ($urandom_range(9) == 0)
+    return u_req.atomic(id, addr, size, atop, user, random_bytes(), compare, 0, -1,
+                        beat_strb_t'({$urandom()}) & beat_strb_t'({$urandom()}), 1);
+  return u_req.atomic(id, addr, size, atop, user, random_bytes(), compare);
+endfunction
+
+// Refused forms: misaligned, too large or too small, FIXED and WRAP bursts
+// where INCR is required and INCR where WRAP is, two beats, reserved codes
+
+function automatic hs_txn refused_atomic(hs_addr_t addr, sid_t id, bit [S_USER_W-1:0] user,
+                                         int form);
+  hs_addr_t base = {addr[ADDR_W-1:OFFSET_W], 6'b0};
+  bit [5:0] load_add = atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD);
+  bit [5:0] store_set = atop_code(ATOP_CLASS_STORE, 0, AOP_SET);
+  atomic_bytes_t v = random_bytes();
+  atomic_bytes_t c = random_bytes();
+  case (form)
+    0: return u_req.atomic(id, base + 2, 2, load_add, user, v);
+    1: return u_req.atomic(id, base + 32, 4, store_set, user, v);
+    2: return u_req.atomic(id, base + 5, 0, ATOP_COMPARE, user, v, c);
+    3: return u_req.atomic(id, base + 8, 3, ATOP_SWAP, user, v, '0, 0, BURST_FIXED);
+    4: return u_req.atomic(id, base + 16, 3, load_add, user, v, '0, 1);
+    5: return u_req.atomic(id, base + 8, 3, 6'h32 + 6'($urandom_range(13)), user, v);
+    6: return u_req.atomic(id, base + 16, 4, ATOP_COMPARE, user, v, c, 0, BURST_WRAP);
+    7: return u_req.atomic(id, base + 24, 4, ATOP_COMPARE, user, v, c, 0, BURST_INCR);
+    8: return u_req.atomic(id, base + 8, 3, store_set, user, v, '0, 0, BURST_WRAP);
+    9: return u_req.atomic(id, base + 32, 5, ATOP_COMPARE, user, v, c, 1);
+    10: return u_req.atomic(id, base + 1, 2, ATOP_COMPARE, user, v, c);
+    11: return u_req.atomic(id, base, 5, ATOP_SWAP, user, v);
+    default: return u_req.atomic(id, base, 6, load_add, user, v, '0, 0, -1, '1, 1);
+  endcase
+endfunction
+
+// Refused atomics on a dirty cached line and on an uncached line: SLVERR on
+// B, an SLVERR R beat for the forms that return data, and nothing changes
+task automatic test_atomic_refused();
+  hs_txn refused[$];
+  int unsigned reads0;
+  int unsigned writes0;
+  int start;
+  reg_write(reg_part(PART_UNCACHED), 32'h0);
+  for (int round = 0; round < 4; round++) begin
+    int unsigned set = atomic_set(round);
+    hs_addr_t cached = atomic_fresh(set);
+    hs_addr_t uncached = atomic_fresh(set);
+    void'(write_line(cached, 12'h400, make_user(16'h7c00)));
+    wait_idle();
+    reads0  = u_mem.reads_accepted;
+    writes0 = u_mem.writes_accepted;
+    start   = commit_log.size();
+    for (int form = 0; form < REFUSED_FORMS; form++)
+    for (int k = 0; k < 2; k++) begin
+      bit [S_USER_W-1:0] user = make_user(16'h7c01, k ? PART_UNCACHED : 0);
+      refused.push_back(refused_atomic(k ? uncached : cached, sid_t'(12'h401 + form), user, form));
+    end
+    wait_idle();
+    check(u_mem.reads_accepted == reads0 && u_mem.writes_accepted == writes0, $sformatf(
+          "round %0d: refused atomics reached memory (%0d reads, %0d writes)",
+          round,
+          u_mem.reads_accepted - reads0,
+          u_mem.writes_accepted - writes0
+          ));
+    check(find_commit(start, OP_ATOMIC, line_at(cached)) < 0 &&
+              find_commit(start, OP_ATOMIC, line_at(uncached)) < 0, $sformatf(
+          "round %0d: no refused atomic reached the tag pipeline", round));
+    void'(read_line(cached, 12'h40a, make_user(16'h7c00)));
+    void'(read_line(uncached, 12'h40b, make_user(16'h7c00)));
+    wait_idle();
+  end
+  foreach (refused[i])
+  check(!refused[i].legal, $sformatf("%s is a refused form", refused[i].describe()));
+  check_counters();
+endtask
+
+// Storms of atomics from several IDs on one line, among reads and writes of
+// it and evictions through a one-way partition. The scoreboard checks every
+// returned value and the line's data, and the line ends in memory.
+task automatic test_atomic_storm(int unsigned count = 1500);
+  int unsigned set = atomic_set(20 + $urandom_range(50));
+  hs_addr_t hot = atomic_fresh(set);
+  hs_addr_t others[4];
+  int unsigned atomics = 0;
+  u_mem.reorder = 1;
+  u_mem.jitter = 30;
+  set_backpressure(10);
+  reg_write(reg_part(1), 32'h0000_0001);
+  foreach (others[i]) others[i] = atomic_fresh(set);
+  for (int i = 0; i < count; i++) begin
+    sid_t id = sid_t'($urandom_range(7));
+    int unsigned part = ($urandom_range(3) == 0) ? 0 : 1;
+    bit [S_USER_W-1:0] user = make_user(16'h7d00 + $urandom_range(3), part);
+    int kind = $urandom_range(99);
+    if (kind < 55) begin
+      void'(random_atomic(hot, id, user, 0, 15));
+      atomics++;
+    end else if (kind < 70) void'(random_burst(0, hot, id, user, 0));
+    else if (kind < 80) void'(random_burst(1, hot, id, user, 0));
+    else if (kind < 90) void'(read_line(others[$urandom_range(3)], id, user));
+    else void'(random_burst(1, others[$urandom_range(3)], id, user, 0));
+    wait_transfers(24);
+  end
+  wait_idle();
+  // Evict everything in the set, then compare memory with the image
+  for (int i = 0; i < NUM_WAYS + 2; i++) void'(read_line(atomic_fresh(set), 12'h7e, make_user(16'h7d10)));
+  wait_idle();
+  check(mem.read(line_at(hot)) == sb.get_image(line_at(hot)),
+        "memory holds the storm line's final data");
+  void'(read_line(hot, 12'h7f, make_user(16'h7d11)));
+  wait_idle();
+  $display("atomic_storm: %0d atomics, %0d original values checked, %0d writebacks checked",
+           atomics, sb.atomic_values_checked, sb.writebacks_checked);
+  check(sb.atomic_values_checked > atomics / 3, "returned values were checked");
+  check_counters();
+  model.check_permutations();
+endtask
+
+// Per-ID order: the R beat of an atomic between reads of its ID, and its B
+// between writes of its ID, with the older transfers slow to complete
+task automatic test_atomic_order();
+  u_mem.read_latency = 150;
+  for (int round = 0; round < 12; round++) begin
+    int unsigned set = atomic_set(100 + round);
+    hs_addr_t slow = atomic_fresh(set);
+    hs_addr_t cached = atomic_fresh(set + 2);
+    hs_addr_t later = atomic_fresh(set + 4);
+    sid_t id = sid_t'(12'h500 + round);
+    void'(read_line(cached, 12'h5ff, make_user(16'h7e00)));
+    void'(read_line(later, 12'h5ff, make_user(16'h7e00)));
+    wait_idle();
+    // A read miss, an atomic hit, a read hit; a partial write miss, an
+    // atomic hit, a write hit
+    if (round % 2 == 0) void'(read_line(slow, id, make_user(16'h7e01)));
+    else void'(write_bytes(slow + 8, 3, id, make_user(16'h7e01)));
+    cycles(round);
+    void'(random_atomic(cached, id, make_user(16'h7e02)));
+    if (round % 2 == 0) void'(read_line(later, id, make_user(16'h7e03)));
+    else void'(write_bytes(later + 16, 2, id, make_user(16'h7e03)));
+    void'(random_atomic(later, id, make_user(16'h7e04)));
+    wait_idle();
+  end
+  check_counters();
+endtask
+
+// An atomic hit followed by a write of its line at every cycle offset
+task automatic test_atomic_then_write();
+  for (int gap = 0; gap < 12; gap++) begin
+    int unsigned set = atomic_set(200 + gap);
+    hs_addr_t addr = atomic_fresh(set);
+    void'(read_line(addr, 12'h600, make_user(16'h7f00)));
+    wait_idle();
+    void'(random_atomic(addr, 12'h601, make_user(16'h7f01), 0, 31));
+    cycles(gap);
+    case (gap % 3)
+      0: void'(write_line(addr, 12'h602, make_user(16'h7f02)));
+      1: void'(write_bytes(addr + 8 * (gap % 4), 3, 12'h602, make_user(16'h7f02)));
+      default: void'(random_atomic(addr, 12'h602, make_user(16'h7f02), 0, 31));
+    endcase
+    void'(read_line(addr, 12'h603, make_user(16'h7f03)));
+    wait_idle();
+  end
+  check_counters();
+endtask
+
+// Data errors under atomic hits: a single-bit error in the row is corrected
+// and logged and the result is right, a double-bit error answers SLVERR and
+// writes nothing, and a whole-row write clears it
+task automatic test_atomic_ecc();
+  int unsigned count;
+  for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+    int unsigned set = atomic_set(300 + beat);
+    hs_addr_t addr = atomic_fresh(set) + hs_addr_t'(32 * beat + 8);
+    hs_line_t line = line_at(addr);
+    int way;
+    hs_txn t;
+    void'(read_line(addr, 12'h700, make_user(16'h7f10)));
+    wait_idle();
+    way = model.find_way(line);
+    check(way >= 0, "line is cached before the injection");
+
+    // Correctable: corrected, logged, scrubbed
+    err_count(count);
+    flip_data(set, way, beat, 64 + beat);
+    t = u_req.atomic(12'h701, addr, 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), make_user(16'h7f10),
+                     random_bytes());
+    wait_idle();
+    check(!t.expect_error, "an atomic over a correctable error succeeds");
+    check_error_log($sformatf("atomic over a data CE, beat %0d", beat), ERR_DATA_CE, ERR_SRC_DATA,
+                    set, way, beat, line, count, 1, 0);
+    err_count(count);
+    void'(read_line(addr, 12'h702, make_user(16'h7f10)));
+    wait_idle();
+    check_no_error($sformatf("read after the atomic over a CE, beat %0d", beat), count);
+
+    // Uncorrectable in the atomic's row: SLVERR, nothing written
+    flip_data(set, way, beat, 0);
+    flip_data(set, way, beat, 1);
+    sb.poison[line] = BEATS_PER_LINE'(1 << beat);
+    err_count(count);
+    t = u_req.atomic(12'h703, addr, 2, atop_code(ATOP_CLASS_STORE, 0, AOP_EOR), make_user(16'h7f10),
+                     random_bytes());
+    wait_idle();
+    check(t.expect_error, "an atomic over an uncorrectable error expects SLVERR");
+    check_error_log($sformatf("atomic over a data UE, beat %0d", beat), ERR_DATA_UE, ERR_SRC_DATA,
+                    set, way, beat, line, count, -1, 0);
+    t = u_req.atomic(12'h704, addr, 3, ATOP_SWAP, make_user(16'h7f10), random_bytes());
+    wait_idle();
+    check(t.expect_error, "a swap over an uncorrectable error expects SLVERR");
+    u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+
+    // An atomic in the other half is not affected
+    void'(u_req.atomic(12'h705, addr ^ hs_addr_t'(32), 3, atop_code(ATOP_CLASS_LOAD, 1, AOP_UMAX),
+                       make_user(16'h7f10), random_bytes()));
+    wait_idle();
+
+    // A whole-row write replaces the damaged row, then atomics work again
+    void'(write_half(addr, 12'h706, make_user(16'h7f10)));
+    wait_idle();
+    check(sb.poison[line] == '0, "the whole-row write replaced the damaged row");
+    err_count(count);
+    t = u_req.atomic(12'h707, addr, 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_SMIN), make_user(16'h7f10),
+                     random_bytes());
+    void'(read_line(addr, 12'h708, make_user(16'h7f10)));
+    wait_idle();
+    check(!t.expect_error, "an atomic after the repair succeeds");
+    check_no_error($sformatf("atomic after the repair, beat %0d", beat), count);
+  end
+
+  // An uncorrectable tag in the set and no hit: SLVERR, nothing allocated
+  begin
+    int unsigned set = atomic_set(310);
+    hs_addr_t damaged = atomic_fresh(set);
+    int way;
+    hs_txn t;
+    void'(write_line(damaged, 12'h710, make_user(16'h7f11)));
+    wait_idle();
+    way = model.find_way(line_at(damaged));
+    flip_tag(set, way, TAG_BIT_TAG);
+    flip_tag(set, way, TAG_BIT_TAG + 1);
+    model.inject_tag_ue(set, way);
+    err_count(count);
+    t = u_req.atomic(12'h711, atomic_fresh(set), 3, ATOP_SWAP, make_user(16'h7f11),
+                     random_bytes());
+    wait_idle();
+    check(t.expect_error && last_commit.outcome == OUT_NOALLOC && last_commit.resp == RESP_SLVERR,
+          "an atomic in a set with an uncorrectable tag gets SLVERR");
+    check_error_log("atomic meets a tag UE", ERR_TAG_UE, ERR_SRC_TAG, set, way, -1, line_at(damaged
+                    ), count, 1, 0);
+  end
+  check_counters();
+endtask
+
+// Fill errors under atomics that allocate, are bypassed or find no way. An
+// allocating atomic fails on either beat. One without a way fails when the
+// beat of its half or an earlier one fails, and its write to memory then has
+// no strobes; a failure of the second beat alone leaves a first-half atomic
+// done.
+task automatic test_atomic_fill_error();
+  int unsigned count;
+  for (int k = 0; k < 12; k++) begin
+    atomic_place_e place = (k < 4) ? AT_MISS : (k < 8) ? AT_BYPASS : AT_UNCACHED;
+    int unsigned failing = k % 2;
+    int unsigned half = (k / 2) % 2;
+    bit fails = (place == AT_MISS) || failing <= half;
+    int unsigned set = atomic_set(400 + k);
+    hs_addr_t addr = atomic_fresh(set) + hs_addr_t'(32 * half + 4);
+    hs_line_t line = line_at(addr);
+    int unsigned writebacks0;
+    int start = commit_log.size();
+    hs_txn t;
+    atomic_place_setup(place);
+    u_mem.fail_resp = (k % 3 == 0) ? RESP_DECERR : RESP_SLVERR;
+    u_mem.fail_next_read[line] = BEATS_PER_LINE'(1 << failing);
+    err_count(count);
+    writebacks0 = sb.writebacks_checked;
+    t = u_req.atomic(12'h800, addr, 2, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), make_user(
+                     16'h7f20, place_part(place)), value_to_bytes(32'h0101_0101, 4, 0));
+    cycles(1 + k % 4);
+    void'(read_line(addr, 12'h801, make_user(16'h7f21)));
+    wait_idle();
+    check(!u_mem.fail_next_read.exists(line), $sformatf("case %0d: the fetch was failed", k));
+    check(t.expect_error == fails, $sformatf(
+          "case %0d (%s, beat %0d fails, atomic in half %0d): the atomic %s", k, place_name(place),
+          failing, half, fails ? "fails" : "is done"));
+    if (place != AT_MISS)
+      check(sb.writebacks_checked == writebacks0 + 1, $sformatf(
+            "case %0d: the write-around went to memory", k));
+    check((mem.read(line) == init_line(line)) == fails, $sformatf(
+          "case %0d: memory is %s", k, fails ? "unchanged" : "written"));
+    if (place == AT_MISS)
+      check(find_commit(start, OP_FILL_INVAL, line) >= 0, $sformatf(
+            "case %0d: the allocated way was invalidated", k));
+    check_error_log($sformatf("atomic fill error case %0d", k), ERR_FILL, ERR_SRC_MSHR, set, -1, -1,
+                    line, count, 1);
+  end
+  check_counters();
+endtask
+
+// A leader set stolen around atomics: an atomic miss scores and schedules the
+// steal, the fill of another atomic miss to the set is in flight when it
+// executes, and the commit that executes it is an atomic hit, an allocating
+// atomic miss or an uncached atomic
+task automatic test_atomic_steal();
+  reg_write(reg_part(PART_UNCACHED), 32'h0000_0000);
+  reg_write(reg_part(1), 32'h0000_0001);
+  reg_write(REG_STEAL_THRESHOLD, 32);
+  for (int variant = 0; variant < 6; variant++) begin
+    int unsigned sets[$];
+    int unsigned set;
+    int unsigned second;
+    hs_addr_t x_addr;
+    hs_addr_t y_addr;
+    hs_addr_t z_addr;
+    int start;
+    int z_commit;
+    longint unsigned scheduled;
+    int unsigned steals_before;
+    bit fill_in_flight;
+    hs_txn t;
+
+    reg_write(REG_LEADERS_MIN, 32'(model.shadow.leader_min));
+    model.leaders_of(0, sets);
+    check(sets.size() > 8 && model.live_leaders[0] > model.cfg.leader_min,
+          "policy 0 has leader sets to lose");
+    set    = sets[variant];
+    second = sets[sets.size()-1-variant];
+    x_addr = make_addr(next_tag(), set);
+    y_addr = make_addr(next_tag(), set);
+    z_addr = make_addr(next_tag(), set);
+
+    // X cached for the hit variants, then Y's atomic miss held at memory
+    void'(read_line(x_addr, 12'h900, make_user(16'h6400)));
+    wait_idle();
+    u_mem.read_latency = 500;
+    start = commit_log.size();
+    void'(u_req.atomic(12'h901, y_addr + 8, 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), make_user(
+                       16'h6401, 1), random_bytes()));
+    // An atomic miss in another leader set of policy 0 schedules the steal
+    void'(u_req.atomic(12'h902, make_addr(next_tag(), second), 2, ATOP_SWAP, make_user(16'h6402),
+                       random_bytes()));
+    while (!model.steal_pending) @(posedge clk);
+    scheduled = model.steal_scheduled_at;
+    check(model.steal_loser == 0, "the steal is from policy 0");
+
+    for (int i = 0; i < TRAIN_DELAY_K + 2; i++)
+    void'(read_line(
+        make_addr(next_tag(), random_follower()), sid_t'(12'h910 + i), make_user(16'h6403)
+    ));
+    while (model.commit_number < scheduled + TRAIN_DELAY_K + 2) @(posedge clk);
+    check(model.steal_pending, "the steal is still pending after K commits");
+
+    steals_before = model.steals;
+    case (variant / 2)
+      0: t = u_req.atomic(12'h904, x_addr + 16, 3, atop_code(ATOP_CLASS_STORE, 0, AOP_SET),
+                          make_user(16'h6404), random_bytes());
+      1: t = u_req.atomic(12'h904, z_addr + 16, 3, atop_code(ATOP_CLASS_LOAD, 1, AOP_SMAX),
+                          make_user(16'h6404), random_bytes());
+      default:
+      t = u_req.atomic(12'h904, z_addr + 16, 2, ATOP_COMPARE, make_user(16'h6404, PART_UNCACHED),
+                       random_bytes(), image_bytes(z_addr + 16, 2));
+    endcase
+    while (find_commit(start, OP_ATOMIC, t.line) < 0) @(posedge clk);
+    z_commit = find_commit(start, OP_ATOMIC, t.line);
+    fill_in_flight = 0;
+    foreach (u_mem.reads[i]) if (u_mem.reads[i].line == line_at(y_addr)) fill_in_flight = 1;
+    check(model.steals == steals_before + 1 && model.last_steal_set == set, $sformatf(
+          "variant %0d: the atomic's commit steals set %0d", variant, set));
+    check(commit_log[z_commit].policy == 0, $sformatf(
+          "variant %0d: the atomic ran under the losing policy", variant));
+    check(fill_in_flight, $sformatf("variant %0d: the atomic fill is in flight at the steal", variant));
+    u_mem.read_latency = 20;
+    wait_idle();
+    void'(read_line(y_addr, 12'h905, make_user(16'h6405)));
+    void'(read_line(t.addr, 12'h906, make_user(16'h6405)));
+    wait_idle();
+  end
+  show_leaders("atomic_steal");
+  check_counters();
+endtask
+
+// Traffic of random bursts and atomics over a few sets
+function automatic hs_txn atomic_traffic(int unsigned sets[8], int unsigned atomic_pct,
+                                         int unsigned parts = 4);
+  hs_addr_t addr = make_addr($urandom_range(24), sets[$urandom_range(7)]);
+  sid_t id = sid_t'($urandom_range(15));
+  bit [S_USER_W-1:0] user = make_user(16'h4800 + $urandom_range(7) * 16'h0111,
+                                      $urandom_range(parts - 1));
+  if ($urandom_range(99) < atomic_pct) return random_atomic(addr, id, user, 3);
+  return random_burst($urandom_range(99) < 40, addr, id, user, 2);
+endfunction
+
+// Configuration drains under atomic traffic, with fills in flight
+task automatic test_atomic_drain();
+  int unsigned sets[8];
+  int unsigned drains = 0;
+  bit done = 0;
+  for (int i = 0; i < 8; i++) sets[i] = (i * 41 + 2) % NUM_SETS;
+  sets[0] = model.cfg.policy[1].sample_offset;
+  u_mem.read_latency = 100;
+  u_mem.jitter = 40;
+  u_mem.reorder = 1;
+  set_backpressure(5);
+  reg_write(reg_part(1), 32'h0000_0003);
+  reg_write(reg_part(2), 32'h0000_0000);
+  fork
+    begin
+      for (int i = 0; i < 1500; i++) begin
+        void'(atomic_traffic(sets, 40));
+        wait_transfers(40);
+      end
+      done = 1;
+    end
+    while (!done) begin
+      cycles(200 + $urandom_range(200));
+      if (done) break;
+      case (drains % 5)
+        0: reg_write(reg_part($urandom_range(3)), 32'($urandom_range(16'hffff)));
+        1: reg_write(REG_CTRL, 32'($urandom_range(1)));
+        2: reg_write(reg_pol($urandom_range(NUM_POLICIES - 1), POL_T_BYPASS),
+                     32'($urandom_range(60)) - 32'd30);
+        3: reg_write(reg_pol(0, POL_TAU_INS), 32'($urandom()) & 32'h001f_1f1f);
+        default: reg_write(reg_pol(1, POL_SAMPLE_OFFSET), 32'($urandom_range(NUM_SETS - 1)));
+      endcase
+      drains++;
+    end
+  join
+  wait_idle();
+  $display("atomic_drain: %0d drains, %0d original values checked", drains,
+           sb.atomic_values_checked);
+  check(drains >= 8, "drains ran under traffic");
+  check_counters();
+  model.check_permutations();
+endtask
+
+// Reset in mid-traffic with atomics outstanding, and atomics waiting for the
+// first cycle after the walk
+task automatic test_atomic_reset();
+  int unsigned sets[8];
+  for (int i = 0; i < 8; i++) sets[i] = (i * 5 + 4) % NUM_SETS;
+  u_mem.reorder = 1;
+  u_mem.jitter  = 30;
+  set_backpressure(10);
+  for (int round = 0; round < 3; round++) begin
+    hs_txn first;
+    reg_write(reg_part(1), 32'h0000_0000);
+    for (int i = 0; i < 300; i++) void'(atomic_traffic(sets, 50, 2));
+    cycles(200 + $urandom_range(400));
+    check(sb.outstanding() > 0, "transfers outstanding when reset is asserted");
+    u_req.flush();
+    apply_reset($urandom_range(1, 20));
+    first = u_req.atomic(12'ha00, make_addr(1, 6, 8), 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD),
+                         make_user(16'h4900), random_bytes());
+    void'(read_line(make_addr(1, 6), 12'ha01, make_user(16'h4900)));
+    wait_init();
+    wait_idle();
+    check(first.t_addr == first_awready, $sformatf(
+          "round %0d: the atomic's AW was accepted in the first ready cycle", round));
+  end
+  check_counters();
+endtask
+
+// The testbench's atomic functions against worked examples, bytes in
+// address order
+function automatic atomic_bytes_t byte_list(byte unsigned values[$]);
+  atomic_bytes_t bytes = '0;
+  foreach (values[i]) bytes[i*8+:8] = values[i];
+  return bytes;
+endfunction
+
+task automatic atomic_example(string what, bit [5:0] atop, int n, byte unsigned original[$],
+                              byte unsigned operand[$], byte unsigned expected[$],
+                              byte unsigned compare[$] = '{0});
+  atomic_bytes_t result = atomic_result(atop, n, byte_list(original), byte_list(operand),
+                                        byte_list(compare));
+  atomic_bytes_t want = byte_list(expected);
+  for (int i = n; i < BEAT_BYTES; i++) result[i*8+:8] = 8'h00;
+  check(result == want, $sformatf("%s: %s of %0d bytes gives %h, expected %h", what, atop_name(
+        atop), n, result[63:0], want[63:0]));
+endtask
+
+task automatic test_model_atomics();
+  bit [5:0] add_le = atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD);
+  bit [5:0] add_be = atop_code(ATOP_CLASS_LOAD, 1, AOP_ADD);
+  atomic_example("little-endian ADD", add_le, 4, '{8'hff, 8'hff, 0, 0}, '{1, 0, 0, 0},
+                 '{0, 0, 8'h01, 0});
+  atomic_example("big-endian ADD", add_be, 4, '{8'hff, 8'hff, 0, 0}, '{0, 0, 0, 1},
+                 '{8'hff, 8'hff, 0, 8'h01});
+  atomic_example("byte ADD wraps", add_le, 1, '{8'hff}, '{1}, '{0});
+  atomic_example("8-byte ADD carries", add_le, 8, '{8'hff, 8'hff, 8'hff, 8'hff, 0, 0, 0, 0},
+                 '{1, 0, 0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 1, 0, 0, 0});
+  atomic_example("8-byte big-endian ADD carries", add_be, 8,
+                 '{0, 0, 0, 0, 8'hff, 8'hff, 8'hff, 8'hff}, '{0, 0, 0, 0, 0, 0, 0, 1},
+                 '{0, 0, 0, 1, 0, 0, 0, 0});
+  atomic_example("8-byte ADD wraps", atop_code(ATOP_CLASS_STORE, 0, AOP_ADD), 8,
+                 '{8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff},
+                 '{2, 0, 0, 0, 0, 0, 0, 0}, '{1, 0, 0, 0, 0, 0, 0, 0});
+  atomic_example("CLR", atop_code(ATOP_CLASS_STORE, 0, AOP_CLR), 4,
+                 '{8'hf0, 8'hf0, 8'hf0, 8'hf0}, '{0, 8'hff, 0, 8'hff}, '{8'hf0, 0, 8'hf0, 0});
+  atomic_example("EOR", atop_code(ATOP_CLASS_LOAD, 1, AOP_EOR), 2, '{8'h5a, 8'h0f},
+                 '{8'hff, 8'h0f}, '{8'ha5, 0});
+  atomic_example("SET", atop_code(ATOP_CLASS_LOAD, 0, AOP_SET), 2, '{8'h50, 8'h01},
+                 '{8'h05, 8'h80}, '{8'h55, 8'h81});
+  atomic_example("little-endian SMAX", atop_code(ATOP_CLASS_LOAD, 0, AOP_SMAX), 2, '{0, 8'h80},
+                 '{8'hff, 8'h7f}, '{8'hff, 8'h7f});
+  atomic_example("big-endian SMAX", atop_code(ATOP_CLASS_LOAD, 1, AOP_SMAX), 2, '{8'h80, 0},
+                 '{0, 1}, '{0, 1});
+  atomic_example("little-endian UMAX", atop_code(ATOP_CLASS_LOAD, 0, AOP_UMAX), 2, '{0, 8'h80},
+                 '{8'hff, 8'h7f}, '{0, 8'h80});
+  atomic_example("big-endian UMAX reads the first byte as high", atop_code(ATOP_CLASS_LOAD, 1,
+                 AOP_UMAX), 2, '{8'h01, 8'h00}, '{8'h00, 8'hff}, '{8'h01, 8'h00});
+  atomic_example("little-endian UMAX reads the first byte as low", atop_code(ATOP_CLASS_LOAD, 0,
+                 AOP_UMAX), 2, '{8'h01, 8'h00}, '{8'h00, 8'hff}, '{8'h00, 8'hff});
+  atomic_example("SMIN", atop_code(ATOP_CLASS_STORE, 0, AOP_SMIN), 8,
+                 '{0, 0, 0, 0, 0, 0, 0, 8'h80}, '{1, 0, 0, 0, 0, 0, 0, 0},
+                 '{0, 0, 0, 0, 0, 0, 0, 8'h80});
+  atomic_example("byte SMIN", atop_code(ATOP_CLASS_STORE, 1, AOP_SMIN), 1, '{8'h7f}, '{8'hff},
+                 '{8'hff});
+  atomic_example("UMIN", atop_code(ATOP_CLASS_STORE, 1, AOP_UMIN), 8,
+                 '{8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff}, '{0, 0, 0, 0, 0, 0, 0, 0},
+                 '{0, 0, 0, 0, 0, 0, 0, 0});
+  atomic_example("Swap", ATOP_SWAP, 2, '{1, 2}, '{3, 4}, '{3, 4});
+  atomic_example("Compare that matches", ATOP_COMPARE, 2, '{1, 2}, '{3, 4}, '{3, 4}, '{1, 2});
+  atomic_example("Compare that does not", ATOP_COMPARE, 2, '{1, 2}, '{3, 4}, '{1, 2}, '{1, 3});
+  check(atop_reserved(6'h32) && atop_reserved(6'h3f) && !atop_reserved(ATOP_SWAP) &&
+            !atop_reserved(ATOP_COMPARE), "reserved encodings");
+  check(atop_returns(6'h20) && !atop_returns(6'h1f) && atop_returns(ATOP_SWAP) &&
+            !atop_returns(6'h33), "classes that return data");
+endtask
