@@ -70,8 +70,7 @@ Ports
    * - ``awatop``
      - in
      - 6
-     - atomic opcode; nonzero is answered SLVERR with no effect in this
-       release
+     - atomic opcode, see "Atomics" below; 0 for a plain write
    * - ``awuser``, ``aruser``
      - in
      - 20
@@ -227,6 +226,12 @@ RRESP is per beat:
      - SLVERR on every beat, zero data
    * - forward from a WBB entry whose victim readout met a double-bit error
      - SLVERR on every beat
+   * - R beat of an atomic that took effect
+     - OKAY
+   * - R beat of a refused atomic
+     - SLVERR, zero data
+   * - R beat of an atomic answered SLVERR (see the BRESP table)
+     - SLVERR
 
 Exclusive reads and writes are normal accesses answered OKAY, which tells the
 requester that the exclusive access failed.
@@ -238,11 +243,29 @@ Write bursts follow the same acceptance rules as reads. A refused write takes
 its W beats, touches nothing and gets BRESP SLVERR. A write whose strobes are
 all low is answered OKAY by the ingress and never reaches the cache.
 
-Atomics are not executed in this build. An atomic (AWATOP nonzero) takes its
-W beats, touches nothing and gets BRESP SLVERR. AtomicLoad, AtomicSwap and
-AtomicCompare also get exactly one R beat with RID = AWID, RLAST set, RRESP
-SLVERR and zero data. A reserved AWATOP encoding (AWATOP[5:4] = 3 with
-AWATOP[3:0] other than 0 and 1) gets BRESP SLVERR and no R beat.
+Atomics
+~~~~~~~
+
+An atomic (AWATOP nonzero) is a single-beat write burst whose operand is
+combined with memory in the slice. ``specification.rst`` gives the AWATOP
+decode, the accepted sizes, alignments and bursts, the functions and the
+placement of compare and swap values. In short, AWLEN is 0, AtomicStore,
+AtomicLoad and AtomicSwap carry 1 to 8 bytes (AWSIZE 0 to 3) aligned to their
+size with INCR, and AtomicCompare carries 2 to 32 bytes (AWSIZE 1 to 5)
+aligned to half that size, INCR when aligned to the whole size and WRAP
+otherwise, with the compare value on the lanes of AWADDR. The operand is
+taken from its byte lanes and WSTRB is ignored.
+
+AtomicStore is answered on B only. AtomicLoad, AtomicSwap and AtomicCompare
+get exactly one R beat with RID = AWID and RLAST set, and a B. The R beat
+carries the 32-byte half of the line that holds the atomic as it was before
+the atomic, so the original value is on the byte lanes of AWADDR (n bytes,
+where n is the value size, half the outbound size for AtomicCompare). A
+refused atomic (any other form, or a reserved AWATOP encoding, AWATOP[5:4] = 3
+with AWATOP[3:0] other than 0 and 1) takes its W beats, touches nothing and
+gets BRESP SLVERR. A refused AtomicLoad, AtomicSwap or AtomicCompare also gets
+its R beat with RRESP SLVERR and zero data, and a reserved encoding gets no R
+beat.
 
 .. list-table::
    :header-rows: 1
@@ -252,20 +275,32 @@ AWATOP[3:0] other than 0 and 1) gets BRESP SLVERR and no R beat.
      - BRESP
    * - write committed into the array or into a write-around WBB entry
      - OKAY
+   * - atomic committed into the array or into a write-around WBB entry
+     - OKAY
    * - refused burst or atomic
      - SLVERR
+   * - atomic hit (or replay after its fill) whose row has a double-bit error
+       in any of its four words
+     - SLVERR (nothing written)
+   * - allocating atomic miss whose fill fails on either beat
+     - SLVERR (no effect)
+   * - atomic without allocation whose fill fails on the beat of its half or
+       on an earlier beat
+     - SLVERR (its write to memory has no strobes)
    * - a line half written with some but not all of its strobes set, whose
        row has a double-bit error in any of its four words
      - SLVERR (that half is not written)
    * - partial write miss whose fill is answered SLVERR or DECERR
      - SLVERR
-   * - uncorrectable tag in the set and no hit in another way
+   * - uncorrectable tag in the set and no hit in another way, write or
+       atomic
      - SLVERR
 
 A write's B is sent once its data is in the array or in the WBB, or once its
 failure is known. The B of a write-around does not wait for memory's B, and a
 later error from memory on that writeback is logged but cannot be reported on
-the write's B.
+the write's B. The same holds for an atomic, whose RRESP always equals its
+BRESP.
 
 Order
 ~~~~~
@@ -273,8 +308,13 @@ Order
 Responses are in order per ID on R and per ID on B, and in any order across
 IDs. The R beat of an atomic takes its place in the read order of its ID
 (RID = AWID) when its last W beat is taken, so it follows every read of that
-ID accepted on AR before then and precedes every later one. Reads and writes
-are ordered only through the rules below.
+ID accepted on AR before then and precedes every later one. Its B takes its
+place in the B order of that ID when AW is taken, like any write. Reads,
+writes and atomics are ordered only through the rules below.
+
+AXI5 forbids an atomic whose ID is in use by another outstanding transaction.
+The slice does not check it: such an atomic still keeps both places, so the
+ID's R and B responses come back in order and each is correct.
 
 AxUSER
 ~~~~~~
@@ -413,8 +453,18 @@ the outcome wherever requests meet on one resource.
      - The steal executes first, and the score uses the counts after it.
    * - Re-seed or ``LEADERS_MIN`` write with a steal pending
      - The steal is dropped and every score is cleared.
-   * - Partial writes and scrubs of one row
+   * - Partial writes, atomics and scrubs of one row
      - Each read-modify-write completes before the next access to the row.
+   * - Atomic and any access to the same line, any IDs
+     - Commit order. An access that commits after the atomic sees its
+       result, and one that commits before it does not.
+   * - Two atomics without allocation to one line, any IDs
+     - The second waits at issue until the first one's MSHR has freed and
+       memory has answered its write-around, and then fetches the first
+       one's result.
+   * - Atomic miss and its replay
+     - Accesses to the line wait on the MSHR until the replay has issued,
+       so the replay is the next commit to the line after the fill.
    * - Victim readout, fill and later reads of one way
      - In that order, through the data bank's in-order queue.
    * - Forward and the WBB entry's writeback completing
@@ -880,6 +930,7 @@ access phase or later are counted after the clear, and earlier ones are not.
    * - 9
      - ``WRITEBACK``
      - ``DIRTY_VICTIM`` plus ``WRITE_AROUND``, one per write burst to memory
+       except the write-around of an atomic without allocation
    * - 10
      - ``ERROR_RESP``
      - operations answered with an error at commit (uncorrectable tag)

@@ -20,9 +20,9 @@ The predictor follows *Dynamic Set Stealing to Improve Cache Performance*
 (sections V and VI). Where that paper leaves a rule as prose, the rule below
 is the one we build.
 
-This release builds four policies with set stealing. MSHR merging, atomics
-and maintenance operations have their rules written here and are marked as
-not yet built.
+This release builds four policies with set stealing and the AXI5 atomics.
+MSHR merging and maintenance operations have their rules written here and
+are marked as not yet built.
 
 Parameters
 ----------
@@ -147,14 +147,16 @@ is numbered after its first row. A read becomes ready for R when all of its
 rows are written, and it is picked only after its same-ID predecessor has
 been picked. Picked reads stream out in pick order, one beat a cycle, so
 everything after the pick is in order and R keeps the order per ID. A row
-frees when the last beat of its burst is read from the RDB. Refused reads,
-and atomics that owe an R beat, also take one row, which holds only their
-SLVERR response.
+frees when the last beat of its burst is read from the RDB. Refused reads
+take one row, which holds only their SLVERR response. An atomic that owes an
+R beat takes one row when its last W beat is taken, which receives the
+original value (or only the SLVERR response, when the atomic is refused).
 
 A write's W beats are merged into its slot on the line's byte lanes. Its B
 is sent once the slot's response is in and its same-ID predecessor has sent
-B, so B keeps the order per ID. Refused bursts, atomics and writes with no
-strobe set are answered by the ingress and never reach the tag pipeline.
+B, so B keeps the order per ID. Refused bursts, refused atomics and writes
+with no strobe set are answered by the ingress and never reach the tag
+pipeline. An accepted atomic enters its bank queue when its W beat is taken.
 
 A read reaches its bank queue 2 cycles after the AR handshake, and its first
 R beat leaves 3 cycles after its last RDB row is written.
@@ -477,8 +479,9 @@ new epoch, whatever K says.
 Misses and MSHRs
 ----------------
 
-An MSHR is allocated at the commit of a miss that needs one: a ``MISS`` of a
-read, a ``BYPASS`` or ``NOALLOC`` of a read, and a ``MISS`` of a partial write.
+An MSHR is allocated at the commit of a miss that needs one: every miss of a
+read or an atomic (``MISS``, ``BYPASS`` or ``NOALLOC``), and a ``MISS`` of a
+partial write.
 It records the line, the way (when it allocates) and the primary request. It
 sends one fetch: a 2-beat AR with ARID = MSHR index, or a forward from a
 pinned WBB entry. Fill beats go to the data array, which writes them into the
@@ -495,8 +498,8 @@ An MSHR frees:
 
 * for a read primary, or when it allocated no way, once the data array has
   accepted both fill beats;
-* for a partial-write primary that allocated, in the cycle its replay of the
-  write issues, after both fill beats are accepted;
+* for a partial-write or atomic primary that allocated, in the cycle its
+  replay issues, after both fill beats are accepted;
 * after a fill error with an allocated way, when its invalidate commits (see
   below).
 
@@ -513,7 +516,8 @@ passed on with SLVERR, so the primary read gets SLVERR on the beats that come
 from them. A beat that arrived before the failure has already been written,
 and copied to its RDB row, as OKAY. When only the second beat fails, the
 read therefore sees its first half with OKAY and its second half with
-SLVERR. A write primary gets BRESP SLVERR. If the MSHR had allocated a way,
+SLVERR. A write primary, or an atomic primary that allocated, gets BRESP
+SLVERR (and an atomic its R beat with SLVERR). If the MSHR had allocated a way,
 it then issues ``OP_FILL_INVAL`` for its line, which is exempt from its own
 MSHR hold. That operation invalidates the way if it still holds the line
 (tag checked), and the MSHR frees when the commit record shows it. Until
@@ -569,12 +573,12 @@ write is handled by its strobes:
   write answers SLVERR and the error is logged, so fresh check bits never
   cover bad data.
 
-The data array sends the write's response with its last beat. Scrubs (and,
-when built, atomics) are read-modify-writes too, and the bank does nothing
-else to a row between the read and the write.
+The data array sends the write's response with its last beat. Scrubs and
+atomics are read-modify-writes too, and the bank does nothing else to a row
+between the read and the write.
 
-A bank read issues only when its destination (RDB row, WBB entry or, later,
-the ALU) can take the beat. A single-bit error is corrected in the returned
+A bank read issues only when its destination (RDB row, WBB entry or the ALU)
+can take the beat. A single-bit error is corrected in the returned
 data and logged, and the bank queues a scrub. The scrub rereads the row and
 writes it back corrected only if it is still correctable, so a row that a
 later write has replaced is left alone. A double-bit error returns SLVERR on
@@ -747,16 +751,224 @@ An MSHR never frees while it has targets.
   error are replayed as after a fill that allocated nothing, and the MSHR
   frees only if there are none.
 
-Atomics (not yet built)
------------------------
+Atomics
+-------
 
-In this release the ingress answers every atomic with SLVERR and no effect.
-When built, an atomic takes a write slot and, if it returns data, RDB rows.
-It is predicted like a read. On a hit the near-data ALU reads the line in one
-bank read-modify-write, computes AtomicStore, AtomicLoad, AtomicSwap or
-AtomicCompare, writes the line back dirty and returns the old value. On a
-miss it allocates, fetches and is replayed as a hit. With no candidate way it
-is fetched, computed on the fill data and written around.
+The four AXI5 atomic classes run in a small ALU beside each data bank, as one
+read-modify-write of the 32-byte row that holds the atomic's data. Nothing
+else touches that row between the read and the write. An atomic arrives on AW
+and W like a write, takes a write slot for its operand and, if it returns
+data, one RDB row for the original value. In the tag pipeline it is a
+predicted operation (``OP_ATOMIC``) and is treated like a read for
+prediction, history, sampler training, placement and steal scores. Its data
+effect is that of a write: the line ends dirty.
+
+Decode
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - AWATOP[5:4]
+     - AWATOP[3:0]
+     - Operation
+   * - 0
+     - any
+     - not an atomic
+   * - 1
+     - {e, f}
+     - AtomicStore with function f, endianness e; B only
+   * - 2
+     - {e, f}
+     - AtomicLoad with function f, endianness e; R beat and B
+   * - 3
+     - 0
+     - AtomicSwap; R beat and B
+   * - 3
+     - 1
+     - AtomicCompare; R beat and B
+   * - 3
+     - 2 to 15
+     - reserved; refused, B only
+
+Here e = 0 is little-endian and e = 1 big-endian, and the function f is one
+of ADD (0), CLR (1), EOR (2), SET (3), SMAX (4), SMIN (5), UMAX (6) and
+UMIN (7).
+
+Accepted forms
+~~~~~~~~~~~~~~
+
+Every atomic fits one 256-bit beat, so AWLEN must be 0 and AWSIZE gives the
+outbound data size of 2\ :sup:`AWSIZE` bytes:
+
+* AtomicStore, AtomicLoad and AtomicSwap: AWSIZE 0 to 3 (1 to 8 bytes),
+  AWADDR aligned to the data size, AWBURST INCR. The value is n =
+  2\ :sup:`AWSIZE` bytes at AWADDR.
+* AtomicCompare: AWSIZE 1 to 5 (2 to 32 bytes) holding a compare value and a
+  swap value of n = 2\ :sup:`AWSIZE-1` bytes each. AWADDR is aligned to n.
+  When AWADDR is aligned to 2n the burst is INCR, and when it is not the
+  burst is WRAP. The compare value sits on the byte lanes of AWADDR and the
+  swap value on the other half of the 2n-byte container (AWADDR with bit
+  log2(n) inverted), as AXI5 places them.
+
+Any other AWLEN, AWSIZE, alignment or burst type, and a reserved encoding,
+is refused. A refused atomic takes all of its W beats, touches nothing and
+gets BRESP SLVERR. A refused AtomicLoad, AtomicSwap or AtomicCompare also
+gets its one R beat with RRESP SLVERR and zero data. AWLOCK, AWCACHE and
+AWPROT are ignored. The operand bytes are taken from the byte lanes of the
+value (and, for AtomicCompare, of the whole container) whatever WSTRB says.
+
+Because the container of every accepted atomic is aligned to its own size
+and at most 32 bytes, the atomic touches exactly one half of its line.
+
+Functions
+~~~~~~~~~
+
+For AtomicStore and AtomicLoad, let m be the n-byte value in memory and d the
+n-byte operand, each read from its lanes as an unsigned integer in the
+atomic's endianness: little-endian puts the least significant byte at
+AWADDR, big-endian the most significant. The new value is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Function
+     - New value
+   * - ADD
+     - (m + d) mod 2\ :sup:`8n`
+   * - CLR
+     - m AND NOT d
+   * - EOR
+     - m XOR d
+   * - SET
+     - m OR d
+   * - SMAX, SMIN
+     - the larger or smaller of m and d as n-byte two's complement values
+   * - UMAX, UMIN
+     - the larger or smaller as unsigned values
+
+The new value is written back in the same endianness. AtomicSwap writes d.
+AtomicCompare compares the n bytes at AWADDR with the compare value, byte for
+byte, and if every byte is equal writes the swap value there. Otherwise
+memory is left as it was.
+
+For example, a 4-byte little-endian AtomicLoad ADD of 1 at 0x1004, with
+bytes FF FF 00 00 at 0x1004 to 0x1007, reads m = 0x0000FFFF and leaves
+00 00 01 00. With AWATOP[3] set the same bytes read as m = 0xFFFF0000 and
+become FF FF 00 01. An 8-byte AtomicCompare at 0x1004 is a WRAP burst whose
+compare value is in lanes 4 to 7 and whose swap value is in lanes 0 to 3 of
+the container 0x1000 to 0x1007. It writes only 0x1004 to 0x1007.
+
+Responses
+~~~~~~~~~
+
+AtomicStore gets only a B. AtomicLoad, AtomicSwap and AtomicCompare get one R
+beat (RID = AWID, RLAST set) and one B. The R beat carries the whole 32-byte
+half of the line that holds the atomic, as it was before the atomic, so the
+original value is on the byte lanes of its address: n bytes at AWADDR (for
+AtomicCompare, the n bytes of the compare value). Its RRESP and the BRESP are
+both OKAY or both SLVERR. The data of an SLVERR beat is not specified, except
+that a refused atomic returns zero.
+
+The R beat takes its place in the R order of ID AWID when the atomic's last W
+beat is taken, and the B its place in the B order of that ID when AW is
+taken, as for any read and write. AXI5 does not let a manager issue an atomic
+with an ID that another outstanding transaction uses. The slice does not
+check this and relies on nothing from it: such an atomic keeps both of its
+places in the per-ID orders, so the responses of that ID are still returned
+in order and each one is correct.
+
+Hit
+~~~
+
+A hit is a predicted ``HIT``: it promotes the line, updates its reuse and
+lastmiss bits and trains like a read hit. The commit sets the line's dirty bit
+and sends one atomic data operation to the data bank. The bank reads the row,
+corrects it, hands the old half to the RDB row, runs the ALU in three stages
+and writes the row back with fresh check bits. Other rows of the bank are
+served meanwhile, and a later access to the same row waits until the write is
+in. The B is sent when the write is queued to the SRAM.
+
+A single-bit error in any word of the row is corrected in the computation
+and logged as ``DATA_CE``, and the write rewrites the row with corrected data,
+so no scrub is queued. A double-bit error in any word answers SLVERR on R and
+B, writes nothing and is logged as ``DATA_UE``. The line stays dirty.
+
+Miss
+~~~~
+
+A ``MISS`` allocates the victim way like a read miss (same position, reuse
+and lastmiss bits, dirty victim readout) and an MSHR. The new tag is written
+clean. The fill is written into the way and is not copied to the RDB. After
+both fill beats the MSHR replays the atomic, which is a predicted operation
+like any other: it pushes the history, trains, commits as a ``HIT`` (counted
+in ``PRED_HIT``) and then runs as a hit. The MSHR frees when the replay
+issues. A replay that does not hit, which only an uncorrectable tag can
+cause, is answered SLVERR.
+
+If either fill beat fails, the MSHR invalidates its way (``OP_FILL_INVAL``)
+and the atomic gets SLVERR on R and B and has no effect.
+
+No allocation
+~~~~~~~~~~~~~
+
+An atomic with outcome ``BYPASS`` or ``NOALLOC`` (a predicted bypass, an
+all-zero partition mask, or every way excluded) is computed on the fill data
+and written around. Its commit allocates an MSHR that fetches the line
+without a way, and a write-around WBB entry for the line. When the fill beat
+of the atomic's half arrives, the data bank runs the ALU on it, puts the old
+half into the RDB row, writes the result into that beat of the WBB entry with
+strobes on the n bytes the atomic writes, and sends the B. For AtomicCompare
+those strobes are set whether or not the compare matched, so memory gets
+back the value it had. The other fill beat goes into the entry with no
+strobes. The entry then goes to memory as a write-around, by the rules of
+the writeback buffer.
+
+A fill beat that fails, on the atomic's half or on an earlier beat, makes the
+atomic answer SLVERR on R and B, and its WBB beat is written with no strobes,
+so the write to memory changes nothing. A failure of the second beat alone,
+when the atomic is in the first half, is logged and leaves the atomic done.
+If the line is in a full WBB entry when the atomic issues, the fill is
+forwarded from it as for a read.
+
+Uncached atomics to one line are serialized through the hold rules, from any
+IDs. The second one waits at issue while the first one's MSHR is live, then
+while its write-around WBB entry or OWT entry is, so it issues only after
+memory has answered the first one's write, and its own fetch returns the
+first one's result.
+
+Tag errors
+~~~~~~~~~~
+
+An atomic that hits no other way of a set with an uncorrectable tag gets
+SLVERR on R and B, changes nothing and commits as ``NOALLOC`` with resp
+SLVERR, as a read does.
+
+Commit record
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Record
+   * - Hit, replay or not
+     - ``OP_ATOMIC``, ``OUT_HIT``, ``way`` the hit way; a replay shows its
+       MSHR in ``mshr``
+   * - Allocating miss
+     - ``OUT_MISS``, ``way`` the victim way, ``mshr`` the MSHR allocated,
+       ``wbb`` the entry of a dirty victim
+   * - No allocation
+     - ``OUT_BYPASS`` or ``OUT_NOALLOC``, ``mshr`` the MSHR that fetches,
+       ``wbb`` the write-around entry
+   * - Uncorrectable tag, no hit
+     - ``OUT_NOALLOC``, resp SLVERR
+
+In every case ``predicted`` is set and ``yout`` holds the predictions, as for
+a read.
 
 Maintenance (not yet built)
 ---------------------------
