@@ -102,7 +102,7 @@ task automatic atomic_place_setup(atomic_place_e place);
     reg_write(reg_pol(p, POL_T_BYPASS), (place == AT_BYPASS) ? 32'hffff_ffff : 32'd96);
   reg_write(reg_part(PART_UNCACHED), 32'h0);
   reg_write(reg_part(PART_ONE_WAY), 32'h0000_0002);
-  u_mem.read_latency = (place == AT_EXCLUDED) ? 80 : 20;
+  u_mem.read_latency = (place == AT_EXCLUDED) ? 200 : 20;
 endtask
 
 function automatic int unsigned place_part(atomic_place_e place);
@@ -113,17 +113,20 @@ function automatic int unsigned place_part(atomic_place_e place);
   endcase
 endfunction
 
-// One atomic on a fresh line of a set, after the accesses that give it its
-// placement: a read that caches the line for a hit, and a read of another
-// line of the set that holds the partition's only way pending.
-function automatic hs_txn atomic_case(atomic_place_e place, int unsigned set, hs_addr_t addr,
-                                      int size, bit [5:0] atop, atomic_bytes_t value,
-                                      atomic_bytes_t compare, sid_t id);
-  bit [S_USER_W-1:0] user = make_user(16'h7a00 + 16'(id % 8), place_part(place));
-  if (place == AT_HIT) void'(read_line(addr, sid_t'(id + 12'h100), user));
-  if (place == AT_EXCLUDED)
-    void'(read_line(atomic_fresh(set), sid_t'(id + 12'h100), make_user(16'h7b00, PART_ONE_WAY)));
-  return u_req.atomic(id, addr, size, atop, user, value, compare);
+// One atomic of a batch
+typedef struct {
+  atomic_place_e place;
+  int unsigned   set;
+  hs_addr_t      addr;
+  int            size;
+  bit [5:0]      atop;
+  atomic_bytes_t value;
+  atomic_bytes_t compare;
+  sid_t          id;
+} atomic_case_t;
+
+function automatic bit [S_USER_W-1:0] case_user(atomic_case_t c);
+  return make_user(16'h7a00 + 16'(c.id % 8), place_part(c.place));
 endfunction
 
 // The first commit of an atomic after start, not its replay
@@ -166,14 +169,41 @@ task automatic read_back(hs_txn batch[$]);
   wait_idle();
 endtask
 
+// A batch of atomics on fresh lines of different sets. The accesses that
+// give each its placement go first and commit before it: a read that caches
+// the line for a hit, and a read of another line of the set that holds the
+// partition's only way pending for an atomic with every way excluded.
+task automatic run_atomic_batch(ref atomic_case_t cases[$], ref int unsigned done);
+  hs_txn blockers[$];
+  hs_txn batch[$];
+  int start = commit_log.size();
+  if (cases.size() == 0) return;
+  foreach (cases[i]) begin
+    if (cases[i].place == AT_HIT)
+      void'(read_line(cases[i].addr, sid_t'(cases[i].id + 12'h100), case_user(cases[i])));
+    if (cases[i].place == AT_EXCLUDED)
+      blockers.push_back(read_line(atomic_fresh(cases[i].set), sid_t'(cases[i].id + 12'h100),
+                                   make_user(16'h7b00, PART_ONE_WAY)));
+  end
+  if (cases[0].place == AT_HIT) wait_idle();
+  foreach (blockers[i]) while (find_commit(start, OP_READ, blockers[i].line) < 0) @(posedge clk);
+  foreach (cases[i])
+  batch.push_back(u_req.atomic(cases[i].id, cases[i].addr, cases[i].size, cases[i].atop,
+                               case_user(cases[i]), cases[i].value, cases[i].compare));
+  wait_idle();
+  void'(check_outcomes(start, batch, cases[0].place));
+  read_back(batch);
+  done += batch.size();
+  cases.delete();
+endtask
+
 // Every AtomicStore, AtomicLoad and AtomicSwap at every size, both byte
 // orders, with operands at the signed and unsigned limits, in one placement
 task automatic test_atomic_ops(atomic_place_e place);
   bit [5:0] codes[$];
-  hs_txn batch[$];
+  atomic_case_t cases[$];
   int unsigned done = 0;
   int unsigned slot = 0;
-  int start = commit_log.size();
   store_load_swap_codes(codes);
   max_cycles = 2000000;
   atomic_place_setup(place);
@@ -185,31 +215,24 @@ task automatic test_atomic_ops(atomic_place_e place);
       limit_pairs(n, originals, operands);
       // The hit runs every pair; the other placements a rotating three
       for (int k = 0; k < originals.size(); k++) begin
-        int unsigned set;
-        hs_addr_t addr;
+        atomic_case_t one;
         if (place != AT_HIT && (k + c + size) % 3 != 0) continue;
-        set  = atomic_set(slot);
-        addr = atomic_fresh(set) + hs_addr_t'($urandom_range(LINE_BYTES / n - 1) * n);
-        preset_bytes(addr, value_to_bytes(originals[k], n, codes[c][3]), n);
-        batch.push_back(atomic_case(place, set, addr, size, codes[c],
-                                    value_to_bytes(operands[k], n, codes[c][3]), '0,
-                                    sid_t'(slot % 16)));
+        one.place   = place;
+        one.set     = atomic_set(slot);
+        one.addr    = atomic_fresh(one.set) + hs_addr_t'($urandom_range(LINE_BYTES / n - 1) * n);
+        one.size    = size;
+        one.atop    = codes[c];
+        one.value   = value_to_bytes(operands[k], n, codes[c][3]);
+        one.compare = '0;
+        one.id      = sid_t'(slot % 16);
+        preset_bytes(one.addr, value_to_bytes(originals[k], n, codes[c][3]), n);
+        cases.push_back(one);
         slot++;
-        if (batch.size() == 16) begin
-          wait_idle();
-          void'(check_outcomes(start, batch, place));
-          read_back(batch);
-          done += batch.size();
-          batch.delete();
-          start = commit_log.size();
-        end
+        if (cases.size() == 16) run_atomic_batch(cases, done);
       end
     end
   end
-  wait_idle();
-  void'(check_outcomes(start, batch, place));
-  read_back(batch);
-  done += batch.size();
+  run_atomic_batch(cases, done);
   $display("atomic_ops on a %s: %0d atomics, %0d original values checked", place_name(place), done,
            sb.atomic_values_checked);
   check(done >= codes.size() * 4, "every code at every size ran");
@@ -225,8 +248,7 @@ task automatic test_atomic_compare();
   int unsigned matched = 0;
   max_cycles = 2000000;
   for (int place = AT_HIT; place <= AT_EXCLUDED; place++) begin
-    hs_txn batch[$];
-    int start = commit_log.size();
+    atomic_case_t cases[$];
     atomic_place_setup(atomic_place_e'(place));
     for (int round = 0; round < 2; round++)
     for (int size = 1; size <= 5; size++)
@@ -234,42 +256,37 @@ task automatic test_atomic_compare();
     for (int match = 0; match <= 1; match++) begin
       int outbound = 1 << size;
       int n = outbound / 2;
-      int unsigned set = atomic_set(slot);
-      hs_addr_t container = atomic_fresh(
-          set
-      ) + hs_addr_t'($urandom_range(LINE_BYTES / outbound - 1) * outbound);
-      hs_addr_t addr = container + hs_addr_t'(upper * n);
+      atomic_case_t one;
       atomic_bytes_t original = random_bytes();
-      atomic_bytes_t compare = original;
-      if (!match) begin
-        int which = $urandom_range(n - 1);
-        compare[which*8+:8] = compare[which*8+:8] ^ 8'(1 << $urandom_range(7));
-      end
+      atomic_bytes_t compare;
+      hs_addr_t container;
+      one.place = atomic_place_e'(place);
+      one.set   = atomic_set(slot);
+      container = atomic_fresh(one.set) +
+          hs_addr_t'($urandom_range(LINE_BYTES / outbound - 1) * outbound);
+      one.addr  = container + hs_addr_t'(upper * n);
       // The first round keeps the original at the signed limits
       if (round == 0) begin
         original = '0;
         original[(n-1)*8+:8] = 8'h80;
-        compare = original;
-        if (!match) compare[0+:8] = 8'h01;
       end
-      preset_bytes(addr, original, n);
-      batch.push_back(atomic_case(atomic_place_e'(place), set, addr, size, ATOP_COMPARE,
-                                  random_bytes(), compare, sid_t'(slot % 16)));
+      compare = original;
+      if (!match) begin
+        int which = $urandom_range(n - 1);
+        compare[which*8+:8] = compare[which*8+:8] ^ 8'(1 << $urandom_range(7));
+      end
+      one.size    = size;
+      one.atop    = ATOP_COMPARE;
+      one.value   = random_bytes();
+      one.compare = compare;
+      one.id      = sid_t'(slot % 16);
+      preset_bytes(one.addr, original, n);
+      cases.push_back(one);
       matched += match;
       slot++;
-      if (batch.size() == 16) begin
-        wait_idle();
-        void'(check_outcomes(start, batch, atomic_place_e'(place)));
-        read_back(batch);
-        done += batch.size();
-        batch.delete();
-        start = commit_log.size();
-      end
+      if (cases.size() == 16) run_atomic_batch(cases, done);
     end
-    wait_idle();
-    void'(check_outcomes(start, batch, atomic_place_e'(place)));
-    read_back(batch);
-    done += batch.size();
+    run_atomic_batch(cases, done);
   end
   $display("atomic_compare: %0d compares, %0d matching, %0d original values checked", done,
            matched, sb.atomic_values_checked);
