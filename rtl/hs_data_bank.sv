@@ -7,7 +7,8 @@
 // Every write, including the second half of a read-modify-write, is registered
 // in S2 and reaches the SRAM four cycles after issue. A read of a row waits
 // while an older write to that row is in flight, which keeps read-modify-writes
-// and scrubs indivisible.
+// and scrubs indivisible. An atomic reads its row into the ALU and stays at the
+// head of the queue until the result is ready for its write.
 
 module hs_data_bank
   import hs_pkg::*;
@@ -179,17 +180,20 @@ module hs_data_bank
   always_comb begin
     need_o = '0;
     need_o[PORT_RDB]   = (cand.kind inside {UOP_READ, UOP_ERROR}) ||
-                         ((cand.kind == UOP_FILL) && cand.fill_rdb);
-    need_o[PORT_WBB] = cand.kind inside {UOP_READOUT, UOP_AROUND};
-    need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND};
-    need_o[PORT_BRESP] = (cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last;
+                         ((cand.kind inside {UOP_FILL, UOP_ATOM_FILL}) && cand.fill_rdb) ||
+                         ((cand.kind == UOP_ATOM_READ) && atomic_returns(cand.atomic.kind));
+    need_o[PORT_WBB] = (cand.kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
+                       ((cand.kind == UOP_FILL) && cand.fill_around);
+    need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
+    need_o[PORT_BRESP] = ((cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last) ||
+                         (cand.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
   end
 
   // Hazards. A read also waits while S0 or S1 holds a write to its row, which
   // would otherwise reach the SRAM after the read and leave it the old
   // contents. A write in S2 takes the SRAM request slot of this cycle.
   function automatic logic uop_writes(hs_uop_kind_e kind, logic fill_write);
-    return (kind inside {UOP_WRITE, UOP_SCRUB}) || ((kind == UOP_FILL) && fill_write);
+    return (kind inside {UOP_WRITE, UOP_SCRUB, UOP_ATOM_WRITE}) || ((kind == UOP_FILL) && fill_write);
   endfunction
 
   assign s0_reads = s0_valid_q && uop_reads(s0_uop_q.kind);
@@ -208,7 +212,15 @@ module hs_data_bank
   assign scrub_room = (32'(scrub_count) + 32'(s0_reads) + 32'(s1_reads) + 32'(s2_reads))
                     < SCRUB_QUEUE_DEPTH;
 
-  assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room));
+  // An atomic's write waits for the ALU result
+  logic [ALU_WAIT_W-1:0] alu_wait_q;
+  logic [ALU_WAIT_W-1:0] alu_wait_d;
+  logic                  cand_alu_write;
+
+  assign cand_alu_write = cand.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND};
+
+  assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room))
+      && !(cand_alu_write && (alu_wait_q != '0));
   assign issue = req_o && grant_i;
   assign queue_issue = issue && scrub_empty;
   assign scrub_pop = issue && !scrub_empty;
@@ -292,11 +304,28 @@ module hs_data_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue && (cand.kind == UOP_FILL)) begin
+    if (issue && (cand.kind inside {UOP_FILL, UOP_ATOM_FILL})) begin
       s0_fill_data_q <= head_data;
     end
-    if (s0_valid_q && (s0_uop_q.kind == UOP_FILL)) begin
+    if (s0_valid_q && (s0_uop_q.kind inside {UOP_FILL, UOP_ATOM_FILL})) begin
       s1_fill_data_q <= s0_fill_data_q;
+    end
+  end
+
+  always_comb begin
+    alu_wait_d = alu_wait_q;
+    if (issue && (cand.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL})) begin
+      alu_wait_d = ALU_WAIT_W'(ALU_WAIT);
+    end else if (alu_wait_q != '0) begin
+      alu_wait_d = alu_wait_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_wait_q <= '0;
+    end else begin
+      alu_wait_q <= alu_wait_d;
     end
   end
 
@@ -328,6 +357,39 @@ module hs_data_bank
       merged[8*i+:8] = wdb_rd_data_i.strb[i] ? wdb_rd_data_i.data[8*i+:8] : old_data[8*i+:8];
     end
   end
+
+  // Near-data ALU, fed in S1 with the corrected row or the fill beat
+  logic     alu_in_valid;
+  logic     alu_from_fill;
+  hs_data_t alu_old;
+  logic     alu_in_fail;
+  logic     alu_out_valid;
+  hs_data_t alu_result;
+  hs_strb_t alu_strb;
+  logic     alu_fail;
+
+  assign alu_from_fill = (s1_uop_q.kind == UOP_ATOM_FILL);
+  assign alu_in_valid = s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL});
+  assign alu_old = alu_from_fill ? s1_fill_data_q : old_data;
+  assign alu_in_fail = alu_from_fill ? (s1_uop_q.fill_resp != RESP_OKAY) : (|word_ue);
+
+  // The result's timing is checked by the assertions below
+  logic unused_alu_out_valid;
+  assign unused_alu_out_valid = alu_out_valid;
+
+  hs_atomic_alu u_alu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (alu_in_valid),
+      .old_i      (alu_old),
+      .operand_i  (wdb_rd_data_i.data),
+      .atomic_i   (s1_uop_q.atomic),
+      .fail_i     (alu_in_fail),
+      .out_valid_o(alu_out_valid),
+      .result_o   (alu_result),
+      .strb_o     (alu_strb),
+      .fail_o     (alu_fail)
+  );
 
   assign any_ce    = |word_ce;
   assign any_ue    = |word_ue;
@@ -407,6 +469,34 @@ module hs_data_bank
         s2_write_d  = s1_uop_q.fill_write;
         s2_resp_d   = s1_uop_q.fill_resp;
         s2_data_d   = s1_fill_data_q;
+        s2_to_wbb_d = s1_uop_q.fill_around;
+        s2_strb_d   = '0;
+      end
+      UOP_ATOM_READ: begin
+        // The atomic's own write puts back the corrected row, so a
+        // correctable error is logged without a scrub.
+        s2_reads_d  = 1'b1;
+        s2_to_rdb_d = atomic_returns(s1_uop_q.atomic.kind);
+        s2_resp_d   = any_ue ? RESP_SLVERR : RESP_OKAY;
+        s2_err_d    = row_err;
+      end
+      UOP_ATOM_FILL: begin
+        s2_to_rdb_d = s1_uop_q.fill_rdb;
+        s2_resp_d   = s1_uop_q.fill_resp;
+        s2_data_d   = s1_fill_data_q;
+      end
+      UOP_ATOM_WRITE: begin
+        s2_write_d = !alu_fail;
+        s2_bresp_d = 1'b1;
+        s2_fail_d  = alu_fail;
+        s2_data_d  = alu_result;
+      end
+      UOP_ATOM_AROUND: begin
+        s2_to_wbb_d = 1'b1;
+        s2_bresp_d  = 1'b1;
+        s2_fail_d   = alu_fail;
+        s2_data_d   = alu_result;
+        s2_strb_d   = alu_fail ? '0 : alu_strb;
       end
       UOP_SCRUB: begin
         // The read that queued the scrub has already logged the error.
@@ -534,7 +624,26 @@ module hs_data_bank
   `HS_ASSERT_KNOWN(s2_write_known, s2_valid_q && s2_write_q)
   `HS_ASSERT_KNOWN(outputs_known, {rdb_wr_valid_o, wbb_wr_valid_o, bresp_valid_o, err_valid_o})
 
+`ifndef HS_NO_ASSERT
+  // Each ALU result is written exactly once, after it is ready
+  logic alu_held_q;
+  logic alu_take;
+  assign alu_take = s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_held_q <= 1'b0;
+    end else begin
+      alu_held_q <= (alu_held_q || alu_out_valid) && !alu_take;
+    end
+  end
+
+  `HS_ASSERT(alu_result_ready, alu_take |-> alu_held_q || alu_out_valid)
+  `HS_ASSERT(alu_result_taken, alu_out_valid |-> !alu_held_q)
+`endif
+
   `HS_COVER(cover_row_hazard, cand_valid && cand_reads && row_busy)
+  `HS_COVER(cover_atomic_write_wait, cand_valid && cand_alu_write && (alu_wait_q != '0))
   `HS_COVER(cover_scrub, scrub_pop)
   `HS_COVER(cover_rmw_fail, s2_valid_q && s2_fail_q)
   `HS_COVER(cover_err_stall, cand_valid && cand_reads && !err_room)

@@ -31,16 +31,26 @@ package hs_data_pkg;
     STEP_BEAT1    = 2'd3
   } hs_data_step_e;
 
-  // One row access of a bank
-  typedef enum logic [2:0] {
-    UOP_NONE    = 3'd0,
-    UOP_READ    = 3'd1,
-    UOP_READOUT = 3'd2,
-    UOP_WRITE   = 3'd3,
-    UOP_AROUND  = 3'd4,
-    UOP_ERROR   = 3'd5,
-    UOP_FILL    = 3'd6,
-    UOP_SCRUB   = 3'd7
+  // Cycles from an atomic's read until its write may issue, so that the ALU
+  // result is ready when the write reaches S1
+  localparam int unsigned ALU_WAIT = 3;
+  localparam int unsigned ALU_WAIT_W = $clog2(ALU_WAIT + 1);
+
+  // One row access of a bank. An atomic is two: the read into the ALU, and
+  // the write of its result into the row or into a write-around entry.
+  typedef enum logic [3:0] {
+    UOP_NONE        = 4'd0,
+    UOP_READ        = 4'd1,
+    UOP_READOUT     = 4'd2,
+    UOP_WRITE       = 4'd3,
+    UOP_AROUND      = 4'd4,
+    UOP_ERROR       = 4'd5,
+    UOP_FILL        = 4'd6,
+    UOP_SCRUB       = 4'd7,
+    UOP_ATOM_READ   = 4'd8,   // row into the ALU, old half to the RDB
+    UOP_ATOM_WRITE  = 4'd9,   // ALU result into the row
+    UOP_ATOM_FILL   = 4'd10,  // fill beat into the ALU, old half to the RDB
+    UOP_ATOM_AROUND = 4'd11   // ALU result into the write-around entry
   } hs_uop_kind_e;
 
   typedef struct packed {
@@ -49,10 +59,12 @@ package hs_data_pkg;
     hs_rdb_row_t  rdb_row;
     hs_wbb_idx_t  wbb;
     hs_wslot_t    wslot;
-    logic         last;        // last beat of a write, which sends the bresp
+    logic         last;         // last beat of a write, which sends the bresp
     logic         fill_write;
     logic         fill_rdb;
     hs_resp_e     fill_resp;
+    logic         fill_around;  // beat to the write-around entry, no strobes
+    hs_atomic_t   atomic;
   } hs_data_uop_t;
 
   typedef struct packed {
@@ -75,7 +87,7 @@ package hs_data_pkg;
   endfunction
 
   function automatic logic uop_reads(hs_uop_kind_e kind);
-    return kind inside {UOP_READ, UOP_READOUT, UOP_WRITE, UOP_SCRUB};
+    return kind inside {UOP_READ, UOP_READOUT, UOP_WRITE, UOP_SCRUB, UOP_ATOM_READ};
   endfunction
 
 endpackage

@@ -158,6 +158,8 @@ module hs_ingress
   // Read and write trackers
   logic atom_valid;
   logic atom_ready;
+  hs_rdb_row_t atom_row;
+  logic atom_take;
   hs_atom_rsp_t atom;
   logic rd_push_valid;
   logic [TAG_BANK_W-1:0] rd_push_bank;
@@ -176,6 +178,8 @@ module hs_ingress
       .ar_i          (ar),
       .atom_valid_i  (atom_valid),
       .atom_ready_o  (atom_ready),
+      .atom_row_o    (atom_row),
+      .atom_take_i   (atom_take),
       .atom_i        (atom),
       .push_valid_o  (rd_push_valid),
       .push_bank_o   (rd_push_bank),
@@ -202,6 +206,8 @@ module hs_ingress
       .w_i           (w),
       .atom_valid_o  (atom_valid),
       .atom_ready_i  (atom_ready),
+      .atom_row_i    (atom_row),
+      .atom_take_o   (atom_take),
       .atom_o        (atom),
       .push_valid_o  (wr_push_valid),
       .push_bank_o   (wr_push_bank),

@@ -84,11 +84,12 @@ package hs_ingress_pkg;
     hs_atom_op_e    op;
   } hs_atom_t;
 
-  // Error beat that an atomic owes on R
+  // R beat that an atomic owes, with only an SLVERR response when refused
   typedef struct packed {
     logic [S_ID_W-1:0] id;
     hs_offset_t        offset;
     logic [SIZE_W-1:0] size;
+    logic              error;
   } hs_atom_rsp_t;
 
   function automatic hs_atom_t atom_decode(logic [5:0] atop);
@@ -120,6 +121,49 @@ package hs_ingress_pkg;
 
   function automatic logic atom_returns_data(hs_atom_class_e kind);
     return kind inside {ATOM_LOAD, ATOM_SWAP, ATOM_COMPARE};
+  endfunction
+
+  // An atomic is one beat. Store, load and swap carry 1 to 8 bytes aligned to
+  // their size with INCR. Compare carries 2 to 32 bytes aligned to half that,
+  // INCR when aligned to the whole and WRAP otherwise.
+  function automatic logic atom_refuse(hs_atom_class_e kind, hs_offset_t addr,
+                                       logic [LEN_W-1:0] len, logic [SIZE_W-1:0] size,
+                                       hs_burst_e burst);
+    hs_offset_t size_mask;
+    hs_offset_t half_mask;
+    logic refuse;
+    size_mask = hs_offset_t'((7'd1 << size) - 7'd1);
+    half_mask = size_mask >> 1;
+    refuse = (len != '0);
+    unique case (kind)
+      ATOM_STORE, ATOM_LOAD, ATOM_SWAP: begin
+        refuse |= (size > 3'd3) || ((addr & size_mask) != '0) || (burst != BURST_INCR);
+      end
+      ATOM_COMPARE: begin
+        refuse |= (size == 3'd0) || (32'(size) > MAX_SIZE) || ((addr & half_mask) != '0);
+        refuse |= (burst != (((addr & size_mask) == '0) ? BURST_INCR : BURST_WRAP));
+      end
+      default: begin
+        refuse = 1'b1;
+      end
+    endcase
+    return refuse;
+  endfunction
+
+  function automatic hs_atomic_t atom_operation(hs_atom_t atom, logic [BEAT_OFFSET_W-1:0] addr,
+                                                logic [SIZE_W-1:0] size);
+    hs_atomic_t operation;
+    unique case (atom.kind)
+      ATOM_LOAD: operation.kind = ATOMIC_LOAD;
+      ATOM_SWAP: operation.kind = ATOMIC_SWAP;
+      ATOM_COMPARE: operation.kind = ATOMIC_COMPARE;
+      default: operation.kind = ATOMIC_STORE;
+    endcase
+    operation.fn = hs_atomic_fn_e'(atom.op);
+    operation.big_endian = atom.big_endian;
+    operation.size = size;
+    operation.offset = addr;
+    return operation;
   endfunction
 
   // A burst is taken when every byte it names lies in one line

@@ -1,8 +1,9 @@
 // Read trackers, read data buffer (RDB) and the R channel.
 //
 // A read takes one RDB row for each line half it touches, and its tracker entry
-// is numbered after its first row. Refused reads and atomics take one row that
-// only holds their SLVERR response. An entry is picked once its rows are written
+// is numbered after its first row. Refused reads take one row that only holds
+// their SLVERR response, and an atomic that owes an R beat takes one row for
+// its original value. An entry is picked once its rows are written
 // and its same-ID predecessor has been picked, and picked entries stream out in
 // pick order, one beat a cycle, so the R order per ID follows the pick order.
 
@@ -21,6 +22,8 @@ module hs_ingress_rd
     // Atomics that owe an R beat
     input  logic         atom_valid_i,
     output logic         atom_ready_o,
+    output hs_rdb_row_t  atom_row_o,
+    input  logic         atom_take_i,
     input  hs_atom_rsp_t atom_i,
 
     // Read request towards a bank queue
@@ -142,9 +145,11 @@ module hs_ingress_rd
   assign ar_two = !ar_info.refuse && (&ar_info.beats);
   assign ar_rows_ok = ar_two ? two_free : any_free;
 
-  // An atomic owns the allocation port in its cycle, and AR waits
+  // An atomic owns the allocation port in its cycle, and AR waits. The write
+  // side takes the row only together with its last W beat.
   assign atom_ready_o = any_free;
-  assign atom_fire = atom_valid_i && any_free;
+  assign atom_row_o = low_row;
+  assign atom_fire = atom_take_i;
   assign push_valid_o = ar_valid_i && !atom_valid_i && !ar_info.refuse && ar_rows_ok;
   assign ar_ready_o = !atom_valid_i && ar_rows_ok && (ar_info.refuse || push_grant_i);
   assign ar_fire = ar_valid_i && ar_ready_o;
@@ -165,7 +170,7 @@ module hs_ingress_rd
       alloc_desc.walk.left = '0;
       alloc_desc.rows = {low_row, low_row};
       alloc_desc.two = 1'b0;
-      alloc_desc.error = 1'b1;
+      alloc_desc.error = atom_i.error;
     end else begin
       alloc_desc.id = ar_i.id;
       alloc_desc.walk.addr = ar_i.addr[OFFSET_W-1:0];
@@ -553,6 +558,7 @@ module hs_ingress_rd
 
   // Rows and entries
   `HS_ASSERT(alloc_row_free, alloc_fire |-> free_q[low_row])
+  `HS_ASSERT(atom_take_offered, atom_take_i |-> atom_valid_i && any_free)
   `HS_ASSERT(alloc_second_free,
              alloc_fire && alloc_desc.two |-> free_q[high_row] && (high_row != low_row))
   `HS_ASSERT(one_tail_per_id, alloc_fire |-> $onehot0(tail_match))

@@ -2,9 +2,10 @@
 //
 // An AW takes a write slot, and its W beats are merged on the line's byte lanes
 // into a 64-byte assembly register. The last beat writes both line halves into
-// the WDB and pushes the request. Refused bursts, atomics and writes without
-// strobes are answered here. B goes out once the slot's response is in and its
-// same-ID predecessor has sent B.
+// the WDB and pushes the request. Refused bursts and atomics and writes
+// without strobes are answered here. An accepted atomic takes its RDB row, if
+// it returns data, in the cycle its request is pushed. B goes out once the
+// slot's response is in and its same-ID predecessor has sent B.
 
 module hs_ingress_wr
   import hs_pkg::*;
@@ -24,6 +25,8 @@ module hs_ingress_wr
     // Atomics that owe an R beat
     output logic         atom_valid_o,
     input  logic         atom_ready_i,
+    input  hs_rdb_row_t  atom_row_i,
+    output logic         atom_take_o,
     output hs_atom_rsp_t atom_o,
 
     // Write request towards a bank queue
@@ -111,8 +114,10 @@ module hs_ingress_wr
   hs_strb_t [BEATS_PER_LINE-1:0] merged_strb;
   logic any_strobe;
   logic full_line;
+  logic atomic;
   logic self_answer;
   logic owes_r;
+  logic r_ok;
   logic last_ok;
   logic w_fire;
   logic aw_fire;
@@ -125,15 +130,17 @@ module hs_ingress_wr
 
   assign beat_half = current_walk_q.addr[OFFSET_W-1];
   assign beat_last = (current_walk_q.left == '0);
+  assign atomic = (current_atom_q.kind != ATOM_NONE);
 
-  // Bytes without a strobe are left as they were, the strobes mark them
+  // Bytes without a strobe are left as they were, the strobes mark them. An
+  // atomic's operand is taken from its lanes whatever the strobes say.
   always_comb begin
     for (int h = 0; h < BEATS_PER_LINE; h++) begin
       merged_data[h] = assembly_data_q[h];
       merged_strb[h] = current_first_q ? '0 : assembly_strb_q[h];
       if (h == 32'(beat_half)) begin
         for (int b = 0; b < BEAT_BYTES; b++) begin
-          if (w_i.strb[b]) begin
+          if (w_i.strb[b] || atomic) begin
             merged_data[h][8*b+:8] = w_i.data[8*b+:8];
           end
         end
@@ -145,10 +152,11 @@ module hs_ingress_wr
   assign any_strobe = (assembly_any_q && !current_first_q) || (|w_i.strb);
   assign full_line = &merged_strb;
 
-  // Refused bursts, atomics and empty writes never reach the tag pipeline
-  assign self_answer = current_refuse_q || (current_atom_q.kind != ATOM_NONE) || !any_strobe;
+  // Refused bursts and atomics and empty writes never reach the tag pipeline
+  assign self_answer = current_refuse_q || (!atomic && !any_strobe);
   assign owes_r = atom_returns_data(current_atom_q.kind);
-  assign last_ok = self_answer ? (!owes_r || atom_ready_i) : push_grant_i;
+  assign r_ok = !owes_r || atom_ready_i;
+  assign last_ok = r_ok && (self_answer || push_grant_i);
   assign w_ready_o = current_valid_q && (!beat_last || last_ok);
   assign w_fire = w_valid_i && w_ready_o;
   assign finish = w_fire && beat_last;
@@ -156,26 +164,33 @@ module hs_ingress_wr
   // Only a write that goes to the tag pipeline fills the WDB, and its last
   // beat waits for the push grant alone. The enable is built from that
   // directly to keep the atomic's R-side ready out of the macro's write path.
-  assign wdb_write = current_valid_q && w_valid_i && beat_last && !self_answer && push_grant_i;
+  assign wdb_write = current_valid_q && w_valid_i && beat_last && !self_answer && push_grant_i
+      && r_ok;
 
-  assign push_valid_o = current_valid_q && w_valid_i && beat_last && !self_answer;
+  assign push_valid_o = current_valid_q && w_valid_i && beat_last && !self_answer && r_ok;
   assign atom_valid_o = current_valid_q && w_valid_i && beat_last && owes_r;
+  assign atom_take_o = finish && owes_r;
   assign atom_o.id = current_aw_q.id;
   assign atom_o.offset = current_aw_q.addr[OFFSET_W-1:0];
   assign atom_o.size = current_aw_q.size;
+  assign atom_o.error = current_refuse_q;
 
+  // An accepted atomic lies in one line half and owns the RDB row taken with it
   always_comb begin
     push_req_o = '0;
-    push_req_o.op = OP_WRITE;
+    push_req_o.op = atomic ? OP_ATOMIC : OP_WRITE;
     push_req_o.line = current_aw_q.addr[ADDR_W-1:OFFSET_W];
     push_req_o.offset = current_aw_q.addr[OFFSET_W-1:0];
     for (int h = 0; h < BEATS_PER_LINE; h++) begin
-      push_req_o.beats[h] = |merged_strb[h];
+      push_req_o.beats[h] = atomic ? (h == 32'(beat_half)) : (|merged_strb[h]);
     end
+    push_req_o.rdb_row = {BEATS_PER_LINE{atom_row_i}};
     push_req_o.wslot = current_slot_q;
-    push_req_o.full_line = full_line;
+    push_req_o.full_line = full_line && !atomic;
     push_req_o.pc = current_aw_q.user[PC_W-1:0];
     push_req_o.part = current_aw_q.user[PC_W+:PART_W];
+    push_req_o.atomic =
+        atom_operation(current_atom_q, current_aw_q.addr[BEAT_OFFSET_W-1:0], current_aw_q.size);
   end
 
   assign push_bank_o = current_aw_q.addr[OFFSET_W+:TAG_BANK_W];
@@ -223,8 +238,9 @@ module hs_ingress_wr
       current_walk_d.wrap_mask = aw_info.wrap_mask;
       current_walk_d.left = aw_i.len;
       current_first_d = 1'b1;
-      current_refuse_d = aw_info.refuse;
       current_atom_d = atom_decode(aw_i.atop);
+      current_refuse_d = (current_atom_d.kind == ATOM_NONE) ? aw_info.refuse : atom_refuse(
+          current_atom_d.kind, aw_i.addr[OFFSET_W-1:0], aw_i.len, aw_i.size, aw_i.burst);
       current_aw_d = aw_i;
     end
   end
@@ -359,8 +375,7 @@ module hs_ingress_wr
     if (finish) begin
       if (self_answer) begin
         done_d[current_slot_q] = 1'b1;
-        resp_d[current_slot_q] = (current_refuse_q || (current_atom_q.kind != ATOM_NONE)) ?
-            RESP_SLVERR : RESP_OKAY;
+        resp_d[current_slot_q] = current_refuse_q ? RESP_SLVERR : RESP_OKAY;
       end else begin
         pushed_d[current_slot_q] = 1'b1;
       end
@@ -437,6 +452,8 @@ module hs_ingress_wr
   `HS_ASSERT_KNOWN(push_valid_known, push_valid_o)
   `HS_ASSERT_KNOWN(atom_valid_known, atom_valid_o)
   `HS_ASSERT(wdb_write_on_finish, wdb_write == (finish && !self_answer))
+  `HS_ASSERT(atom_take_has_row, atom_take_o |-> atom_ready_i)
+  `HS_ASSERT(atom_one_beat, current_valid_q && atomic && !current_refuse_q |-> beat_last)
 
   for (genvar p = 0; p < BRESP_SOURCES; p++) begin : g_bresp
     hs_wslot_t slot;

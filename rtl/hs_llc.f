@@ -24,6 +24,7 @@ rtl/hs_repl_decide.sv
 rtl/hs_repl_update.sv
 rtl/hs_mshr_file.sv
 rtl/hs_data_queue.sv
+rtl/hs_atomic_alu.sv
 rtl/hs_data_bank.sv
 rtl/hs_data_array.sv
 rtl/hs_evict_wbb.sv

@@ -89,6 +89,8 @@ module hs_mshr_file
   hs_way_t     [NUM_MSHRS-1:0] way_d;
   hs_wbb_idx_t [NUM_MSHRS-1:0] fwd_idx_q;
   hs_wbb_idx_t [NUM_MSHRS-1:0] fwd_idx_d;
+  hs_wbb_idx_t [NUM_MSHRS-1:0] around_idx_q;
+  hs_wbb_idx_t [NUM_MSHRS-1:0] around_idx_d;
   // Both tag banks can allocate in one cycle while the fill and replay paths
   // read, so the primary requests stay in flip-flops although they pass the
   // 4,096 bits at which arrays go on macros.
@@ -159,6 +161,9 @@ module hs_mshr_file
   logic         fill_err_any;
   logic         fill_last;
   logic         fill_write_like;
+  logic         fill_atomic;
+  logic         fill_around;
+  logic         fill_returns;
   hs_fill_op_t  fill_op_in;
   logic         done_replay_in;
   logic         done_free_in;
@@ -170,26 +175,39 @@ module hs_mshr_file
   assign fill_err_any    = err_q[fill_idx] || fill_err;
   assign fill_last       = (fill_i.beat == LAST_BEAT);
   assign fill_write_like = (primary_q[fill_idx].op != OP_READ);
+  assign fill_atomic     = (primary_q[fill_idx].op == OP_ATOMIC);
+  assign fill_around     = fill_atomic && !alloc_q[fill_idx];
+  assign fill_returns    = fill_atomic && atomic_returns(primary_q[fill_idx].atomic.kind);
 
   // Once a beat has failed, it and every later beat of the fill skip the
   // array and answer SLVERR. Earlier beats have already gone out as OKAY.
+  // An atomic that allocated gets its SLVERR beat with the last fill beat,
+  // and one without a way is computed on its beat and written around.
   always_comb begin
     fill_op_in = '0;
     fill_op_in.set = line_q[fill_idx][SET_W-1:0];
     fill_op_in.way = way_q[fill_idx];
     fill_op_in.beat = fill_i.beat;
     fill_op_in.write = alloc_q[fill_idx] && !fill_err_any;
-    fill_op_in.to_rdb  = (primary_q[fill_idx].op == OP_READ) && primary_q[fill_idx].beats[fill_i.beat];
+    fill_op_in.to_rdb = ((primary_q[fill_idx].op == OP_READ) || (fill_returns && fill_around))
+        && primary_q[fill_idx].beats[fill_i.beat];
+    fill_op_in.to_rdb |= fill_returns && !fill_around && fill_last && fill_err_any;
     fill_op_in.rdb_row = primary_q[fill_idx].rdb_row[fill_i.beat];
     fill_op_in.resp = fill_err_any ? RESP_SLVERR : RESP_OKAY;
     fill_op_in.data = fill_i.data;
+    fill_op_in.around = fill_around;
+    fill_op_in.alu = fill_around && primary_q[fill_idx].beats[fill_i.beat];
+    fill_op_in.wbb = around_idx_q[fill_idx];
+    fill_op_in.wslot = primary_q[fill_idx].wslot;
+    fill_op_in.atomic = primary_q[fill_idx].atomic;
   end
 
   // What the last beat finishes: a write or a failed allocating fill replays,
-  // anything else frees. A failed write also gets its SLVERR response.
+  // anything else frees. A failed write also gets its SLVERR response, except
+  // an atomic written around, which the data array answers.
   assign done_replay_in = fill_last && alloc_q[fill_idx] && (fill_err_any || fill_write_like);
   assign done_free_in   = fill_last && !done_replay_in;
-  assign done_bresp_in  = fill_last && fill_err_any && fill_write_like;
+  assign done_bresp_in  = fill_last && fill_err_any && fill_write_like && !fill_around;
 
   // Fill beats to the data array
   logic         [FILL_ENTRY_W-1:0] fill_fifo_in;
@@ -299,6 +317,7 @@ module hs_mshr_file
     line_d        = line_q;
     way_d         = way_q;
     fwd_idx_d     = fwd_idx_q;
+    around_idx_d  = around_idx_q;
     primary_d     = primary_q;
 
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
@@ -320,6 +339,7 @@ module hs_mshr_file
         line_d[alloc_i[b].idx]        = alloc_i[b].line;
         way_d[alloc_i[b].idx]         = alloc_i[b].way;
         fwd_idx_d[alloc_i[b].idx]     = alloc_i[b].fwd_idx;
+        around_idx_d[alloc_i[b].idx]  = alloc_i[b].wbb;
         primary_d[alloc_i[b].idx]     = alloc_i[b].primary;
       end
     end
@@ -371,6 +391,7 @@ module hs_mshr_file
       line_q        <= '0;
       way_q         <= '0;
       fwd_idx_q     <= '0;
+      around_idx_q  <= '0;
       primary_q     <= '0;
     end else begin
       valid_q       <= valid_d;
@@ -384,6 +405,7 @@ module hs_mshr_file
       line_q        <= line_d;
       way_q         <= way_d;
       fwd_idx_q     <= fwd_idx_d;
+      around_idx_q  <= around_idx_d;
       primary_q     <= primary_d;
     end
   end

@@ -267,6 +267,40 @@ package hs_pkg;
     hs_way_t                   way;
   } hs_maint_t;
 
+  // Atomic operation of an OP_ATOMIC request, decoded from AWATOP. The value
+  // lies in one line half, at offset within that half.
+  localparam int unsigned BEAT_OFFSET_W   = $clog2(BEAT_BYTES);
+
+  typedef enum logic [1:0] {
+    ATOMIC_STORE   = 2'd0,
+    ATOMIC_LOAD    = 2'd1,
+    ATOMIC_SWAP    = 2'd2,
+    ATOMIC_COMPARE = 2'd3
+  } hs_atomic_kind_e;
+
+  typedef enum logic [2:0] {
+    ATOMIC_ADD  = 3'd0,
+    ATOMIC_CLR  = 3'd1,
+    ATOMIC_EOR  = 3'd2,
+    ATOMIC_SET  = 3'd3,
+    ATOMIC_SMAX = 3'd4,
+    ATOMIC_SMIN = 3'd5,
+    ATOMIC_UMAX = 3'd6,
+    ATOMIC_UMIN = 3'd7
+  } hs_atomic_fn_e;
+
+  typedef struct packed {
+    hs_atomic_kind_e           kind;
+    hs_atomic_fn_e             fn;
+    logic                      big_endian;
+    logic [2:0]                size;      // AWSIZE
+    logic [BEAT_OFFSET_W-1:0]  offset;    // AWADDR within its line half
+  } hs_atomic_t;
+
+  function automatic logic atomic_returns(hs_atomic_kind_e kind);
+    return kind != ATOMIC_STORE;
+  endfunction
+
   // Ingress to the tag pipeline, one entry of a bank's request queue. Replays
   // from the MSHR file use the same type.
   typedef struct packed {
@@ -282,6 +316,7 @@ package hs_pkg;
     logic                      replay;    // issued by its MSHR
     hs_mshr_idx_t              mshr;      // MSHR of a replay
     hs_maint_t                 maint;     // OP_MAINT only
+    hs_atomic_t                atomic;    // OP_ATOMIC only
   } hs_req_t;
 
   // Data array operation from a commit. A victim readout, when present, is
@@ -305,6 +340,7 @@ package hs_pkg;
     hs_beat_mask_t             beats;
     logic [BEATS_PER_LINE-1:0][RDB_ROW_W-1:0] rdb_row;
     hs_wslot_t                 wslot;
+    hs_atomic_t                atomic;    // DACT_ATOMIC only
   } hs_dop_t;
 
   // Fill beat into a data bank, from the MSHR file. write=0 passes the beat to
@@ -318,6 +354,13 @@ package hs_pkg;
     hs_rdb_row_t               rdb_row;
     hs_resp_e                  resp;
     hs_data_t                  data;
+    // Atomic without allocation: both beats go to its write-around entry,
+    // and the beat of its half goes through the ALU first
+    logic                      around;
+    logic                      alu;
+    hs_wbb_idx_t               wbb;
+    hs_wslot_t                 wslot;
+    hs_atomic_t                atomic;
   } hs_fill_op_t;
 
   // Data array outputs
@@ -354,6 +397,7 @@ package hs_pkg;
     logic                      fwd;       // fill comes from a WBB entry
     hs_wbb_idx_t               fwd_idx;
     hs_req_t                   primary;
+    hs_wbb_idx_t               wbb;       // write-around entry of an atomic
   } hs_mshr_alloc_t;
 
   // MSHR file to the memory port, and fill beats back

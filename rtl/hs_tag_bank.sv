@@ -606,6 +606,9 @@ module hs_tag_bank
   `HS_ASSERT(
       write_replay_hits,
       (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+  `HS_ASSERT(
+      atomic_replay_hits,
+      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_ATOMIC)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
 
   for (genvar k = 0; k < BANK_DQ; k++) begin : g_credit_assert
     `HS_ASSERT(credit_in_range, 32'(credit_q[k]) <= DATA_QUEUE_DEPTH)

@@ -106,6 +106,8 @@ module hs_tag_decide
   // Outcome
   logic          access;
   logic          write;
+  logic          atomic;
+  logic          returns;
   logic          inval;
   logic          tag_error;
   logic          miss;
@@ -119,15 +121,23 @@ module hs_tag_decide
 
   assign access       = is_access(req.op);
   assign write        = req.op == OP_WRITE;
+  assign atomic       = req.op == OP_ATOMIC;
+  assign returns      = atomic && atomic_returns(req.atomic.kind);
   assign inval        = req.op == OP_FILL_INVAL;
-  assign tag_error    = access && !hit && (check_i.ue != '0);
+
+  // An atomic replay that misses has lost its filled line, which only an
+  // uncorrectable tag can cause. It has no MSHR to fetch with and answers
+  // SLVERR like the tag error.
+  assign tag_error    = access && !hit && ((check_i.ue != '0) || (atomic && req.replay));
   assign miss         = access && !hit && !tag_error;
 
   // A write replay found its line gone, which only a tag error elsewhere in
   // the row can cause. It has no MSHR to fetch with, so it is written around.
+  // An atomic without a way fetches without allocating and is written around
+  // from the fill.
   assign alloc        = miss && victim_valid && !(write && req.replay);
   assign fetch        = miss && (!write || (alloc && !req.full_line));
-  assign around       = miss && write && !alloc;
+  assign around       = miss && (write || atomic) && !alloc;
   assign victim       = entry[victim_way];
   assign dirty_victim = alloc && victim.valid && victim.dirty;
   assign way          = hit ? hit_way : victim_way;
@@ -178,17 +188,20 @@ module hs_tag_decide
     dop.beats   = req.beats;
     dop.rdb_row = req.rdb_row;
     dop.wslot   = req.wslot;
+    dop.atomic  = req.atomic;
     dop.readout = dirty_victim;
     dop.act     = DACT_NONE;
     if (hit && (req.op == OP_READ)) begin
       dop.act = DACT_READ;
+    end else if (hit && atomic) begin
+      dop.act = DACT_ATOMIC;
     end else if (hit && access) begin
       dop.act = DACT_WRITE;
     end else if (alloc && write && req.full_line) begin
       dop.act = DACT_WRITE;
-    end else if (around) begin
+    end else if (around && write) begin
       dop.act = DACT_AROUND;
-    end else if (tag_error && !write) begin
+    end else if (tag_error && !write && (!atomic || returns)) begin
       dop.act = DACT_ERROR;
     end
   end
@@ -223,6 +236,7 @@ module hs_tag_decide
     commit_o.mshr_alloc.fwd     = op_i.pinned;
     commit_o.mshr_alloc.fwd_idx = op_i.pin;
     commit_o.mshr_alloc.primary = req;
+    commit_o.mshr_alloc.wbb     = op_i.wbb_rsv;
     commit_o.mshr_unrsv         = op_i.mshr_took && !fetch;
 
     commit_o.wbb_alloc_valid    = dirty_victim || around;
@@ -234,7 +248,7 @@ module hs_tag_decide
     commit_o.unpin              = op_i.pinned && !fetch;
     commit_o.data_return        = op_i.data_took && !dop_valid;
 
-    commit_o.bresp_valid        = tag_error && write;
+    commit_o.bresp_valid        = tag_error && (write || atomic);
     commit_o.bresp.slot         = req.wslot;
     commit_o.bresp.resp         = RESP_SLVERR;
 

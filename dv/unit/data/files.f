@@ -6,6 +6,7 @@ rtl/hs_secded_enc.sv
 rtl/hs_secded_dec.sv
 rtl/hs_fifo.sv
 rtl/hs_data_queue.sv
+rtl/hs_atomic_alu.sv
 rtl/hs_data_bank.sv
 rtl/hs_data_array.sv
 dv/unit/data/tb_data.sv

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/hs_pkg.sv
+rtl/hs_atomic_alu.sv
+dv/unit/alu/tb.sv

@@ -1,0 +1,289 @@
+// Near-data ALU for the AXI5 atomics of one data bank.
+//
+// It takes one 32-byte row and the operand row and returns the row with the
+// atomic's bytes replaced, three cycles after its inputs are registered.
+// Arithmetic values are first left-aligned in a 64-bit word, with the low
+// bytes cleared, so one 64-bit adder and one pair of comparators serve every
+// size and both endiannesses. The result is held until the next atomic.
+
+module hs_atomic_alu
+  import hs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       in_valid_i,
+    input hs_data_t   old_i,
+    input hs_data_t   operand_i,
+    input hs_atomic_t atomic_i,
+    input logic       fail_i,
+
+    output logic     out_valid_o,
+    output hs_data_t result_o,
+    output hs_strb_t strb_o,
+    output logic     fail_o
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned WORD_SEL_W = $clog2(WORDS_PER_BEAT);
+  localparam int unsigned BYTE_SEL_W = $clog2(WORD_BYTES);
+  localparam int unsigned LOG_BYTES_W = 3;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  function automatic word_t byte_reverse(word_t value);
+    word_t reversed;
+    for (int unsigned i = 0; i < WORD_BYTES; i++) begin
+      reversed[8*i+:8] = value[8*(WORD_BYTES-1-i)+:8];
+    end
+    return reversed;
+  endfunction
+
+  // Value of n = 2^log_bytes bytes at byte o of a word, most significant byte
+  // at bits 63:56 and the bytes below the value cleared
+  function automatic word_t left_align(word_t value, logic big_endian,
+                                       logic [BYTE_SEL_W-1:0] offset,
+                                       logic [LOG_BYTES_W-1:0] log_bytes);
+    logic [BYTE_SEL_W:0] bytes;
+    logic [BYTE_SEL_W:0] low_bytes;
+    word_t aligned;
+    word_t keep;
+    bytes = (BYTE_SEL_W + 1)'(1) << log_bytes;
+    low_bytes = (BYTE_SEL_W + 1)'(WORD_BYTES) - bytes;
+    if (big_endian) begin
+      aligned = byte_reverse(value) << (8 * offset);
+    end else begin
+      aligned = value << (8 * (low_bytes - (BYTE_SEL_W + 1)'(offset)));
+    end
+    keep = '1;
+    keep = keep << (8 * low_bytes);
+    return aligned & keep;
+  endfunction
+
+  // The inverse: a left-aligned value back to byte o of a word
+  function automatic word_t unalign(word_t value, logic big_endian, logic [BYTE_SEL_W-1:0] offset,
+                                    logic [LOG_BYTES_W-1:0] log_bytes);
+    logic [BYTE_SEL_W:0] bytes;
+    logic [BYTE_SEL_W:0] low_bytes;
+    bytes = (BYTE_SEL_W + 1)'(1) << log_bytes;
+    low_bytes = (BYTE_SEL_W + 1)'(WORD_BYTES) - bytes;
+    if (big_endian) begin
+      return byte_reverse(value >> (8 * offset));
+    end
+    return value >> (8 * (low_bytes - (BYTE_SEL_W + 1)'(offset)));
+  endfunction
+
+  // Inputs
+  logic       in_valid_q;
+  hs_data_t   old_q;
+  hs_data_t   operand_q;
+  hs_atomic_t atomic_q;
+  logic       fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      old_q     <= old_i;
+      operand_q <= operand_i;
+      atomic_q  <= atomic_i;
+      fail_q    <= fail_i;
+    end
+  end
+
+  // Stage A: value bytes, alignment and byte compares
+  logic     [LOG_BYTES_W-1:0] log_bytes;
+  logic     [BEAT_OFFSET_W:0] value_bytes;
+  logic     [ WORD_SEL_W-1:0] word_sel;
+  logic     [ BYTE_SEL_W-1:0] byte_sel;
+  hs_strb_t                   lanes;
+  logic     [ BEAT_BYTES-1:0] equal;
+  hs_data_t                   new_bytes;
+  word_t                      old_word;
+  word_t                      operand_word;
+
+  // Compare carries two values, and its size field names both
+  always_comb begin
+    if (atomic_q.kind == ATOMIC_COMPARE) begin
+      log_bytes = LOG_BYTES_W'(atomic_q.size) - 1'b1;
+    end else begin
+      log_bytes = LOG_BYTES_W'(atomic_q.size);
+    end
+  end
+
+  assign value_bytes = (BEAT_OFFSET_W + 1)'(1) << log_bytes;
+  assign word_sel = atomic_q.offset[BEAT_OFFSET_W-1:BYTE_SEL_W];
+  assign byte_sel = atomic_q.offset[BYTE_SEL_W-1:0];
+  assign old_word = old_q[WORD_W*word_sel+:WORD_W];
+  assign operand_word = operand_q[WORD_W*word_sel+:WORD_W];
+
+  always_comb begin
+    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
+      lanes[j] = (j >= 32'(atomic_q.offset)) && (j < 32'(atomic_q.offset) + 32'(value_bytes));
+      equal[j] = (old_q[8*j+:8] == operand_q[8*j+:8]);
+      new_bytes[8*j+:8] = operand_q[8*j+:8];
+      if (atomic_q.kind == ATOMIC_COMPARE) begin
+        new_bytes[8*j+:8] = operand_q[8*((j^32'(value_bytes))%BEAT_BYTES)+:8];
+      end
+    end
+  end
+
+  logic                              a_valid_q;
+  word_t                             a_old_q;
+  word_t                             a_operand_q;
+  logic            [ BEAT_BYTES-1:0] a_equal_q;
+  hs_strb_t                          a_lanes_q;
+  hs_data_t                          a_row_q;
+  hs_data_t                          a_new_bytes_q;
+  hs_atomic_kind_e                   a_kind_q;
+  hs_atomic_fn_e                     a_fn_q;
+  logic                              a_big_endian_q;
+  logic            [ BYTE_SEL_W-1:0] a_byte_sel_q;
+  logic            [LOG_BYTES_W-1:0] a_log_bytes_q;
+  logic                              a_fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_q) begin
+      a_old_q <= left_align(old_word, atomic_q.big_endian, byte_sel, log_bytes);
+      a_operand_q <= left_align(operand_word, atomic_q.big_endian, byte_sel, log_bytes);
+      a_equal_q <= equal;
+      a_lanes_q <= lanes;
+      a_row_q <= old_q;
+      a_new_bytes_q <= new_bytes;
+      a_kind_q <= atomic_q.kind;
+      a_fn_q <= atomic_q.fn;
+      a_big_endian_q <= atomic_q.big_endian;
+      a_byte_sel_q <= byte_sel;
+      a_log_bytes_q <= log_bytes;
+      a_fail_q <= fail_q;
+    end
+  end
+
+  // Stage B: one add, one signed and one unsigned compare
+  word_t value_sum;
+  logic  signed_less;
+  logic  unsigned_less;
+  word_t value_new;
+  logic  match;
+
+  assign value_sum = a_old_q + a_operand_q;
+  assign signed_less = $signed(a_old_q) < $signed(a_operand_q);
+  assign unsigned_less = a_old_q < a_operand_q;
+  assign match = &(a_equal_q | ~a_lanes_q);
+
+  always_comb begin
+    unique case (a_fn_q)
+      ATOMIC_ADD:  value_new = value_sum;
+      ATOMIC_CLR:  value_new = a_old_q & ~a_operand_q;
+      ATOMIC_EOR:  value_new = a_old_q ^ a_operand_q;
+      ATOMIC_SET:  value_new = a_old_q | a_operand_q;
+      ATOMIC_SMAX: value_new = signed_less ? a_operand_q : a_old_q;
+      ATOMIC_SMIN: value_new = signed_less ? a_old_q : a_operand_q;
+      ATOMIC_UMAX: value_new = unsigned_less ? a_operand_q : a_old_q;
+      default:     value_new = unsigned_less ? a_old_q : a_operand_q;
+    endcase
+  end
+
+  logic                              b_valid_q;
+  word_t                             b_value_q;
+  logic                              b_match_q;
+  hs_strb_t                          b_lanes_q;
+  hs_data_t                          b_row_q;
+  hs_data_t                          b_new_bytes_q;
+  hs_atomic_kind_e                   b_kind_q;
+  logic                              b_big_endian_q;
+  logic            [ BYTE_SEL_W-1:0] b_byte_sel_q;
+  logic            [LOG_BYTES_W-1:0] b_log_bytes_q;
+  logic                              b_fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid_q) begin
+      b_value_q <= value_new;
+      b_match_q <= match;
+      b_lanes_q <= a_lanes_q;
+      b_row_q <= a_row_q;
+      b_new_bytes_q <= a_new_bytes_q;
+      b_kind_q <= a_kind_q;
+      b_big_endian_q <= a_big_endian_q;
+      b_byte_sel_q <= a_byte_sel_q;
+      b_log_bytes_q <= a_log_bytes_q;
+      b_fail_q <= a_fail_q;
+    end
+  end
+
+  // Stage C: the value back into its lanes
+  word_t    value_word;
+  hs_data_t merged;
+
+  assign value_word = unalign(b_value_q, b_big_endian_q, b_byte_sel_q, b_log_bytes_q);
+
+  always_comb begin
+    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
+      merged[8*j+:8] = b_row_q[8*j+:8];
+      if (b_lanes_q[j]) begin
+        unique case (b_kind_q)
+          ATOMIC_SWAP: merged[8*j+:8] = b_new_bytes_q[8*j+:8];
+          ATOMIC_COMPARE: begin
+            if (b_match_q) begin
+              merged[8*j+:8] = b_new_bytes_q[8*j+:8];
+            end
+          end
+          default: merged[8*j+:8] = value_word[8*(j%WORD_BYTES)+:8];
+        endcase
+      end
+    end
+  end
+
+  logic out_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= b_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_q) begin
+      result_o <= merged;
+      strb_o   <= b_lanes_q;
+      fail_o   <= b_fail_q;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+
+  // One atomic at a time per bank
+  `HS_ASSERT(one_in_flight, in_valid_i |-> !in_valid_q && !a_valid_q && !b_valid_q)
+  `HS_ASSERT(value_in_half, in_valid_q |-> (32'(atomic_q.offset) + 32'(value_bytes)) <= BEAT_BYTES)
+  `HS_ASSERT(
+      value_in_word,
+      in_valid_q && (atomic_q.kind != ATOMIC_COMPARE) |-> (32'(byte_sel) + 32'(value_bytes)) <= WORD_BYTES)
+  `HS_ASSERT_KNOWN(out_valid_known, out_valid_o)
+
+endmodule
