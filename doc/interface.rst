@@ -306,15 +306,16 @@ Order
 ~~~~~
 
 Responses are in order per ID on R and per ID on B, and in any order across
-IDs. The R beat of an atomic takes its place in the read order of its ID
-(RID = AWID) when its last W beat is taken, so it follows every read of that
-ID accepted on AR before then and precedes every later one. Its B takes its
-place in the B order of that ID when AW is taken, like any write. Reads,
-writes and atomics are ordered only through the rules below.
+IDs. An atomic's B takes its place in the B order of its ID when its AW is
+taken, like any write. Its R beat (RID = AWID) is an R burst of its own and
+is never interleaved with another burst. Reads, writes and atomics are
+ordered only through the rules below.
 
-AXI5 forbids an atomic whose ID is in use by another outstanding transaction.
-The slice does not check it: such an atomic still keeps both places, so the
-ID's R and B responses come back in order and each is correct.
+AXI5 requires the ID of an atomic to be unique among the outstanding
+transactions, and the slice does not check it. When a manager breaks the
+rule, the B order still follows AW order, but the order of the atomic's R
+beat against the R bursts of reads with the same ID that are outstanding at
+the same time is free. Every response is still correct and complete.
 
 AxUSER
 ~~~~~~

@@ -872,13 +872,14 @@ AtomicCompare, the n bytes of the compare value). Its RRESP and the BRESP are
 both OKAY or both SLVERR. The data of an SLVERR beat is not specified, except
 that a refused atomic returns zero.
 
-The R beat takes its place in the R order of ID AWID when the atomic's last W
-beat is taken, and the B its place in the B order of that ID when AW is
-taken, as for any read and write. AXI5 does not let a manager issue an atomic
-with an ID that another outstanding transaction uses. The slice does not
-check this and relies on nothing from it: such an atomic keeps both of its
-places in the per-ID orders, so the responses of that ID are still returned
-in order and each one is correct.
+The B takes its place in the B order of ID AWID when AW is taken, as for any
+write. AXI5 requires the ID of an atomic to be unique among the outstanding
+transactions, and the slice does not check it. If a manager breaks the rule,
+the order of the atomic's R beat against reads of the same ID outstanding at
+the same time is free (``interface.rst``, "Order"), and every response is
+still correct. Internally the R beat takes its place among the reads of its
+ID when the write side accepts the atomic's last W beat, which can be later
+than the W handshake at the port.
 
 Hit
 ~~~
