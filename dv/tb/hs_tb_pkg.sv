@@ -689,7 +689,7 @@ package hs_tb_pkg;
         fail($sformatf("R beat for id %h with no read outstanding", id));
         return;
       end
-      t = read_id_q[id][0];
+      t = next_read(id, data, resp, last);
       if (t.is_atomic) begin
         atomic_beat(cycle, t, data, resp, last);
         return;
@@ -730,10 +730,63 @@ package hs_tb_pkg;
       t.beats_seen++;
       if (last || t.beats_seen > t.len) begin
         t.t_last = cycle;
-        void'(read_id_q[id].pop_front());
+        remove_read(t);
         reads_done++;
         read_done_cycle = cycle;
       end
+    endfunction
+
+    function void remove_read(hs_txn t);
+      for (int k = 0; k < read_id_q[t.id].size(); k++)
+      if (read_id_q[t.id][k] == t) begin
+        read_id_q[t.id].delete(k);
+        return;
+      end
+    endfunction
+
+    // Reads of one ID return in order, and so do atomics, but an atomic's R
+    // beat and the reads of its ID outstanding with it may come in either
+    // order. A beat that starts a burst therefore belongs to the oldest read
+    // or to the oldest atomic, and it is given to the atomic only when it
+    // could be the atomic's beat and not the read's.
+    function hs_txn next_read(sid_t id, beat_data_t data, hs_resp_e resp, bit last);
+      hs_txn read;
+      hs_txn atomic;
+      foreach (read_id_q[id][k]) begin
+        if (read_id_q[id][k].is_atomic && atomic == null) atomic = read_id_q[id][k];
+        if (!read_id_q[id][k].is_atomic && read == null) read = read_id_q[id][k];
+      end
+      if (atomic == null) return read;
+      if (read == null) return atomic;
+      if (read.beats_seen > 0 || !last) return read;
+      if (atomic_beat_fits(atomic, data, resp) && !read_beat_fits(read, data, resp)) return atomic;
+      return read;
+    endfunction
+
+    function bit read_beat_fits(hs_txn t, beat_data_t data, hs_resp_e resp);
+      hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
+      hs_addr_t a = beat_addr(t.addr, t.len, t.size, t.burst, 0);
+      beat_strb_t lanes = beat_lanes(t.addr, t.len, t.size, t.burst, 0);
+      int base = a[OFFSET_W-1] * BEAT_BYTES;
+      if (t.len != 0 || (t.legal && !t.committed)) return 0;
+      if (t.error_half[a[OFFSET_W-1]]) want = RESP_SLVERR;
+      if (resp != want) return 0;
+      if (want == RESP_OKAY && !t.unknown)
+        for (int j = 0; j < BEAT_BYTES; j++)
+        if (lanes[j] && data[j*8+:8] != t.snapshot[(base+j)*8+:8]) return 0;
+      return 1;
+    endfunction
+
+    function bit atomic_beat_fits(hs_txn t, beat_data_t data, hs_resp_e resp);
+      hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
+      int base = t.addr[OFFSET_W-1] * BEAT_BYTES;
+      if (want == RESP_OKAY && !t.executed) return 0;
+      if (resp != want) return 0;
+      if (!t.legal) return data == '0;
+      if (want == RESP_OKAY && !t.unknown)
+        for (int j = 0; j < BEAT_BYTES; j++)
+        if (data[j*8+:8] != t.snapshot[(base+j)*8+:8]) return 0;
+      return 1;
     endfunction
 
     // The single R beat of an atomic carries the half of the line that holds
@@ -778,7 +831,7 @@ package hs_tb_pkg;
         atomic_values_checked++;
       end
       if (!last) fail($sformatf("RLAST low on the R beat of %s", t.describe()));
-      void'(read_id_q[t.id].pop_front());
+      remove_read(t);
       reads_done++;
       read_done_cycle = cycle;
     endfunction

@@ -153,18 +153,6 @@ module hs_tb_requester
 
   always_ff @(posedge clk_i) cycle <= cycle + 1;
 
-  // The R beat of an atomic takes its place among the reads of its ID when
-  // its W beat is taken, so an AR of that ID and that W beat are never
-  // offered together, and the order the slice sees is the requester's.
-  function automatic bit returning_atomic(hs_txn t, sid_t id);
-    return t != null && t.is_atomic && t.returns_data && t.id == id;
-  endfunction
-
-  function automatic bit atomic_data_waits(sid_t id);
-    if (returning_atomic(w_current, id)) return 1;
-    return w_current == null && w_queue.size() > 0 && returning_atomic(w_queue[0], id);
-  endfunction
-
   // Read address
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,8 +166,7 @@ module hs_tb_requester
         arvalid_o <= 1'b0;
         ar_current = null;
       end
-      if (ar_current == null && ar_queue.size() > 0 && !atomic_data_waits(ar_queue[0].id) &&
-          !chance(addr_gap_pct)) begin
+      if (ar_current == null && ar_queue.size() > 0 && !chance(addr_gap_pct)) begin
         ar_current = ar_queue.pop_front();
         arid_o    <= ar_current.id;
         araddr_o  <= ar_current.addr;
@@ -236,9 +223,7 @@ module hs_tb_requester
         end
       end
       if (w_current == null && w_queue.size() > 0) w_current = w_queue.pop_front();
-      if (w_current != null && (!wvalid_o || wready_i) &&
-          !(returning_atomic(w_current, w_current.id) && ar_current != null &&
-            ar_current.id == w_current.id) && !chance(data_gap_pct)) begin
+      if (w_current != null && (!wvalid_o || wready_i) && !chance(data_gap_pct)) begin
         wdata_o  <= w_current.wdata[w_beat];
         wstrb_o  <= w_current.wstrb[w_beat];
         wlast_o  <= (w_beat == w_current.len);

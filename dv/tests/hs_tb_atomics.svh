@@ -439,8 +439,9 @@ task automatic test_atomic_storm(int unsigned count = 1500);
   model.check_permutations();
 endtask
 
-// Per-ID order: the R beat of an atomic between reads of its ID, and its B
-// between writes of its ID, with the older transfers slow to complete
+// One ID shared by an atomic and older and younger reads and writes, with the
+// older transfers slow to complete. B keeps the ID's order. The atomic's R
+// beat may pass the reads or not, and every response must be right.
 task automatic test_atomic_order();
   u_mem.read_latency = 150;
   for (int round = 0; round < 12; round++) begin
