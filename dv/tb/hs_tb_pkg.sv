@@ -661,6 +661,9 @@ package hs_tb_pkg;
     // gets SLVERR on the beats that come from an errored fill beat, a write
     // gets it on B.
     function void fill_error(int mshr, hs_line_t line, bit [BEATS_PER_LINE-1:0] halves);
+      if (verbose)
+        $display("fill error of MSHR %0d line %h halves %b: %s", mshr, line, halves,
+                 fetch_owner.exists(mshr) ? fetch_owner[mshr].describe() : "no owner");
       if (!fetch_owner.exists(mshr) || fetch_line[mshr] != line) return;
       // An atomic without a way has already been computed. It fails only when
       // the beat of its half is bad, and then its write-around goes to memory
@@ -690,6 +693,9 @@ package hs_tb_pkg;
         return;
       end
       t = next_read(id, data, resp, last);
+      if (verbose)
+        $display("%0d R id %h resp %s last %0d data %h for %s", cycle, id, resp.name(), last, data,
+                 t.describe());
       if (t.is_atomic) begin
         atomic_beat(cycle, t, data, resp, last);
         return;
@@ -758,22 +764,29 @@ package hs_tb_pkg;
       end
       if (atomic == null) return read;
       if (read == null) return atomic;
+      // A single beat with RLAST cannot start a longer read
       if (read.beats_seen > 0 || !last) return read;
-      if (atomic_beat_fits(atomic, data, resp) && !read_beat_fits(read, data, resp)) return atomic;
-      return read;
+      if (read.len > 0) return atomic;
+      // Both carry a whole half of the line, so a beat that fits both is the
+      // same beat either way
+      if (verbose)
+        $display("R id %h: %s fits %0d, %s fits %0d", id, read.describe(), read_beat_fits(
+                 read, data, resp), atomic.describe(), atomic_beat_fits(atomic, data, resp));
+      if (atomic_beat_fits(atomic, data, resp)) return atomic;
+      if (read_beat_fits(read, data, resp)) return read;
+      return (read.number < atomic.number) ? read : atomic;
     endfunction
 
     function bit read_beat_fits(hs_txn t, beat_data_t data, hs_resp_e resp);
       hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
       hs_addr_t a = beat_addr(t.addr, t.len, t.size, t.burst, 0);
-      beat_strb_t lanes = beat_lanes(t.addr, t.len, t.size, t.burst, 0);
       int base = a[OFFSET_W-1] * BEAT_BYTES;
       if (t.len != 0 || (t.legal && !t.committed)) return 0;
       if (t.error_half[a[OFFSET_W-1]]) want = RESP_SLVERR;
       if (resp != want) return 0;
       if (want == RESP_OKAY && !t.unknown)
         for (int j = 0; j < BEAT_BYTES; j++)
-        if (lanes[j] && data[j*8+:8] != t.snapshot[(base+j)*8+:8]) return 0;
+        if (data[j*8+:8] != t.snapshot[(base+j)*8+:8]) return 0;
       return 1;
     endfunction
 

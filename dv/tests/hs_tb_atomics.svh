@@ -105,6 +105,12 @@ task automatic atomic_place_setup(atomic_place_e place);
   u_mem.read_latency = (place == AT_EXCLUDED) ? 200 : 20;
 endtask
 
+// Every atomic of a batch without a way holds a write-around WBB entry until
+// its fill, and the pending blocker fills must outlast the whole batch
+function automatic int batch_size(int place);
+  return (place == AT_EXCLUDED) ? 8 : 16;
+endfunction
+
 function automatic int unsigned place_part(atomic_place_e place);
   case (place)
     AT_UNCACHED: return PART_UNCACHED;
@@ -228,7 +234,7 @@ task automatic test_atomic_ops(atomic_place_e place);
         preset_bytes(one.addr, value_to_bytes(originals[k], n, codes[c][3]), n);
         cases.push_back(one);
         slot++;
-        if (cases.size() == 16) run_atomic_batch(cases, done);
+        if (cases.size() == batch_size(place)) run_atomic_batch(cases, done);
       end
     end
   end
@@ -284,7 +290,7 @@ task automatic test_atomic_compare();
       cases.push_back(one);
       matched += match;
       slot++;
-      if (cases.size() == 16) run_atomic_batch(cases, done);
+      if (cases.size() == batch_size(place)) run_atomic_batch(cases, done);
     end
     run_atomic_batch(cases, done);
   end
@@ -487,6 +493,28 @@ task automatic test_atomic_then_write();
   check_counters();
 endtask
 
+// An atomic hit that returns data followed by a read or another atomic of
+// the same half at every cycle offset, from other IDs. Each R beat must show
+// the half as it was at its own commit.
+task automatic test_atomic_then_read();
+  for (int gap = 0; gap < 24; gap++) begin
+    int unsigned set = atomic_set(250 + gap);
+    hs_addr_t addr = atomic_fresh(set);
+    void'(read_line(addr, 12'h610, make_user(16'h7f04)));
+    wait_idle();
+    void'(u_req.atomic(12'h611, addr + 8, 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), make_user(
+                       16'h7f05), random_bytes()));
+    cycles(gap % 12);
+    if (gap < 12) void'(read_half(addr, 12'h612, make_user(16'h7f06)));
+    else
+      void'(u_req.atomic(12'h612, addr, 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_EOR), make_user(
+                         16'h7f06), random_bytes()));
+    void'(read_line(addr, 12'h613, make_user(16'h7f07)));
+    wait_idle();
+  end
+  check_counters();
+endtask
+
 // Data errors under atomic hits: a single-bit error in the row is corrected
 // and logged and the result is right, a double-bit error answers SLVERR and
 // writes nothing, and a whole-row write clears it
@@ -600,7 +628,9 @@ task automatic test_atomic_fill_error();
     writebacks0 = sb.writebacks_checked;
     t = u_req.atomic(12'h800, addr, 2, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), make_user(
                      16'h7f20, place_part(place)), value_to_bytes(32'h0101_0101, 4, 0));
-    cycles(1 + k % 4);
+    // The read follows the atomic's commit by a few cycles
+    while (find_commit(start, OP_ATOMIC, line) < 0) @(posedge clk);
+    cycles(k % 4);
     void'(read_line(addr, 12'h801, make_user(16'h7f21)));
     wait_idle();
     check(!u_mem.fail_next_read.exists(line), $sformatf("case %0d: the fetch was failed", k));

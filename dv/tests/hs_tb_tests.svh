@@ -798,6 +798,7 @@ initial begin
     "atomic_storm":       test_atomic_storm();
     "atomic_order":       test_atomic_order();
     "atomic_then_write":  test_atomic_then_write();
+    "atomic_then_read":   test_atomic_then_read();
     "atomic_ecc":         test_atomic_ecc();
     "atomic_fill_error":  test_atomic_fill_error();
     "atomic_steal":       test_atomic_steal();
