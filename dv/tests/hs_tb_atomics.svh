@@ -515,6 +515,122 @@ task automatic test_atomic_then_read();
   check_counters();
 endtask
 
+// Atomics that miss on a line whose dirty copy waits in the WBB take their
+// fill from it, allocating and uncached, and fail when the copy is poisoned
+task automatic test_atomic_forward();
+  reg_write(reg_part(1), 32'h0000_0001);
+  reg_write(reg_part(PART_UNCACHED), 32'h0);
+  for (int variant = 0; variant < 8; variant++) begin
+    bit uncached = variant % 2;
+    bit poisoned = (variant / 2) % 2;
+    int unsigned set = atomic_set(500 + variant);
+    hs_addr_t x_addr = atomic_fresh(set);
+    hs_line_t x_line = line_at(x_addr);
+    int unsigned fetches0;
+    int start;
+    hs_txn t;
+    void'(write_line(x_addr, 12'h900, make_user(16'h7f30, 1)));
+    wait_idle();
+    if (poisoned) begin
+      flip_data(set, 0, 0, 0);
+      flip_data(set, 0, 0, 1);
+      sb.poison[x_line] = 2'b01;
+    end
+    // Memory holds AWREADY low, and two writebacks of other lines wait at the
+    // manager port ahead of X's. Then Y evicts X into the WBB, where it stays.
+    u_mem.awready_pct = 0;
+    for (int k = 0; k < 2; k++) begin
+      int unsigned other = atomic_set(520 + 2 * variant + k);
+      void'(write_line(atomic_fresh(other), 12'h904, make_user(16'h7f34, 1)));
+      wait_responses();
+      void'(read_line(atomic_fresh(other), 12'h905, make_user(16'h7f34, 1)));
+      wait_responses();
+    end
+    start = commit_log.size();
+    void'(read_line(atomic_fresh(set), 12'h901, make_user(16'h7f31, 1)));
+    while (commit_log.size() == start) @(posedge clk);
+    cycles(10);
+    fetches0 = u_mem.reads_accepted;
+    t = u_req.atomic(12'h902, x_addr + 32 * (variant / 4) + 8, 3, atop_code(ATOP_CLASS_LOAD, 0,
+                     AOP_ADD), make_user(16'h7f32, uncached ? PART_UNCACHED : 1), random_bytes());
+    for (int i = 0; i < 1000 && find_commit(start, OP_ATOMIC, x_line) < 0; i++) @(posedge clk);
+    check(find_commit(start, OP_ATOMIC, x_line) >= 0, $sformatf(
+          "variant %0d: the atomic committed while the writeback of its line waited", variant));
+    cycles(20 + 10 * variant);
+    u_mem.awready_pct = 100;
+    wait_idle();
+    check(t.expect_error == poisoned, $sformatf(
+          "variant %0d: the forwarded atomic %s", variant, poisoned ? "fails" : "is done"));
+    check(u_mem.reads_accepted == fetches0, $sformatf(
+          "variant %0d: the atomic's fill came from the WBB (%0d fetches)", variant,
+          u_mem.reads_accepted - fetches0));
+    void'(read_line(x_addr, 12'h903, make_user(16'h7f33, uncached ? PART_UNCACHED : 1)));
+    wait_idle();
+    u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+  end
+  check_counters();
+endtask
+
+// WSTRB is ignored: atomics with no strobes, with strobes off their lanes and
+// with random strobes all take full effect
+task automatic test_atomic_strobes();
+  for (int i = 0; i < 96; i++) begin
+    int unsigned set = atomic_set(600 + i % 24);
+    hs_addr_t addr = atomic_fresh(set);
+    int size = (i % 3 == 0) ? 1 + $urandom_range(4) : $urandom_range(3);
+    bit [5:0] atop = (i % 3 == 0) ? ATOP_COMPARE : atop_code(
+        ATOP_CLASS_LOAD + 2'($urandom_range(1)) - 2'd1, 1'($urandom_range(1)), 3'($urandom())
+    );
+    int n = (atop == ATOP_COMPARE) ? (1 << size) / 2 : 1 << size;
+    beat_strb_t strb;
+    case (i % 4)
+      0: strb = '0;
+      1: strb = beat_strb_t'({$urandom()});
+      2: strb = ~beat_strb_t'(0);
+      default: strb = beat_strb_t'(1) << 31;
+    endcase
+    addr += hs_addr_t'($urandom_range(LINE_BYTES / n - 1) * n);
+    if (atop == ATOP_COMPARE && $urandom_range(1)) preset_bytes(addr, random_bytes(), n);
+    if (i % 2) void'(read_line(addr, 12'ha10, make_user(16'h7f40)));
+    void'(u_req.atomic(sid_t'(12'ha11 + i % 4), addr, size, atop, make_user(16'h7f41, (i % 6 == 5) ?
+                       PART_UNCACHED : 0), random_bytes(), (i % 2) ? image_bytes(addr, n) :
+                       random_bytes(), 0, -1, strb, 1));
+    void'(read_line(addr, 12'ha15, make_user(16'h7f42)));
+    if (i % 8 == 7) wait_idle();
+  end
+  wait_idle();
+  check_counters();
+endtask
+
+// Many atomics that return data under heavy R and B backpressure, so that
+// RDB rows and write slots run out while fills and write-arounds are in
+// flight
+task automatic test_atomic_pressure();
+  int unsigned sets[8];
+  for (int i = 0; i < 8; i++) sets[i] = atomic_set(700 + 3 * i);
+  reg_write(reg_part(1), 32'h0000_0000);
+  reg_write(reg_part(2), 32'h0000_0003);
+  u_mem.read_latency = 60;
+  u_mem.jitter = 40;
+  u_mem.reorder = 1;
+  for (int phase = 0; phase < 3; phase++) begin
+    u_req.rready_pct = (phase == 1) ? 50 : 5;
+    u_req.bready_pct = (phase == 2) ? 50 : 5;
+    for (int i = 0; i < 400; i++) begin
+      hs_addr_t addr = make_addr($urandom_range(12), sets[$urandom_range(7)]);
+      sid_t id = sid_t'($urandom_range(63));
+      bit [S_USER_W-1:0] user = make_user(16'h7f50 + $urandom_range(3), $urandom_range(2));
+      if ($urandom_range(3) == 0) void'(read_line(addr, id, user));
+      else void'(random_atomic(addr, id, user));
+      wait_transfers(160);
+    end
+    wait_idle(200000);
+  end
+  $display("atomic_pressure: %0d original values checked", sb.atomic_values_checked);
+  check_counters();
+  model.check_permutations();
+endtask
+
 // Data errors under atomic hits: a single-bit error in the row is corrected
 // and logged and the result is right, a double-bit error answers SLVERR and
 // writes nothing, and a whole-row write clears it

@@ -799,6 +799,9 @@ initial begin
     "atomic_order":       test_atomic_order();
     "atomic_then_write":  test_atomic_then_write();
     "atomic_then_read":   test_atomic_then_read();
+    "atomic_forward":     test_atomic_forward();
+    "atomic_strobes":     test_atomic_strobes();
+    "atomic_pressure":    test_atomic_pressure();
     "atomic_ecc":         test_atomic_ecc();
     "atomic_fill_error":  test_atomic_fill_error();
     "atomic_steal":       test_atomic_steal();
