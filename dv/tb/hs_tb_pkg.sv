@@ -360,6 +360,8 @@ package hs_tb_pkg;
       write_id_q.delete();
       held_write.delete();
       held_atomic.delete();
+      ambiguous_read.delete();
+      ambiguous_atomic.delete();
       around_atomic.delete();
       around_before.delete();
       around_pushed.delete();
@@ -382,6 +384,7 @@ package hs_tb_pkg;
 
     // Address handshakes, in arrival order
     function void read_accepted(hs_txn t);
+      if (verbose) $display("%0d AR %s line %h", t.t_addr, t.describe(), t.line);
       read_id_q[t.id].push_back(t);
       if (t.legal) read_line_q[t.line].push_back(t);
     endfunction
@@ -755,6 +758,14 @@ package hs_tb_pkg;
     // order. A beat that starts a burst therefore belongs to the oldest read
     // or to the oldest atomic, and it is given to the atomic only when it
     // could be the atomic's beat and not the read's.
+    //
+    // A beat that fits both a one-beat read and the atomic is given to the
+    // atomic, and the choice is remembered. If the read then cannot take the
+    // next beat of its ID, the two are swapped: the earlier beat was the
+    // read's, and it fitted the read as well.
+    hs_txn ambiguous_read[sid_t];
+    hs_txn ambiguous_atomic[sid_t];
+
     function hs_txn next_read(sid_t id, beat_data_t data, hs_resp_e resp, bit last);
       hs_txn read;
       hs_txn atomic;
@@ -762,17 +773,40 @@ package hs_tb_pkg;
         if (read_id_q[id][k].is_atomic && atomic == null) atomic = read_id_q[id][k];
         if (!read_id_q[id][k].is_atomic && read == null) read = read_id_q[id][k];
       end
+      if (read != null && ambiguous_read.exists(id) && ambiguous_read[id] == read) begin
+        if ((!last && read.len == 0) || !(read_beat_fits(read, data, resp) ||
+                                          (atomic != null && atomic_beat_fits(atomic, data, resp))))
+        begin
+          if (verbose) $display("R id %h: the beat given to %s was %s's", id,
+                                ambiguous_atomic[id].describe(), read.describe());
+          read.beats_seen = 1;
+          remove_read(read);
+          reads_done++;
+          read_id_q[id].push_front(ambiguous_atomic[id]);
+          ambiguous_read.delete(id);
+          ambiguous_atomic.delete(id);
+          return next_read(id, data, resp, last);
+        end
+        // The beat fits another atomic: the question stays open
+        if (!read_beat_fits(read, data, resp)) return atomic;
+        ambiguous_read.delete(id);
+        ambiguous_atomic.delete(id);
+      end
       if (atomic == null) return read;
       if (read == null) return atomic;
       // A single beat with RLAST cannot start a longer read
       if (read.beats_seen > 0 || !last) return read;
       if (read.len > 0) return atomic;
-      // Both carry a whole half of the line, so a beat that fits both is the
-      // same beat either way
       if (verbose)
         $display("R id %h: %s fits %0d, %s fits %0d", id, read.describe(), read_beat_fits(
                  read, data, resp), atomic.describe(), atomic_beat_fits(atomic, data, resp));
-      if (atomic_beat_fits(atomic, data, resp)) return atomic;
+      if (atomic_beat_fits(atomic, data, resp)) begin
+        if (read_beat_fits(read, data, resp)) begin
+          ambiguous_read[id]   = read;
+          ambiguous_atomic[id] = atomic;
+        end
+        return atomic;
+      end
       if (read_beat_fits(read, data, resp)) return read;
       return (read.number < atomic.number) ? read : atomic;
     endfunction
