@@ -631,6 +631,66 @@ task automatic test_atomic_pressure();
   model.check_permutations();
 endtask
 
+// A shared counter: many AtomicLoad ADDs of one to the same eight bytes from
+// several IDs, all queued at once, cached, bypassed and uncached. The image
+// must count every one, and the read-back is checked against it.
+task automatic test_atomic_counter();
+  for (int place = AT_HIT; place <= AT_UNCACHED; place++) begin
+    int unsigned set = atomic_set(800 + place);
+    hs_addr_t addr = atomic_fresh(set) + 24;
+    bit [S_USER_W-1:0] user = make_user(16'h7f60, place_part(atomic_place_e'(place)));
+    int count = (place == AT_HIT || place == AT_MISS) ? 96 : 32;
+    bit [63:0] start_value = 64'hffff_ffff_ffff_fff0 - 64'(place);
+    bit [63:0] final_value;
+    hs_txn last;
+    atomic_place_setup(atomic_place_e'(place));
+    preset_bytes(addr, value_to_bytes(start_value, 8, 0), 8);
+    if (place == AT_HIT) begin
+      void'(read_line(addr, 12'hb00, user));
+      wait_idle();
+    end
+    for (int i = 0; i < count; i++)
+    void'(u_req.atomic(sid_t'(12'hb10 + i % 8), addr, 3, atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD),
+                       user, value_to_bytes(1, 8, 0)));
+    wait_idle();
+    last = read_line(addr, 12'hb20, user);
+    wait_idle();
+    final_value = bytes_to_value(image_bytes(addr, 8), 8, 0);
+    check(final_value == start_value + 64'(count), $sformatf(
+          "%s counter ends at %h, expected %h", place_name(atomic_place_e'(place)), final_value,
+          start_value + 64'(count)));
+  end
+  check_counters();
+endtask
+
+// A corrected read of a row queues a scrub, and an atomic on the same row
+// follows at every cycle offset. The atomic's result must survive the scrub.
+task automatic test_atomic_scrub_race();
+  for (int gap = 0; gap < 16; gap++) begin
+    int unsigned set = atomic_set(820 + gap);
+    hs_addr_t addr = atomic_fresh(set) + hs_addr_t'(32 * (gap % 2) + 8);
+    hs_line_t line = line_at(addr);
+    int way;
+    void'(read_line(addr, 12'hb30, make_user(16'h7f70)));
+    wait_idle();
+    way = model.find_way(line);
+    flip_data(set, way, gap % 2, 3 + gap);
+    void'(read_half(addr, 12'hb31, make_user(16'h7f70)));
+    cycles(gap);
+    void'(u_req.atomic(12'hb32, addr, 3, atop_code(ATOP_CLASS_LOAD, gap % 2, AOP_EOR), make_user(
+                       16'h7f71), random_bytes()));
+    cycles(gap % 5);
+    void'(u_req.atomic(12'hb33, addr - 8, 3, ATOP_SWAP, make_user(16'h7f71), random_bytes()));
+    wait_idle();
+    void'(read_line(addr, 12'hb34, make_user(16'h7f72)));
+    wait_idle();
+    void'(read_line(addr, 12'hb35, make_user(16'h7f72)));
+    wait_idle();
+  end
+  u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+  check_counters();
+endtask
+
 // Data errors under atomic hits: a single-bit error in the row is corrected
 // and logged and the result is right, a double-bit error answers SLVERR and
 // writes nothing, and a whole-row write clears it

@@ -802,6 +802,8 @@ initial begin
     "atomic_forward":     test_atomic_forward();
     "atomic_strobes":     test_atomic_strobes();
     "atomic_pressure":    test_atomic_pressure();
+    "atomic_counter":     test_atomic_counter();
+    "atomic_scrub_race":  test_atomic_scrub_race();
     "atomic_ecc":         test_atomic_ecc();
     "atomic_fill_error":  test_atomic_fill_error();
     "atomic_steal":       test_atomic_steal();
