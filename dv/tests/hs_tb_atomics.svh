@@ -755,6 +755,32 @@ task automatic test_atomic_ecc();
     check_no_error($sformatf("atomic after the repair, beat %0d", beat), count);
   end
 
+  // An allocating atomic whose dirty victim has an uncorrectable row: the
+  // victim goes to memory with no strobes and the atomic is done
+  begin
+    int unsigned set = atomic_set(312);
+    hs_addr_t victim = atomic_fresh(set);
+    hs_txn t;
+    reg_write(reg_part(1), 32'h0000_0001);
+    void'(write_line(victim, 12'h720, make_user(16'h7f12, 1)));
+    wait_idle();
+    check(model.find_way(line_at(victim)) == 0, "the victim is in way 0");
+    flip_data(set, 0, 1, 0);
+    flip_data(set, 0, 1, 1);
+    sb.poison[line_at(victim)] = 2'b10;
+    err_count(count);
+    t = u_req.atomic(12'h721, atomic_fresh(set) + 40, 3, atop_code(ATOP_CLASS_LOAD, 1, AOP_SMAX),
+                     make_user(16'h7f12, 1), random_bytes());
+    wait_idle();
+    check(!t.expect_error, "the atomic that evicts a poisoned victim is done");
+    check(mem.read(line_at(victim)) == init_line(line_at(victim)),
+          "memory keeps its copy of the poisoned victim");
+    check_error_log("atomic evicts a poisoned victim", ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1,
+                    line_at(victim), count, 1, 0);
+    void'(read_line(t.addr, 12'h722, make_user(16'h7f12, 1)));
+    wait_idle();
+  end
+
   // An uncorrectable tag in the set and no hit: SLVERR, nothing allocated
   begin
     int unsigned set = atomic_set(310);
