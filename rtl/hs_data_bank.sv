@@ -7,8 +7,9 @@
 // Every write, including the second half of a read-modify-write, is registered
 // in S2 and reaches the SRAM four cycles after issue. A read of a row waits
 // while an older write to that row is in flight, which keeps read-modify-writes
-// and scrubs indivisible. An atomic reads its row into the ALU and stays at the
-// head of the queue until the result is ready for its write.
+// and scrubs indivisible. An atomic leaves the queue with its read into the ALU.
+// Its write then waits in the bank and goes first once the result is ready,
+// and meanwhile the bank serves other rows but nothing else touches its row.
 
 module hs_data_bank
   import hs_pkg::*;
@@ -121,60 +122,73 @@ module hs_data_bank
   );
 
   // Pipeline registers
-  logic         s0_valid_q;
-  hs_data_uop_t s0_uop_q;
-  hs_data_t     s0_fill_data_q;
+  logic                          s0_valid_q;
+  hs_data_uop_t                  s0_uop_q;
+  hs_data_t                      s0_fill_data_q;
 
-  logic         s1_valid_q;
-  hs_data_uop_t s1_uop_q;
-  hs_data_t     s1_fill_data_q;
+  logic                          s1_valid_q;
+  hs_data_uop_t                  s1_uop_q;
+  hs_data_t                      s1_fill_data_q;
 
-  logic         s2_valid_q;
-  logic         s2_reads_q;
-  logic         s2_is_write_q;
-  logic         s2_to_rdb_q;
-  logic         s2_to_wbb_q;
-  logic         s2_write_q;
-  logic         s2_bresp_q;
-  logic         s2_fail_q;
-  logic         s2_poison_q;
-  logic         s2_scrub_q;
-  hs_resp_e     s2_resp_q;
-  hs_err_kind_e s2_err_q;
-  hs_data_row_t s2_row_q;
-  hs_rdb_row_t  s2_rdb_row_q;
-  hs_wbb_idx_t  s2_wbb_q;
-  hs_wslot_t    s2_wslot_q;
-  hs_data_t     s2_data_q;
-  hs_strb_t     s2_strb_q;
-  logic         wr_fail_q;
-  logic         dq_pop_q;
+  logic                          s2_valid_q;
+  logic                          s2_reads_q;
+  logic                          s2_is_write_q;
+  logic                          s2_to_rdb_q;
+  logic                          s2_to_wbb_q;
+  logic                          s2_write_q;
+  logic                          s2_bresp_q;
+  logic                          s2_fail_q;
+  logic                          s2_poison_q;
+  logic                          s2_scrub_q;
+  logic                          s2_atom_q;
+  hs_resp_e                      s2_resp_q;
+  hs_err_kind_e                  s2_err_q;
+  hs_data_row_t                  s2_row_q;
+  hs_rdb_row_t                   s2_rdb_row_q;
+  hs_wbb_idx_t                   s2_wbb_q;
+  hs_wslot_t                     s2_wslot_q;
+  hs_data_t                      s2_data_q;
+  hs_strb_t                      s2_strb_q;
+  logic                          wr_fail_q;
+  logic                          dq_pop_q;
 
   // Candidate access
-  hs_data_uop_t cand;
-  logic         cand_valid;
-  logic         cand_reads;
-  logic         s0_writes;
-  logic         s0_reads;
-  logic         s1_writes;
-  logic         s1_reads;
-  logic         s2_reads;
-  logic         port_busy;
-  logic         row_busy;
-  logic         err_room;
-  logic         scrub_room;
-  logic         issue;
+  hs_data_uop_t                  cand;
+  logic                          cand_valid;
+  logic                          cand_reads;
+  logic                          s0_writes;
+  logic                          s0_reads;
+  logic                          s1_writes;
+  logic                          s1_reads;
+  logic                          s2_reads;
+  logic                          port_busy;
+  logic                          row_busy;
+  logic                          err_room;
+  logic                          scrub_room;
+  logic                          issue;
+
+  // Atomic write waiting for the ALU
+  logic                          atom_pend_q;
+  logic                          atom_pend_d;
+  hs_data_uop_t                  atom_uop_q;
+  logic                          atom_ready;
+  logic         [ALU_WAIT_W-1:0] alu_wait_q;
+  logic         [ALU_WAIT_W-1:0] alu_wait_d;
+
+  assign atom_ready = atom_pend_q && (alu_wait_q == '0);
 
   always_comb begin
     cand = head;
-    if (!scrub_empty) begin
+    if (atom_ready) begin
+      cand = atom_uop_q;
+    end else if (!scrub_empty) begin
       cand      = '0;
       cand.kind = UOP_SCRUB;
       cand.row  = scrub_row;
     end
   end
 
-  assign cand_valid = !scrub_empty || head_valid;
+  assign cand_valid = atom_ready || !scrub_empty || head_valid;
   assign cand_reads = uop_reads(cand.kind);
 
   always_comb begin
@@ -183,7 +197,7 @@ module hs_data_bank
                          ((cand.kind inside {UOP_FILL, UOP_ATOM_FILL}) && cand.fill_rdb) ||
                          ((cand.kind == UOP_ATOM_READ) && atomic_returns(cand.atomic.kind));
     need_o[PORT_WBB] = (cand.kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
-                       ((cand.kind == UOP_FILL) && cand.fill_around);
+                       ((cand.kind == UOP_FILL) && cand.fill_wbb);
     need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
     need_o[PORT_BRESP] = ((cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last) ||
                          (cand.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
@@ -212,18 +226,22 @@ module hs_data_bank
   assign scrub_room = (32'(scrub_count) + 32'(s0_reads) + 32'(s1_reads) + 32'(s2_reads))
                     < SCRUB_QUEUE_DEPTH;
 
-  // An atomic's write waits for the ALU result
-  logic [ALU_WAIT_W-1:0] alu_wait_q;
-  logic [ALU_WAIT_W-1:0] alu_wait_d;
-  logic                  cand_alu_write;
+  // While an atomic's write waits, no other access may touch its row and no
+  // other atomic may read into the ALU
+  logic atom_row_hold;
+  logic atom_alu_hold;
+  logic atom_read;
 
-  assign cand_alu_write = cand.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND};
+  assign atom_read = cand.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL};
+  assign atom_row_hold = atom_pend_q && !atom_ready && (atom_uop_q.kind == UOP_ATOM_WRITE) &&
+      (cand.row == atom_uop_q.row);
+  assign atom_alu_hold = atom_pend_q && !atom_ready && atom_read;
 
   assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room))
-      && !(cand_alu_write && (alu_wait_q != '0));
+      && !atom_row_hold && !atom_alu_hold;
   assign issue = req_o && grant_i;
-  assign queue_issue = issue && scrub_empty;
-  assign scrub_pop = issue && !scrub_empty;
+  assign queue_issue = issue && !atom_ready && scrub_empty;
+  assign scrub_pop = issue && !atom_ready && !scrub_empty;
   assign wdb_rd_o = '{slot: cand.wslot, beat: cand.row[BEAT_W-1:0]};
 
   // SRAM request, registered in front of the macros. The address and data of
@@ -313,19 +331,34 @@ module hs_data_bank
   end
 
   always_comb begin
-    alu_wait_d = alu_wait_q;
-    if (issue && (cand.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL})) begin
-      alu_wait_d = ALU_WAIT_W'(ALU_WAIT);
-    end else if (alu_wait_q != '0) begin
-      alu_wait_d = alu_wait_q - 1'b1;
+    alu_wait_d  = alu_wait_q;
+    atom_pend_d = atom_pend_q;
+    if (issue && atom_read) begin
+      alu_wait_d  = ALU_WAIT_W'(ALU_WAIT);
+      atom_pend_d = 1'b1;
+    end else begin
+      if (alu_wait_q != '0) begin
+        alu_wait_d = alu_wait_q - 1'b1;
+      end
+      if (issue && atom_ready) begin
+        atom_pend_d = 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alu_wait_q <= '0;
+      alu_wait_q  <= '0;
+      atom_pend_q <= 1'b0;
+      atom_uop_q  <= '0;
     end else begin
-      alu_wait_q <= alu_wait_d;
+      alu_wait_q  <= alu_wait_d;
+      atom_pend_q <= atom_pend_d;
+      if (issue && atom_read) begin
+        atom_uop_q      <= cand;
+        atom_uop_q.kind <= (cand.kind == UOP_ATOM_READ) ? UOP_ATOM_WRITE : UOP_ATOM_AROUND;
+        atom_uop_q.last <= 1'b1;
+      end
     end
   end
 
@@ -469,7 +502,7 @@ module hs_data_bank
         s2_write_d  = s1_uop_q.fill_write;
         s2_resp_d   = s1_uop_q.fill_resp;
         s2_data_d   = s1_fill_data_q;
-        s2_to_wbb_d = s1_uop_q.fill_around;
+        s2_to_wbb_d = s1_uop_q.fill_wbb;
         s2_strb_d   = '0;
       end
       UOP_ATOM_READ: begin
@@ -522,6 +555,7 @@ module hs_data_bank
       s2_fail_q     <= 1'b0;
       s2_poison_q   <= 1'b0;
       s2_scrub_q    <= 1'b0;
+      s2_atom_q     <= 1'b0;
       s2_resp_q     <= RESP_OKAY;
       s2_err_q      <= ERR_NONE;
     end else begin
@@ -535,6 +569,7 @@ module hs_data_bank
       s2_fail_q     <= s1_valid_q && s2_fail_d;
       s2_poison_q   <= s1_valid_q && s2_poison_d;
       s2_scrub_q    <= s1_valid_q && s2_scrub_d;
+      s2_atom_q     <= s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
       s2_resp_q     <= s2_resp_d;
       s2_err_q      <= s1_valid_q ? s2_err_d : ERR_NONE;
     end
@@ -565,9 +600,13 @@ module hs_data_bank
       };
 
   // A failed beat of a write is remembered until its last beat sends the
-  // bresp.
+  // bresp. An atomic's write can come between two beats of a write, and its
+  // response is its own.
   assign bresp_valid_o = s2_valid_q && s2_bresp_q;
-  assign bresp_o = '{slot: s2_wslot_q, resp: (s2_fail_q || wr_fail_q) ? RESP_SLVERR : RESP_OKAY};
+  assign bresp_o = '{
+          slot: s2_wslot_q,
+          resp: (s2_fail_q || (wr_fail_q && !s2_atom_q)) ? RESP_SLVERR : RESP_OKAY
+      };
 
   assign scrub_push = s2_valid_q && s2_scrub_q;
   assign scrub_push_row = s2_row_q;
@@ -643,7 +682,12 @@ module hs_data_bank
 `endif
 
   `HS_COVER(cover_row_hazard, cand_valid && cand_reads && row_busy)
-  `HS_COVER(cover_atomic_write_wait, cand_valid && cand_alu_write && (alu_wait_q != '0))
+  `HS_ASSERT(one_atomic_pending, issue && atom_read |-> !atom_pend_q)
+  `HS_ASSERT(
+      atomic_row_untouched,
+      atom_pend_q && !atom_ready && (atom_uop_q.kind == UOP_ATOM_WRITE) && issue |-> cand.row != atom_uop_q.row)
+  `HS_COVER(cover_atomic_passed, issue && atom_pend_q && !atom_ready)
+  `HS_COVER(cover_atomic_row_hold, cand_valid && atom_row_hold)
   `HS_COVER(cover_scrub, scrub_pop)
   `HS_COVER(cover_rmw_fail, s2_valid_q && s2_fail_q)
   `HS_COVER(cover_err_stall, cand_valid && cand_reads && !err_room)

@@ -63,7 +63,7 @@ package hs_data_pkg;
     logic         fill_write;
     logic         fill_rdb;
     hs_resp_e     fill_resp;
-    logic         fill_around;  // beat to the write-around entry, no strobes
+    logic         fill_wbb;  // beat to the write-around entry, no strobes
     hs_atomic_t   atomic;
   } hs_data_uop_t;
 

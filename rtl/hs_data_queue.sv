@@ -5,8 +5,6 @@
 // cycle and goes once those have left, so the bank sees one sequence in
 // arrival order, with a dop taken before a fill that arrives in the same cycle. The head dop
 // is cut into row steps, victim readout beats first and then its action beats.
-// An atomic beat, from a dop or a fill, stays at the head for two accesses,
-// its read and its write.
 
 module hs_data_queue
   import hs_pkg::*;
@@ -148,40 +146,31 @@ module hs_data_queue
     end
   end
 
-  // Atomic phase: the read has issued and the write is next
-  logic phase_q;
-  logic phase_d;
-  logic atom_head;
-
-  assign atom_head = fill_first ? fill_head.alu :
-      (step_found && step[1] && (dop_head.act == DACT_ATOMIC));
-
   // Head operation
   always_comb begin
     head_o           = '0;
     head_o.kind      = UOP_NONE;
     head_o.fill_resp = RESP_OKAY;
     head_data_o      = fill_head.data;
+    head_o.atomic    = fill_first ? fill_head.atomic : dop_head.atomic;
     if (fill_first) begin
-      head_o.kind        = UOP_FILL;
-      head_o.row         = row_of(fill_head.set, fill_head.way, fill_head.beat);
-      head_o.rdb_row     = fill_head.rdb_row;
-      head_o.wbb         = fill_head.wbb;
-      head_o.wslot       = fill_head.wslot;
-      head_o.atomic      = fill_head.atomic;
-      head_o.fill_write  = fill_head.write;
-      head_o.fill_rdb    = fill_head.to_rdb;
-      head_o.fill_resp   = fill_head.resp;
-      head_o.fill_around = fill_head.around;
+      head_o.kind       = UOP_FILL;
+      head_o.row        = row_of(fill_head.set, fill_head.way, fill_head.beat);
+      head_o.rdb_row    = fill_head.rdb_row;
+      head_o.wbb        = fill_head.wbb;
+      head_o.wslot      = fill_head.wslot;
+      head_o.fill_write = fill_head.write;
+      head_o.fill_rdb   = fill_head.to_rdb;
+      head_o.fill_resp  = fill_head.resp;
+      head_o.fill_wbb   = fill_head.around;
       if (fill_head.alu) begin
-        head_o.kind = phase_q ? UOP_ATOM_AROUND : UOP_ATOM_FILL;
+        head_o.kind = UOP_ATOM_FILL;
       end
     end else begin
-      head_o.row = row_of(dop_head.set, dop_head.way, step[0]);
-      head_o.wbb = dop_head.wbb;
+      head_o.row   = row_of(dop_head.set, dop_head.way, step[0]);
+      head_o.wbb   = dop_head.wbb;
       head_o.wslot = dop_head.wslot;
-      head_o.atomic = dop_head.atomic;
-      head_o.last = !step_more;
+      head_o.last  = !step_more;
       if (!step_found) begin
         head_o.kind = UOP_NONE;
       end else if (!step[1]) begin
@@ -193,7 +182,7 @@ module hs_data_queue
           DACT_WRITE:  head_o.kind = UOP_WRITE;
           DACT_AROUND: head_o.kind = UOP_AROUND;
           DACT_ERROR:  head_o.kind = UOP_ERROR;
-          DACT_ATOMIC: head_o.kind = phase_q ? UOP_ATOM_WRITE : UOP_ATOM_READ;
+          DACT_ATOMIC: head_o.kind = UOP_ATOM_READ;
           default:     head_o.kind = UOP_NONE;
         endcase
       end
@@ -201,33 +190,24 @@ module hs_data_queue
   end
 
   assign head_valid_o = fill_first || !dop_empty;
-  logic hold;
-
-  assign hold       = atom_head && !phase_q;
-  assign fill_pop   = issue_i && fill_first && !hold;
-  assign dop_pop    = issue_i && !fill_first && !step_more && !hold;
-  assign dop_done_o = dop_pop;
+  assign fill_pop     = issue_i && fill_first;
+  assign dop_pop      = issue_i && !fill_first && !step_more;
+  assign dop_done_o   = dop_pop;
 
   always_comb begin
-    step_d  = step_q;
-    phase_d = phase_q;
-    if (issue_i && atom_head) begin
-      phase_d = !phase_q;
-    end
+    step_d = step_q;
     if (dop_pop) begin
       step_d = STEP_READOUT0;
-    end else if (issue_i && !fill_first && !hold) begin
+    end else if (issue_i && !fill_first) begin
       step_d = hs_data_step_e'(step + 2'd1);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q  <= STEP_READOUT0;
-      phase_q <= 1'b0;
+      step_q <= STEP_READOUT0;
     end else begin
-      step_q  <= step_d;
-      phase_q <= phase_d;
+      step_q <= step_d;
     end
   end
 
@@ -239,7 +219,6 @@ module hs_data_queue
              !fill_empty && !fill_first |-> !dop_empty && (32'(fill_ahead) <= 32'(dop_count)))
   `HS_ASSERT(dop_pop_fill_ahead, dop_pop && !fill_empty |-> fill_ahead != '0)
   `HS_ASSERT_KNOWN(head_valid_known, head_valid_o)
-  `HS_ASSERT(atom_phase_at_head, phase_q |-> head_valid_o && atom_head)
   `HS_ASSERT(atom_step_one_beat,
              !fill_first && !dop_empty && (dop_head.act == DACT_ATOMIC) |-> $onehot(dop_head.beats)
              && !dop_head.readout)
