@@ -72,8 +72,7 @@ First review
      - high
      - Every write smaller than a row, every atomic and every scrub is one
        bank read-modify-write with no other access to the row in between.
-     - ``partial_writes``; planned: atomic then write (atomics are not
-       built)
+     - ``partial_writes``, ``atomic_then_write``
    * - 5
      - A read matches WBB entry E as E's B returns. E retires, is reused for
        victim U, and the forward reads U's data into the line tagged V.

@@ -38,6 +38,12 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 * AXI5 subordinate with INCR, WRAP and single-beat FIXED bursts of any size up
   to 256 bits inside one line, per-ID ordering of R and B, exclusives answered
   OKAY, and a refused burst answered SLVERR with no effect.
+* AXI5 atomics (AtomicStore and AtomicLoad with all eight functions in both
+  endiannesses, AtomicSwap, AtomicCompare up to 32 bytes) executed as one
+  indivisible read-modify-write of a row in a three-stage ALU beside each
+  data bank. They are predicted like reads, hit, miss and replay after the
+  fill, or are computed on the fill data and written around when no way is
+  allocated.
 * Two tag-pipeline banks of five stages that never stall after issue, with
   exact MSHR, writeback-buffer and outstanding-write checks at issue.
 * 64 MSHRs with bypassed and no-allocation fills, fill-error handling and
@@ -112,9 +118,13 @@ and their versions are in `tools/README.rst`.
 * MSHR merging is not built. A second request to a line with an MSHR waits
   at issue, and the tag request queues hold 32 requests each so that 32-byte
   streaming still reaches its figure.
-* Atomics are answered SLVERR with no effect, and maintenance operations
-  (clean and invalidate by address or by set and way, full flush) are not
-  built.
+* Maintenance operations (clean and invalidate by address or by set and
+  way, full flush) are not built.
+* Each data bank has one ALU result register, so a second atomic in a bank
+  waits until the first one's write has issued. Atomics to one bank run at
+  one per five cycles at best, while other accesses of the bank pass them.
+* The write to memory of an atomic without allocation is not counted by the
+  ``WRITEBACK`` event counter, which counts from the commit record.
 * The replacement state array has no parity.
 * A data array error event gives set, way and beat but no address
   (`ERR_ADDR` reads zero for it).
