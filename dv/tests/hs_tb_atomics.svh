@@ -571,6 +571,35 @@ task automatic test_atomic_forward();
   check_counters();
 endtask
 
+// An atomic hit on a line in the only way of a partition, followed at every
+// cycle offset by a miss that evicts the line and fills the same way. The
+// victim must be written back with the atomic's result, and the new line
+// must not be overwritten by the atomic's late write.
+task automatic test_atomic_then_evict();
+  reg_write(reg_part(1), 32'h0000_0001);
+  for (int k = 0; k < 32; k++) begin
+    int unsigned set = atomic_set(900 + k);
+    hs_addr_t x_addr = atomic_fresh(set);
+    hs_addr_t y_addr = atomic_fresh(set);
+    int unsigned gap = k % 16;
+    if (k % 4 < 2) void'(write_line(x_addr, 12'hc00, make_user(16'h7f80, 1)));
+    else void'(read_line(x_addr, 12'hc00, make_user(16'h7f80, 1)));
+    wait_idle();
+    void'(u_req.atomic(12'hc01, x_addr + 32 * (k % 2) + 16, 3, atop_code(ATOP_CLASS_LOAD, 0,
+                       AOP_ADD), make_user(16'h7f81, 1), random_bytes()));
+    cycles(gap);
+    if (k % 3 == 0) void'(write_line(y_addr, 12'hc02, make_user(16'h7f82, 1)));
+    else void'(read_line(y_addr, 12'hc02, make_user(16'h7f82, 1)));
+    wait_idle();
+    void'(read_line(y_addr, 12'hc03, make_user(16'h7f83, 1)));
+    wait_idle();
+    check(mem.read(line_at(x_addr)) == sb.get_image(line_at(x_addr)), $sformatf(
+          "round %0d: memory holds the evicted line with the atomic's result", k));
+  end
+  check(sb.writebacks_checked >= 32, $sformatf("%0d writebacks checked", sb.writebacks_checked));
+  check_counters();
+endtask
+
 // WSTRB is ignored: atomics with no strobes, with strobes off their lanes and
 // with random strobes all take full effect
 task automatic test_atomic_strobes();

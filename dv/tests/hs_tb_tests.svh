@@ -799,6 +799,7 @@ initial begin
     "atomic_order":       test_atomic_order();
     "atomic_then_write":  test_atomic_then_write();
     "atomic_then_read":   test_atomic_then_read();
+    "atomic_then_evict":  test_atomic_then_evict();
     "atomic_forward":     test_atomic_forward();
     "atomic_strobes":     test_atomic_strobes();
     "atomic_pressure":    test_atomic_pressure();
