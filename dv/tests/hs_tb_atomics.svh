@@ -300,6 +300,13 @@ task automatic test_atomic_compare();
   check_counters();
 endtask
 
+// Random traffic keeps to the AXI5 rule that an atomic's ID is used by no
+// other outstanding transaction: its atomics take IDs of their own. Only
+// atomic_storm and atomic_order share IDs between atomics and reads.
+function automatic sid_t atomic_id(sid_t id);
+  return sid_t'(12'h800) | id;
+endfunction
+
 // A random legal atomic inside a line. A compare takes the current value as
 // its compare value half of the time, so that some match.
 function automatic hs_txn random_atomic(hs_addr_t line_addr, sid_t id, bit [S_USER_W-1:0] user,
@@ -650,7 +657,7 @@ task automatic test_atomic_pressure();
       sid_t id = sid_t'($urandom_range(63));
       bit [S_USER_W-1:0] user = make_user(16'h7f50 + $urandom_range(3), $urandom_range(2));
       if ($urandom_range(3) == 0) void'(read_line(addr, id, user));
-      else void'(random_atomic(addr, id, user));
+      else void'(random_atomic(addr, atomic_id(id), user));
       wait_transfers(160);
     end
     wait_idle(200000);
@@ -971,7 +978,7 @@ function automatic hs_txn atomic_traffic(int unsigned sets[8], int unsigned atom
   sid_t id = sid_t'($urandom_range(15));
   bit [S_USER_W-1:0] user = make_user(16'h4800 + $urandom_range(7) * 16'h0111,
                                       $urandom_range(parts - 1));
-  if ($urandom_range(99) < atomic_pct) return random_atomic(addr, id, user, 3);
+  if ($urandom_range(99) < atomic_pct) return random_atomic(addr, atomic_id(id), user, 3);
   return random_burst($urandom_range(99) < 40, addr, id, user, 2);
 endfunction
 

@@ -245,7 +245,7 @@ task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0
             16'h4000 + $urandom_range(7) * 16'h0111, ($urandom_range(9) < 7) ? 0 : $urandom_range(3)
         );
         if (atomic_pct > 0 && $urandom_range(99) < atomic_pct)
-          void'(random_atomic(addr, id, user, 2));
+          void'(random_atomic(addr, atomic_id(id), user, 2));
         else void'(random_burst($urandom_range(99) < 40, addr, id, user, 2));
         wait_transfers(48);
       end
