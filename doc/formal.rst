@@ -137,7 +137,8 @@ Anything not listed here is a free input, including the whole configuration
    The tag pipeline takes only offered indices and allocates or returns each
    taken index once. It allocates only lines in its own sets, and never a
    line that a live MSHR holds. This rule is what ``hs_fv_tag`` checks. A
-   partial-write primary always allocates a way. An invalidate replay commits
+   primary is a read, a write or an atomic, and a partial-write primary
+   always allocates a way. An invalidate replay commits
    exactly 4 cycles after it is taken. For the bound, the memory port accepts
    a fetch within 3 cycles, memory returns each owed fill beat within 3 cycles
    in which the file could take it, and the data array and the tag pipeline

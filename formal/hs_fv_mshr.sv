@@ -202,7 +202,8 @@ module hs_fv_mshr
       if (alloc_valid_i[b]) begin
         assume (taken_q[alloc_i[b].idx]);
         assume (alloc_i[b].line[0] == 1'(b));
-        assume ((alloc_i[b].primary.op == OP_READ) || (alloc_i[b].primary.op == OP_WRITE));
+        assume ((alloc_i[b].primary.op == OP_READ) || (alloc_i[b].primary.op == OP_WRITE) ||
+                (alloc_i[b].primary.op == OP_ATOMIC));
         assume ((alloc_i[b].primary.op != OP_WRITE) || alloc_i[b].alloc);
         for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
           assume (!(mshr_valid[m] && (mshr_line[m] == alloc_i[b].line)));
