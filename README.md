@@ -124,7 +124,10 @@ and their versions are in `tools/README.rst`.
   waits until the first one's write has issued. Atomics to one bank run at
   one per five cycles at best, while other accesses of the bank pass them.
 * The write to memory of an atomic without allocation is not counted by the
-  ``WRITEBACK`` event counter, which counts from the commit record.
+  `WRITEBACK` event counter, which counts from the commit record.
+* The atomic ALU and the data bank's atomic path have not been through
+  `make synth`. Their stages were sized by hand, with the 64-bit add and the
+  signed and unsigned compares in one stage.
 * The replacement state array has no parity.
 * A data array error event gives set, way and beat but no address
   (`ERR_ADDR` reads zero for it).
