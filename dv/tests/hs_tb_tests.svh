@@ -728,6 +728,7 @@ endtask
 `include "hs_tb_steal.svh"
 `include "hs_tb_sequences.svh"
 `include "hs_tb_atomics.svh"
+`include "hs_tb_atomic_traffic.svh"
 
 // Test selection
 initial begin
