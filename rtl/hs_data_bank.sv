@@ -7,7 +7,9 @@
 // Every write, including the second half of a read-modify-write, is registered
 // in S2 and reaches the SRAM four cycles after issue. A read of a row waits
 // while an older write to that row is in flight, which keeps read-modify-writes
-// and scrubs indivisible.
+// and scrubs indivisible. An atomic leaves the queue with its read into the ALU.
+// Its write then waits in the bank and goes first once the result is ready,
+// and meanwhile the bank serves other rows but nothing else touches its row.
 
 module hs_data_bank
   import hs_pkg::*;
@@ -120,54 +122,67 @@ module hs_data_bank
   );
 
   // Pipeline registers
-  logic         s0_valid_q;
-  hs_data_uop_t s0_uop_q;
-  hs_data_t     s0_fill_data_q;
+  logic                          s0_valid_q;
+  hs_data_uop_t                  s0_uop_q;
+  hs_data_t                      s0_fill_data_q;
 
-  logic         s1_valid_q;
-  hs_data_uop_t s1_uop_q;
-  hs_data_t     s1_fill_data_q;
+  logic                          s1_valid_q;
+  hs_data_uop_t                  s1_uop_q;
+  hs_data_t                      s1_fill_data_q;
 
-  logic         s2_valid_q;
-  logic         s2_reads_q;
-  logic         s2_is_write_q;
-  logic         s2_to_rdb_q;
-  logic         s2_to_wbb_q;
-  logic         s2_write_q;
-  logic         s2_bresp_q;
-  logic         s2_fail_q;
-  logic         s2_poison_q;
-  logic         s2_scrub_q;
-  hs_resp_e     s2_resp_q;
-  hs_err_kind_e s2_err_q;
-  hs_data_row_t s2_row_q;
-  hs_tag_t      s2_tag_q;
-  hs_rdb_row_t  s2_rdb_row_q;
-  hs_wbb_idx_t  s2_wbb_q;
-  hs_wslot_t    s2_wslot_q;
-  hs_data_t     s2_data_q;
-  hs_strb_t     s2_strb_q;
-  logic         wr_fail_q;
-  logic         dq_pop_q;
+  logic                          s2_valid_q;
+  logic                          s2_reads_q;
+  logic                          s2_is_write_q;
+  logic                          s2_to_rdb_q;
+  logic                          s2_to_wbb_q;
+  logic                          s2_write_q;
+  logic                          s2_bresp_q;
+  logic                          s2_fail_q;
+  logic                          s2_poison_q;
+  logic                          s2_scrub_q;
+  logic                          s2_atom_q;
+  hs_resp_e                      s2_resp_q;
+  hs_err_kind_e                  s2_err_q;
+  hs_data_row_t                  s2_row_q;
+  hs_tag_t                       s2_tag_q;
+  hs_rdb_row_t                   s2_rdb_row_q;
+  hs_wbb_idx_t                   s2_wbb_q;
+  hs_wslot_t                     s2_wslot_q;
+  hs_data_t                      s2_data_q;
+  hs_strb_t                      s2_strb_q;
+  logic                          wr_fail_q;
+  logic                          dq_pop_q;
 
   // Candidate access
-  hs_data_uop_t cand;
-  logic         cand_valid;
-  logic         cand_reads;
-  logic         s0_writes;
-  logic         s0_reads;
-  logic         s1_writes;
-  logic         s1_reads;
-  logic         s2_reads;
-  logic         port_busy;
-  logic         row_busy;
-  logic         err_room;
-  logic         scrub_room;
-  logic         issue;
+  hs_data_uop_t                  cand;
+  logic                          cand_valid;
+  logic                          cand_reads;
+  logic                          s0_writes;
+  logic                          s0_reads;
+  logic                          s1_writes;
+  logic                          s1_reads;
+  logic                          s2_reads;
+  logic                          port_busy;
+  logic                          row_busy;
+  logic                          err_room;
+  logic                          scrub_room;
+  logic                          issue;
+
+  // Atomic write waiting for the ALU
+  logic                          atom_pend_q;
+  logic                          atom_pend_d;
+  hs_data_uop_t                  atom_uop_q;
+  logic                          atom_ready;
+  logic         [ALU_WAIT_W-1:0] alu_wait_q;
+  logic         [ALU_WAIT_W-1:0] alu_wait_d;
+
+  assign atom_ready = atom_pend_q && (alu_wait_q == '0);
 
   always_comb begin
     cand = head;
-    if (!scrub_empty) begin
+    if (atom_ready) begin
+      cand = atom_uop_q;
+    end else if (!scrub_empty) begin
       cand      = '0;
       cand.kind = UOP_SCRUB;
       cand.row  = scrub_row.row;
@@ -175,23 +190,26 @@ module hs_data_bank
     end
   end
 
-  assign cand_valid = !scrub_empty || head_valid;
+  assign cand_valid = atom_ready || !scrub_empty || head_valid;
   assign cand_reads = uop_reads(cand.kind);
 
   always_comb begin
     need_o = '0;
     need_o[PORT_RDB]   = (cand.kind inside {UOP_READ, UOP_ERROR}) ||
-                         ((cand.kind == UOP_FILL) && cand.fill_rdb);
-    need_o[PORT_WBB] = cand.kind inside {UOP_READOUT, UOP_AROUND};
-    need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND};
-    need_o[PORT_BRESP] = (cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last;
+                         ((cand.kind inside {UOP_FILL, UOP_ATOM_FILL}) && cand.fill_rdb) ||
+                         ((cand.kind == UOP_ATOM_READ) && atomic_returns(cand.atomic.kind));
+    need_o[PORT_WBB] = (cand.kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
+                       ((cand.kind == UOP_FILL) && cand.fill_wbb);
+    need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
+    need_o[PORT_BRESP] = ((cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last) ||
+                         (cand.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
   end
 
   // Hazards. A read also waits while S0 or S1 holds a write to its row, which
   // would otherwise reach the SRAM after the read and leave it the old
   // contents. A write in S2 takes the SRAM request slot of this cycle.
   function automatic logic uop_writes(hs_uop_kind_e kind, logic fill_write);
-    return (kind inside {UOP_WRITE, UOP_SCRUB}) || ((kind == UOP_FILL) && fill_write);
+    return (kind inside {UOP_WRITE, UOP_SCRUB, UOP_ATOM_WRITE}) || ((kind == UOP_FILL) && fill_write);
   endfunction
 
   assign s0_reads = s0_valid_q && uop_reads(s0_uop_q.kind);
@@ -210,10 +228,22 @@ module hs_data_bank
   assign scrub_room = (32'(scrub_count) + 32'(s0_reads) + 32'(s1_reads) + 32'(s2_reads))
                     < SCRUB_QUEUE_DEPTH;
 
-  assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room));
+  // While an atomic's write waits, no other access may touch its row and no
+  // other atomic may read into the ALU
+  logic atom_row_hold;
+  logic atom_alu_hold;
+  logic atom_read;
+
+  assign atom_read = cand.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL};
+  assign atom_row_hold = atom_pend_q && !atom_ready && (atom_uop_q.kind == UOP_ATOM_WRITE) &&
+      (cand.row == atom_uop_q.row);
+  assign atom_alu_hold = atom_pend_q && !atom_ready && atom_read;
+
+  assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room))
+      && !atom_row_hold && !atom_alu_hold;
   assign issue = req_o && grant_i;
-  assign queue_issue = issue && scrub_empty;
-  assign scrub_pop = issue && !scrub_empty;
+  assign queue_issue = issue && !atom_ready && scrub_empty;
+  assign scrub_pop = issue && !atom_ready && !scrub_empty;
   assign wdb_rd_o = '{slot: cand.wslot, beat: cand.row[BEAT_W-1:0]};
 
   // SRAM request, registered in front of the macros. The address and data of
@@ -294,11 +324,43 @@ module hs_data_bank
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue && (cand.kind == UOP_FILL)) begin
+    if (issue && (cand.kind inside {UOP_FILL, UOP_ATOM_FILL})) begin
       s0_fill_data_q <= head_data;
     end
-    if (s0_valid_q && (s0_uop_q.kind == UOP_FILL)) begin
+    if (s0_valid_q && (s0_uop_q.kind inside {UOP_FILL, UOP_ATOM_FILL})) begin
       s1_fill_data_q <= s0_fill_data_q;
+    end
+  end
+
+  always_comb begin
+    alu_wait_d  = alu_wait_q;
+    atom_pend_d = atom_pend_q;
+    if (issue && atom_read) begin
+      alu_wait_d  = ALU_WAIT_W'(ALU_WAIT);
+      atom_pend_d = 1'b1;
+    end else begin
+      if (alu_wait_q != '0) begin
+        alu_wait_d = alu_wait_q - 1'b1;
+      end
+      if (issue && atom_ready) begin
+        atom_pend_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_wait_q  <= '0;
+      atom_pend_q <= 1'b0;
+      atom_uop_q  <= '0;
+    end else begin
+      alu_wait_q  <= alu_wait_d;
+      atom_pend_q <= atom_pend_d;
+      if (issue && atom_read) begin
+        atom_uop_q      <= cand;
+        atom_uop_q.kind <= (cand.kind == UOP_ATOM_READ) ? UOP_ATOM_WRITE : UOP_ATOM_AROUND;
+        atom_uop_q.last <= 1'b1;
+      end
     end
   end
 
@@ -330,6 +392,39 @@ module hs_data_bank
       merged[8*i+:8] = wdb_rd_data_i.strb[i] ? wdb_rd_data_i.data[8*i+:8] : old_data[8*i+:8];
     end
   end
+
+  // Near-data ALU, fed in S1 with the corrected row or the fill beat
+  logic     alu_in_valid;
+  logic     alu_from_fill;
+  hs_data_t alu_old;
+  logic     alu_in_fail;
+  logic     alu_out_valid;
+  hs_data_t alu_result;
+  hs_strb_t alu_strb;
+  logic     alu_fail;
+
+  assign alu_from_fill = (s1_uop_q.kind == UOP_ATOM_FILL);
+  assign alu_in_valid = s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL});
+  assign alu_old = alu_from_fill ? s1_fill_data_q : old_data;
+  assign alu_in_fail = alu_from_fill ? (s1_uop_q.fill_resp != RESP_OKAY) : (|word_ue);
+
+  // The result's timing is checked by the assertions below
+  logic unused_alu_out_valid;
+  assign unused_alu_out_valid = alu_out_valid;
+
+  hs_atomic_alu u_alu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (alu_in_valid),
+      .old_i      (alu_old),
+      .operand_i  (wdb_rd_data_i.data),
+      .atomic_i   (s1_uop_q.atomic),
+      .fail_i     (alu_in_fail),
+      .out_valid_o(alu_out_valid),
+      .result_o   (alu_result),
+      .strb_o     (alu_strb),
+      .fail_o     (alu_fail)
+  );
 
   assign any_ce    = |word_ce;
   assign any_ue    = |word_ue;
@@ -409,6 +504,34 @@ module hs_data_bank
         s2_write_d  = s1_uop_q.fill_write;
         s2_resp_d   = s1_uop_q.fill_resp;
         s2_data_d   = s1_fill_data_q;
+        s2_to_wbb_d = s1_uop_q.fill_wbb;
+        s2_strb_d   = '0;
+      end
+      UOP_ATOM_READ: begin
+        // The atomic's own write puts back the corrected row, so a
+        // correctable error is logged without a scrub.
+        s2_reads_d  = 1'b1;
+        s2_to_rdb_d = atomic_returns(s1_uop_q.atomic.kind);
+        s2_resp_d   = any_ue ? RESP_SLVERR : RESP_OKAY;
+        s2_err_d    = row_err;
+      end
+      UOP_ATOM_FILL: begin
+        s2_to_rdb_d = s1_uop_q.fill_rdb;
+        s2_resp_d   = s1_uop_q.fill_resp;
+        s2_data_d   = s1_fill_data_q;
+      end
+      UOP_ATOM_WRITE: begin
+        s2_write_d = !alu_fail;
+        s2_bresp_d = 1'b1;
+        s2_fail_d  = alu_fail;
+        s2_data_d  = alu_result;
+      end
+      UOP_ATOM_AROUND: begin
+        s2_to_wbb_d = 1'b1;
+        s2_bresp_d  = 1'b1;
+        s2_fail_d   = alu_fail;
+        s2_data_d   = alu_result;
+        s2_strb_d   = alu_fail ? '0 : alu_strb;
       end
       UOP_SCRUB: begin
         // The read that queued the scrub has already logged the error.
@@ -434,6 +557,7 @@ module hs_data_bank
       s2_fail_q     <= 1'b0;
       s2_poison_q   <= 1'b0;
       s2_scrub_q    <= 1'b0;
+      s2_atom_q     <= 1'b0;
       s2_resp_q     <= RESP_OKAY;
       s2_err_q      <= ERR_NONE;
     end else begin
@@ -447,6 +571,7 @@ module hs_data_bank
       s2_fail_q     <= s1_valid_q && s2_fail_d;
       s2_poison_q   <= s1_valid_q && s2_poison_d;
       s2_scrub_q    <= s1_valid_q && s2_scrub_d;
+      s2_atom_q     <= s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
       s2_resp_q     <= s2_resp_d;
       s2_err_q      <= s1_valid_q ? s2_err_d : ERR_NONE;
     end
@@ -478,9 +603,13 @@ module hs_data_bank
       };
 
   // A failed beat of a write is remembered until its last beat sends the
-  // bresp.
+  // bresp. An atomic's write can come between two beats of a write, and its
+  // response is its own.
   assign bresp_valid_o = s2_valid_q && s2_bresp_q;
-  assign bresp_o = '{slot: s2_wslot_q, resp: (s2_fail_q || wr_fail_q) ? RESP_SLVERR : RESP_OKAY};
+  assign bresp_o = '{
+          slot: s2_wslot_q,
+          resp: (s2_fail_q || (wr_fail_q && !s2_atom_q)) ? RESP_SLVERR : RESP_OKAY
+      };
 
   // Scrubs and error events name the row and the line it held
   hs_data_line_row_t s2_at;
@@ -541,7 +670,31 @@ module hs_data_bank
   `HS_ASSERT_KNOWN(s2_write_known, s2_valid_q && s2_write_q)
   `HS_ASSERT_KNOWN(outputs_known, {rdb_wr_valid_o, wbb_wr_valid_o, bresp_valid_o, err_valid_o})
 
+`ifndef HS_NO_ASSERT
+  // Each ALU result is written exactly once, after it is ready
+  logic alu_held_q;
+  logic alu_take;
+  assign alu_take = s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_held_q <= 1'b0;
+    end else begin
+      alu_held_q <= (alu_held_q || alu_out_valid) && !alu_take;
+    end
+  end
+
+  `HS_ASSERT(alu_result_ready, alu_take |-> alu_held_q || alu_out_valid)
+  `HS_ASSERT(alu_result_taken, alu_out_valid |-> !alu_held_q)
+`endif
+
   `HS_COVER(cover_row_hazard, cand_valid && cand_reads && row_busy)
+  `HS_ASSERT(one_atomic_pending, issue && atom_read |-> !atom_pend_q)
+  `HS_ASSERT(
+      atomic_row_untouched,
+      atom_pend_q && !atom_ready && (atom_uop_q.kind == UOP_ATOM_WRITE) && issue |-> cand.row != atom_uop_q.row)
+  `HS_COVER(cover_atomic_passed, issue && atom_pend_q && !atom_ready)
+  `HS_COVER(cover_atomic_row_hold, cand_valid && atom_row_hold)
   `HS_COVER(cover_scrub, scrub_pop)
   `HS_COVER(cover_rmw_fail, s2_valid_q && s2_fail_q)
   `HS_COVER(cover_err_stall, cand_valid && cand_reads && !err_room)

@@ -125,9 +125,9 @@ module hs_data_queue
     step_todo[STEP_READOUT1] = dop_head.readout;
     for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
       unique case (dop_head.act)
-        DACT_WRITE, DACT_AROUND: step_todo[32'(STEP_BEAT0)+b] = 1'b1;
-        DACT_READ, DACT_ERROR:   step_todo[32'(STEP_BEAT0)+b] = dop_head.beats[b];
-        default:                 step_todo[32'(STEP_BEAT0)+b] = 1'b0;
+        DACT_WRITE, DACT_AROUND:            step_todo[32'(STEP_BEAT0)+b] = 1'b1;
+        DACT_READ, DACT_ERROR, DACT_ATOMIC: step_todo[32'(STEP_BEAT0)+b] = dop_head.beats[b];
+        default:                            step_todo[32'(STEP_BEAT0)+b] = 1'b0;
       endcase
     end
 
@@ -152,13 +152,20 @@ module hs_data_queue
     head_o.kind      = UOP_NONE;
     head_o.fill_resp = RESP_OKAY;
     head_data_o      = fill_head.data;
+    head_o.atomic    = fill_first ? fill_head.atomic : dop_head.atomic;
     if (fill_first) begin
       head_o.kind       = UOP_FILL;
       head_o.row        = row_of(fill_head.set, fill_head.way, fill_head.beat);
       head_o.rdb_row    = fill_head.rdb_row;
+      head_o.wbb        = fill_head.wbb;
+      head_o.wslot      = fill_head.wslot;
       head_o.fill_write = fill_head.write;
       head_o.fill_rdb   = fill_head.to_rdb;
       head_o.fill_resp  = fill_head.resp;
+      head_o.fill_wbb   = fill_head.around;
+      if (fill_head.alu) begin
+        head_o.kind = UOP_ATOM_FILL;
+      end
     end else begin
       head_o.row   = row_of(dop_head.set, dop_head.way, step[0]);
       head_o.tag   = dop_head.tag;
@@ -176,6 +183,7 @@ module hs_data_queue
           DACT_WRITE:  head_o.kind = UOP_WRITE;
           DACT_AROUND: head_o.kind = UOP_AROUND;
           DACT_ERROR:  head_o.kind = UOP_ERROR;
+          DACT_ATOMIC: head_o.kind = UOP_ATOM_READ;
           default:     head_o.kind = UOP_NONE;
         endcase
       end
@@ -212,5 +220,8 @@ module hs_data_queue
              !fill_empty && !fill_first |-> !dop_empty && (32'(fill_ahead) <= 32'(dop_count)))
   `HS_ASSERT(dop_pop_fill_ahead, dop_pop && !fill_empty |-> fill_ahead != '0)
   `HS_ASSERT_KNOWN(head_valid_known, head_valid_o)
+  `HS_ASSERT(atom_step_one_beat,
+             !fill_first && !dop_empty && (dop_head.act == DACT_ATOMIC) |-> $onehot(dop_head.beats)
+             && !dop_head.readout)
 
 endmodule

@@ -672,6 +672,9 @@ module hs_tag_bank
   `HS_ASSERT(
       write_replay_hits,
       (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+  `HS_ASSERT(
+      atomic_replay_hits,
+      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_ATOMIC)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
 
   // A dop carries one tag, the victim's when it has a readout, so the action
   // behind a readout must not read the old row

@@ -38,6 +38,12 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 * AXI5 subordinate with INCR, WRAP and single-beat FIXED bursts of any size up
   to 256 bits inside one line, per-ID ordering of R and B, exclusives answered
   OKAY, and a refused burst answered SLVERR with no effect.
+* AXI5 atomics (AtomicStore and AtomicLoad with all eight functions in both
+  endiannesses, AtomicSwap, AtomicCompare up to 32 bytes) executed as one
+  indivisible read-modify-write of a row in a three-stage ALU beside each
+  data bank. They are predicted like reads, hit, miss and replay after the
+  fill, or are computed on the fill data and written around when no way is
+  allocated.
 * Two tag-pipeline banks of five stages that never stall after issue, with
   exact MSHR, writeback-buffer and outstanding-write checks at issue.
 * 64 MSHRs with bypassed and no-allocation fills, fill-error handling and
@@ -124,7 +130,6 @@ and their versions are in `tools/README.rst`.
   `from_fill` field, and the tag request queues hold 32 requests each
   instead of the specified 16, so that 32-byte streaming still reaches its
   figure.
-* Atomics are answered SLVERR with no effect.
 * A clean of a dirty line whose readout meets a double-bit data error leaves
   the line valid and clean while its writeback goes out with no strobes. The
   clean completes with `MAINT_STATUS.ERROR`, but the line's newer good half
@@ -138,6 +143,14 @@ and their versions are in `tools/README.rst`.
 * The hold of a maintenance operation by address is a full search of the
   MSHR, WBB and OWT lines in the issue cycle, beside the replay's search.
   Its timing has not been checked by synthesis.
+* Each data bank has one ALU result register, so a second atomic in a bank
+  waits until the first one's write has issued. Atomics to one bank run at
+  one per five cycles at best, while other accesses of the bank pass them.
+* The write to memory of an atomic without allocation is not counted by the
+  `WRITEBACK` event counter, which counts from the commit record.
+* The atomic ALU and the data bank's atomic path have not been through
+  `make synth`. Their stages were sized by hand, with the 64-bit add and the
+  signed and unsigned compares in one stage.
 * Timing is not closed. The last `make synth` of the full slice (470,522
   cells) meets 2,604 ps by synthesis's estimate of the layout with 4 ps to
   spare, but on ideal clocks before any repair its worst slack is -236 ps,
