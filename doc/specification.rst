@@ -210,9 +210,10 @@ cycle before issue.
 #. No MSHR holds its line. A replay is exempt only from its own MSHR.
 #. Its line has no write-around WBB entry and no OWT entry.
 #. The bank holds a reserved WBB index and a data queue credit for the data
-   bank of its set for every read and write, replays included. Reads need
-   the WBB index too, because any miss may evict a dirty victim. A read or a
-   partial write that is not a replay also holds a reserved MSHR index.
+   bank of its set for every read, write and atomic, replays included. Reads
+   need the WBB index too, because any miss may evict a dirty victim, and an
+   atomic without allocation takes it for its write-around. A read, an atomic
+   or a partial write that is not a replay also holds a reserved MSHR index.
    Replays never take one. A reservation or credit that the commit does not
    use is returned at commit.
 #. For a predicted operation, the prediction engine is ready.
