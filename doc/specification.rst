@@ -532,7 +532,11 @@ The WBB has 16 entries, each holding a dirty victim (full) or a write-around
 (partial, with strobes). An entry is allocated at commit. Its AW uses an OWT
 index as AWID, AWLEN = 1, AWSIZE = 5 and INCR, followed by both W beats with
 the entry's strobes. The data entry frees one cycle after its last W beat,
-once it has no pins. The OWT entry holds the line until its B response.
+once it has no pins. The OWT entry is allocated when the entry's AW enters
+the manager port's AW queue, in the cycle before AWVALID can first be high
+for it, and holds the line until its B response. From that allocation on,
+an access to the line waits at issue for the B (hold rule 4) instead of
+being forwarded from the WBB entry, even while memory holds AWREADY low.
 
 An entry sends its AW only when no older write of the same line remains in
 the WBB (sent or not) or in the OWT. Two writes of one line therefore reach
