@@ -102,12 +102,15 @@ module hs_sampler
     assign clear_row[w] = '{valid: 1'b0, tag: '0, pos: SAMPLER_WAY_W'(w)};
   end
 
-  assign tag_req = clear_i || req_i || tag_write;
-  assign tag_we  = clear_i || tag_write;
+  // The row is written back in every match cycle, unchanged when the request
+  // neither hits nor inserts, so the macro enable and address do not wait for
+  // the tag compare.
+  assign tag_req = clear_i || req_i || match_q;
+  assign tag_we  = clear_i || match_q;
 
   always_comb begin
     if (clear_i) tag_addr = clear_set_i;
-    else if (tag_write) tag_addr = match_set_q;
+    else if (match_q) tag_addr = match_set_q;
     else tag_addr = req_set_i;
   end
 
@@ -177,6 +180,8 @@ module hs_sampler
       if (hit) begin
         if (hit_vec[w]) tag_wdata[w].pos = '0;
         else if (tag_rdata[w].pos < hit_pos) tag_wdata[w].pos = tag_rdata[w].pos + 1'b1;
+      end else if (!match_insert_q) begin
+        tag_wdata[w] = tag_rdata[w];
       end else if (lru_vec[w]) begin
         tag_wdata[w] = '{valid: 1'b1, tag: match_tag_q, pos: '0};
       end else begin
