@@ -130,7 +130,9 @@ module hs_regs
   localparam int unsigned ERR_SRC_W = 2;
   localparam int unsigned ERR_COUNT_W = 32;
 
-  typedef logic [COUNTER_W-1:0] counter_t;
+  localparam int unsigned HALF_W = COUNTER_W / 2;
+
+  typedef logic [HALF_W-1:0] half_t;
 
   // Field packing
   function automatic logic [31:0] yout_word(hs_yout_t value);
@@ -372,8 +374,11 @@ module hs_regs
   logic                                                 shadow_write;
 
   logic           [NUM_TAG_BANKS-1:0][NUM_COUNTERS-1:0] event_q;
-  counter_t       [ NUM_COUNTERS-1:0]                   counter_q;
-  logic           [             31:0]                   cnt_hold_q;
+  half_t          [ NUM_COUNTERS-1:0]                   count_lo_q;
+  half_t          [ NUM_COUNTERS-1:0]                   count_hi_q;
+  logic           [ NUM_COUNTERS-1:0]                   carry_q;
+  half_t                                                cnt_hold_q;
+  logic                                                 cnt_hold_carry_q;
   logic                                                 cnt_clear;
 
   logic           [        IRQ_W-1:0]                   irq_status_q;
@@ -419,7 +424,7 @@ module hs_regs
     if (in_part) begin
       read_value = 32'(part_mask_shadow_q[part_index]);
     end else if (in_cnt) begin
-      read_value = cnt_hi ? cnt_hold_q : counter_q[cnt_index][31:0];
+      read_value = cnt_hi ? cnt_hold_q : count_lo_q[cnt_index];
     end else if (in_policy) begin
       if (policy_built) begin
         read_value = policy_read(policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word);
@@ -591,25 +596,51 @@ module hs_regs
     end
   end
 
+  // Each counter is a low and a high word. The carry out of the low word is
+  // registered and added to the high word in the next cycle, because a 64-bit
+  // add does not fit in the period. The carry is never set in two cycles in a
+  // row, since the low word grows by at most two.
+  logic [NUM_COUNTERS-1:0][HALF_W:0] lo_sum;
+
+  always_comb begin
+    lo_sum[CNT_CYCLES] = {1'b0, count_lo_q[CNT_CYCLES]} + 1'b1;
+    for (int n = 1; n < NUM_COUNTERS; n++) begin
+      lo_sum[n] = {1'b0, count_lo_q[n]} + (HALF_W + 1)'(event_q[0][n]) +
+          (HALF_W + 1)'(event_q[1][n]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counter_q <= '0;
+      count_lo_q <= '0;
+      count_hi_q <= '0;
+      carry_q    <= '0;
     end else if (cnt_clear) begin
-      counter_q <= '0;
+      count_lo_q <= '0;
+      count_hi_q <= '0;
+      carry_q    <= '0;
     end else begin
-      counter_q[CNT_CYCLES] <= counter_q[CNT_CYCLES] + 1'b1;
-      for (int n = 1; n < NUM_COUNTERS; n++) begin
-        counter_q[n] <= counter_q[n] + COUNTER_W'(event_q[0][n]) + COUNTER_W'(event_q[1][n]);
+      for (int n = 0; n < NUM_COUNTERS; n++) begin
+        count_lo_q[n] <= lo_sum[n][HALF_W-1:0];
+        carry_q[n]    <= lo_sum[n][HALF_W];
+        count_hi_q[n] <= count_hi_q[n] + HALF_W'(carry_q[n]);
       end
     end
   end
 
-  // A read of a low word keeps the high word for the following read
+  // A read of a low word keeps the high word for the following read. A carry
+  // still in flight is taken along and added in the access phase, before the
+  // next read can start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cnt_hold_q <= '0;
+      cnt_hold_q       <= '0;
+      cnt_hold_carry_q <= 1'b0;
     end else if (setup && !pwrite_i && aligned && in_cnt && !cnt_hi) begin
-      cnt_hold_q <= counter_q[cnt_index][63:32];
+      cnt_hold_q       <= count_hi_q[cnt_index];
+      cnt_hold_carry_q <= carry_q[cnt_index[$clog2(NUM_COUNTERS)-1:0]];
+    end else begin
+      cnt_hold_q       <= cnt_hold_q + HALF_W'(cnt_hold_carry_q);
+      cnt_hold_carry_q <= 1'b0;
     end
   end
 
@@ -718,6 +749,10 @@ module hs_regs
   `HS_ASSERT(drain_holds_until_copy, drain_q && !copy |=> drain_q)
   `HS_ASSERT(reseed_needs_drain, reseed_req_q |-> drain_q)
   `HS_ASSERT(reseed_after_copy, reseed_o |-> $past(copy))
+
+  for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_count_check
+    `HS_ASSERT(carry_not_twice, carry_q[n] |-> !lo_sum[n][HALF_W])
+  end
 
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
     `HS_ASSERT(err_kind_valid,

@@ -578,6 +578,46 @@ module tb;
     expect_counter(H_CNT_WRITEBACK, 0);
   endtask
 
+  // Carry into the high word. The low words are preset just short of the
+  // wrap, so every read pair sees the carry at a different distance, and the
+  // pair must read exactly the 64-bit count.
+  task automatic expect_count64(int unsigned index, logic [63:0] expected);
+    logic [63:0] value;
+    read_reg(APB_ADDR_W'(H_CNT_LO_0 + index * H_CNT_STRIDE), value[31:0]);
+    read_reg(APB_ADDR_W'(H_CNT_HI_0 + index * H_CNT_STRIDE), value[63:32]);
+    check($sformatf("counter %0d low word", index), value[31:0], expected[31:0]);
+    check($sformatf("counter %0d high word", index), value[63:32], expected[63:32]);
+  endtask
+
+  task automatic check_counter_carry();
+    logic [63:0] start;
+    hs_commit_t  pred_hit;
+
+    pred_hit = make_commit(OP_READ, 1'b1, OUT_HIT, 1'b0, RESP_OKAY);
+    for (int k = 0; k < 6; k++) begin
+      start = {32'h1234_5677, 32'hFFFF_FFFF - 32'(k)};
+      @(negedge clk);
+      u_dut.count_lo_q[H_CNT_CYCLES] = start[31:0];
+      u_dut.count_hi_q[H_CNT_CYCLES] = start[63:32];
+      u_dut.carry_q[H_CNT_CYCLES]    = 1'b0;
+      expect_count64(H_CNT_CYCLES, start + 64'd1);
+    end
+
+    for (int k = 0; k < 4; k++) begin
+      start = {32'h0000_0007, 32'hFFFF_FFFF - 32'(k)};
+      @(negedge clk);
+      u_dut.count_lo_q[H_CNT_PRED_HIT] = start[31:0];
+      u_dut.count_hi_q[H_CNT_PRED_HIT] = start[63:32];
+      u_dut.carry_q[H_CNT_PRED_HIT]    = 1'b0;
+      drive_commit(pred_hit, 1'b1, pred_hit, 1'b1);
+      expect_count64(H_CNT_PRED_HIT, start + 64'd2);
+      expect_count64(H_CNT_PRED_HIT, start + 64'd2);
+    end
+
+    write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
+    expect_counter(H_CNT_PRED_HIT, 0);
+  endtask
+
   // Error log and interrupt
   task automatic check_errors();
     hs_err_evt_t data_ce;
@@ -743,6 +783,7 @@ module tb;
     check_drain();
     check_leaders();
     check_counters();
+    check_counter_carry();
     check_errors();
     check_reset_mid_drain();
 
