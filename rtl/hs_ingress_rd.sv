@@ -200,7 +200,6 @@ module hs_ingress_rd
   logic [ROWS-1:0] ar_tail_match;
   logic [ROWS-1:0] atom_tail_match;
   logic [ROWS-1:0] tail_match;
-  logic [ROWS-1:0] pick_onehot;
   logic has_pred;
   hs_rdb_row_t pred_index;
   logic pick_fire;
@@ -223,15 +222,16 @@ module hs_ingress_rd
     end
   end
 
-  // A predecessor already picked is ahead in the R pipeline
-  assign pick_onehot = pick_fire ? (ROWS'(1) << pick_index) : '0;
-  assign has_pred = |(tail_match & ~active_q & ~pick_onehot);
+  // A predecessor already picked is ahead in the R pipeline. One picked in
+  // this cycle still counts, and its successors are released next cycle.
+  assign has_pred = |(tail_match & ~active_q);
 
   // Pick
   logic [ROWS-1:0] rows_ready;
   logic [ROWS-1:0] eligible;
   logic pending_valid_q;
   logic pending_valid_d;
+  logic picked_q;
   hs_rdb_row_t pending_entry_q;
   hs_rdb_row_t pending_entry_d;
   hs_rd_desc_t pending_desc;
@@ -378,11 +378,15 @@ module hs_ingress_rd
       end
     end
 
-    // Successors may be picked once their predecessor is
+    // Successors may be picked once their predecessor is. They are released
+    // in the cycle after the pick, from the pending entry's number, so that
+    // the pick does not run on into the 128 compares.
     if (pick_fire) begin
       active_d[pick_index] = 1'b1;
+    end
+    if (picked_q) begin
       for (int e = 0; e < ROWS; e++) begin
-        if (wait_q[e] && (pred_q[e] == pick_index)) begin
+        if (wait_q[e] && (pred_q[e] == pending_entry_q)) begin
           wait_d[e] = 1'b0;
         end
       end
@@ -418,6 +422,7 @@ module hs_ingress_rd
       pred_q <= '0;
       pending_valid_q <= 1'b0;
       pending_entry_q <= '0;
+      picked_q <= 1'b0;
       burst_valid_q <= 1'b0;
       burst_entry_q <= '0;
     end else begin
@@ -436,6 +441,7 @@ module hs_ingress_rd
       pred_q <= pred_d;
       pending_valid_q <= pending_valid_d;
       pending_entry_q <= pending_entry_d;
+      picked_q <= pick_fire;
       burst_valid_q <= burst_valid_d;
       burst_entry_q <= burst_entry_d;
     end
@@ -569,8 +575,9 @@ module hs_ingress_rd
   // Order chains
   for (genvar e = 0; e < ROWS; e++) begin : g_chain
     logic pred_ok;
-    assign pred_ok = valid_q[pred_q[e]] && !active_q[pred_q[e]] && (32'(pred_q[e]) != e) &&
-        (id_q[pred_q[e]] == id_q[e]);
+    assign pred_ok = valid_q[pred_q[e]] &&
+        (!active_q[pred_q[e]] || (picked_q && pending_entry_q == pred_q[e])) &&
+        (32'(pred_q[e]) != e) && (id_q[pred_q[e]] == id_q[e]);
 
     `HS_ASSERT(pred_outstanding, valid_q[e] && wait_q[e] |-> pred_ok)
     `HS_ASSERT(entry_owns_row, valid_q[e] |-> !free_q[e])
