@@ -48,7 +48,11 @@ module hs_ingress_skid #(
       end
     end else if (in_fire) begin
       skid_valid_d = 1'b1;
-      skid_data_d  = in_data_i;
+    end
+    // An empty skid place takes the input in every cycle, so its data enable
+    // waits for no handshake
+    if (!skid_valid_q) begin
+      skid_data_d = in_data_i;
     end
   end
 
