@@ -205,6 +205,8 @@ module hs_steal_ctrl
   count_t                         wanted;
   count_t                         room;
   count_t                         taken;
+  logic        [  LEADER_CNT_W:0] end_sum;
+  count_t                         placed_next;
   logic                           last_policy;
 
   always_comb begin
@@ -216,11 +218,18 @@ module hs_steal_ctrl
     end
   end
 
-  assign wanted      = (reset_count < cfg_i.leader_min) ? cfg_i.leader_min : reset_count;
-  assign room        = count_t'(NUM_SETS) - placed_q;
-  assign taken       = (wanted < room) ? wanted : room;
+  assign wanted = (reset_count < cfg_i.leader_min) ? cfg_i.leader_min : reset_count;
+  assign room = count_t'(NUM_SETS) - placed_q;
+  assign taken = (wanted < room) ? wanted : room;
   assign last_policy = walk_policy_q == hs_policy_t'(NUM_POLICIES - 1);
-  assign walk_end    = (walk_state_q == WALK_MAP) && (walk_row_q == row_t'(BANK_SETS - 1));
+
+  // The new end is the sum clamped to the sets, which equals placed_q + taken
+  // without waiting for the subtract and compare of taken.
+  assign end_sum = {1'b0, placed_q} + {1'b0, wanted};
+  assign placed_next = (end_sum > (LEADER_CNT_W + 1)'(NUM_SETS)) ? count_t'(NUM_SETS) :
+      count_t'(end_sum);
+
+  assign walk_end = (walk_state_q == WALK_MAP) && (walk_row_q == row_t'(BANK_SETS - 1));
 
   hs_owner_t [NUM_TAG_BANKS-1:0] walk_owner;
 
@@ -631,10 +640,10 @@ module hs_steal_ctrl
         for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
           if (walk_policy_q == hs_policy_t'(p)) begin
             leader_count_d[p] = taken;
-            leader_end_d[p]   = placed_q + taken;
+            leader_end_d[p]   = placed_next;
           end
         end
-        placed_d      = placed_q + taken;
+        placed_d      = placed_next;
         walk_policy_d = walk_policy_q + hs_policy_t'(1);
         if (last_policy) begin
           walk_state_d  = WALK_MAP;
@@ -775,6 +784,7 @@ module hs_steal_ctrl
 
   `HS_ASSERT(init_done_holds, init_done_o |=> init_done_o || reseed_i)
   `HS_ASSERT(leaders_fit, placed_q <= count_t'(NUM_SETS))
+  `HS_ASSERT(placed_next_matches, placed_next == placed_q + taken)
   `HS_ASSERT(leader_total_matches, init_done_o |-> (leader_total == placed_q))
   `HS_ASSERT(leader_total_fixed, init_done_o |=> $stable(leader_total) || $past(reseed_i))
   `HS_ASSERT(dominant_in_range, 32'(dominant_o[0]) < NUM_POLICIES)
