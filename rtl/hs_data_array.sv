@@ -109,36 +109,51 @@ module hs_data_array
   // both beats of a line reach the RDB back to back. The RDB port and the R
   // channel run at the same rate under read hits, and beats of two lines
   // written interleaved would leave R a cycle with no finished read.
-  logic           [BANK_W-1:0] rr_q;
-  logic           [BANK_W-1:0] rr_d;
-  logic                        pair_q;
-  logic                        pair_d;
-  hs_data_ports_t              used;
+  logic [        BANK_W-1:0]                     rr_q;
+  logic [        BANK_W-1:0]                     rr_d;
+  logic                                          pair_q;
+  logic                                          pair_d;
+
+  // Each start bank has its own walk with constant indices, and the pointer
+  // only picks one of the results, so no bank's request passes through a
+  // variable-index mux at each step of the walk.
+  logic [NUM_DATA_BANKS-1:0][NUM_DATA_BANKS-1:0] start_grant;
+  logic [NUM_DATA_BANKS-1:0][        BANK_W-1:0] start_rr;
+  logic [NUM_DATA_BANKS-1:0]                     start_pair;
+  logic [NUM_DATA_BANKS-1:0]                     start_granted;
 
   always_comb begin
-    logic [BANK_W-1:0] bank;
-    logic              granted;
-    used       = '0;
-    bank_grant = '0;
-    granted    = 1'b0;
-    rr_d       = rr_q;
-    pair_d     = 1'b0;
-    for (int unsigned i = 0; i < NUM_DATA_BANKS; i++) begin
-      bank = rr_q + BANK_W'(i);
-      if (bank_req[bank] && ((bank_need[bank] & used) == '0)) begin
-        bank_grant[bank] = 1'b1;
-        used             = used | bank_need[bank];
-        if (!granted) begin
-          rr_d = bank + BANK_W'(1);
-          if (bank_need[bank][PORT_RDB] && !pair_q) begin
-            rr_d   = bank;
-            pair_d = 1'b1;
+    for (int unsigned r = 0; r < NUM_DATA_BANKS; r++) begin
+      logic           [        BANK_W-1:0] bank;
+      logic           [NUM_DATA_BANKS-1:0] walk_grant;
+      hs_data_ports_t                      used;
+      used             = '0;
+      walk_grant       = '0;
+      start_granted[r] = 1'b0;
+      start_rr[r]      = BANK_W'(r);
+      start_pair[r]    = 1'b0;
+      for (int unsigned i = 0; i < NUM_DATA_BANKS; i++) begin
+        bank = BANK_W'(r + i);
+        if (bank_req[bank] && ((bank_need[bank] & used) == '0)) begin
+          walk_grant[bank] = 1'b1;
+          used             = used | bank_need[bank];
+          if (!start_granted[r]) begin
+            start_rr[r] = bank + BANK_W'(1);
+            if (bank_need[bank][PORT_RDB] && !pair_q) begin
+              start_rr[r]   = bank;
+              start_pair[r] = 1'b1;
+            end
           end
+          start_granted[r] = 1'b1;
         end
-        granted = 1'b1;
       end
+      start_grant[r] = walk_grant;
     end
   end
+
+  assign bank_grant = start_grant[rr_q];
+  assign rr_d       = start_rr[rr_q];
+  assign pair_d     = start_pair[rr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
