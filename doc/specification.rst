@@ -144,9 +144,9 @@ Ingress
 
 The ingress has one read tracker per RDB row (``NUM_RDB_ROWS``), and a read
 is numbered after its first row. A read becomes ready for R when all of its
-rows are written, and it is picked only after its same-ID predecessor has
-been picked. Picked reads stream out in pick order, one beat a cycle, so
-everything after the pick is in order and R keeps the order per ID. A row
+rows are written, and it is picked no earlier than two cycles after its
+same-ID predecessor. Picked reads stream out in pick order, one beat a cycle,
+so everything after the pick is in order and R keeps the order per ID. A row
 frees when the last beat of its burst is read from the RDB. Refused reads,
 and atomics that owe an R beat, also take one row, which holds only their
 SLVERR response.
