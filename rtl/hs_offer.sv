@@ -41,20 +41,41 @@ module hs_offer #(
     candidate = ~busy_i & ~offered;
   end
 
+  // The lowest and highest candidates are found with log-depth prefix ORs,
+  // because a priority loop over the entries becomes a ripple chain.
+  function automatic logic [NUM_ENTRIES-1:0] any_below(logic [NUM_ENTRIES-1:0] bits);
+    logic [NUM_ENTRIES-1:0] seen;
+    seen = bits << 1;
+    for (int unsigned step = 1; step < NUM_ENTRIES; step *= 2) begin
+      seen |= seen << step;
+    end
+    return seen;
+  endfunction
+
+  function automatic logic [NUM_ENTRIES-1:0] any_above(logic [NUM_ENTRIES-1:0] bits);
+    logic [NUM_ENTRIES-1:0] seen;
+    seen = bits >> 1;
+    for (int unsigned step = 1; step < NUM_ENTRIES; step *= 2) begin
+      seen |= seen >> step;
+    end
+    return seen;
+  endfunction
+
+  logic [NUM_ENTRIES-1:0] first_onehot;
+  logic [NUM_ENTRIES-1:0] last_onehot;
+  logic                   several;
+
+  assign first_onehot = candidate & ~any_below(candidate);
+  assign last_onehot  = candidate & ~any_above(candidate);
+  assign found        = |candidate;
+  assign several      = |(candidate & any_below(candidate));
+
   always_comb begin
-    found     = 1'b0;
     first_idx = '0;
     last_idx  = '0;
-    for (int i = NUM_ENTRIES - 1; i >= 0; i--) begin
-      if (candidate[i]) begin
-        found     = 1'b1;
-        first_idx = IDX_W'(i);
-      end
-    end
-    for (int i = 0; i < NUM_ENTRIES; i++) begin
-      if (candidate[i]) begin
-        last_idx = IDX_W'(i);
-      end
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      first_idx |= first_onehot[i] ? IDX_W'(i) : '0;
+      last_idx |= last_onehot[i] ? IDX_W'(i) : '0;
     end
   end
 
@@ -72,7 +93,7 @@ module hs_offer #(
     end
 
     logic unused_prio;
-    assign unused_prio = ^{prio_q, last_idx};
+    assign unused_prio = ^{prio_q, last_idx, several};
   end else begin : g_two_ports
     // Port 0 takes the lowest candidate and port 1 the highest. A single
     // candidate wanted by both alternates between them.
@@ -80,7 +101,7 @@ module hs_offer #(
       valid_d = valid_q;
       idx_d   = idx_q;
       prio_d  = prio_q;
-      if (need[0] && need[1] && found && (first_idx == last_idx)) begin
+      if (need[0] && need[1] && found && !several) begin
         valid_d[prio_q]  = 1'b1;
         idx_d[prio_q]    = first_idx;
         valid_d[!prio_q] = 1'b0;
