@@ -55,8 +55,8 @@ module hs_steal_ctrl
     WALK_DONE
   } walk_state_e;
 
-  localparam int unsigned TEST_LOW_W = TEST_W / 2;
-  localparam int unsigned TEST_HIGH_W = TEST_W - TEST_LOW_W;
+  localparam int unsigned TEST_CHUNKS = 4;
+  localparam int unsigned TEST_CHUNK_W = TEST_W / TEST_CHUNKS;
 
   localparam score_t SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
   localparam score_t SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
@@ -70,20 +70,29 @@ module hs_steal_ctrl
   endfunction
 
   // Sign of a + b + c. The three inputs are reduced to two, and the final
-  // add is split in halves with the upper half done for both carries, so the
-  // threshold test fits beside the score add in one cycle.
+  // add is split in chunks, each done for both carries in and picked by the
+  // carry out of the chunk below, so the threshold test fits beside the score
+  // add in one cycle.
   function automatic logic sum_negative(test_t a, test_t b, test_t c);
-    test_t                   partial;
-    test_t                   carries;
-    logic  [   TEST_LOW_W:0] low;
-    logic  [TEST_HIGH_W-1:0] high_carry_clear;
-    logic  [TEST_HIGH_W-1:0] high_carry_set;
-    partial = a ^ b ^ c;
-    carries = ((a & b) | (a & c) | (b & c)) << 1;
-    low = {1'b0, partial[TEST_LOW_W-1:0]} + {1'b0, carries[TEST_LOW_W-1:0]};
-    high_carry_clear = partial[TEST_W-1:TEST_LOW_W] + carries[TEST_W-1:TEST_LOW_W];
-    high_carry_set = partial[TEST_W-1:TEST_LOW_W] + carries[TEST_W-1:TEST_LOW_W] + TEST_HIGH_W'(1);
-    return low[TEST_LOW_W] ? high_carry_set[TEST_HIGH_W-1] : high_carry_clear[TEST_HIGH_W-1];
+    test_t                    partial;
+    test_t                    carries;
+    logic  [TEST_CHUNK_W+1:0] sum_clear;
+    logic  [TEST_CHUNK_W+1:0] sum_set;
+    logic                     carry;
+    logic                     negative;
+    partial  = a ^ b ^ c;
+    carries  = ((a & b) | (a & c) | (b & c)) << 1;
+    carry    = 1'b0;
+    negative = 1'b0;
+    for (int unsigned i = 0; i < TEST_CHUNKS; i++) begin
+      sum_clear = {1'b0, partial[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b0} +
+          {1'b0, carries[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b0};
+      sum_set = {1'b0, partial[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b1} +
+          {1'b0, carries[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b1};
+      negative = carry ? sum_set[TEST_CHUNK_W] : sum_clear[TEST_CHUNK_W];
+      carry = carry ? sum_set[TEST_CHUNK_W+1] : sum_clear[TEST_CHUNK_W+1];
+    end
+    return negative;
   endfunction
 
   // Saturating score + delta. The delta is short, so the bits above the
@@ -135,13 +144,13 @@ module hs_steal_ctrl
   // Sign of score + delta + threshold. A score too far from zero for the
   // threshold and delta to reach across settles the sign alone, so the
   // sum is formed only over the bits that can matter.
-  function automatic logic test_negative(score_t score, delta_t delta, thr_t threshold);
+  function automatic logic test_negative(score_t score, test_t delta, thr_t threshold);
     logic near;
     near = (score[SCORE_W-1:NEAR_W-1] == '0) || (score[SCORE_W-1:NEAR_W-1] == '1);
     if (!near) begin
       return score[SCORE_W-1];
     end
-    return sum_negative(test_t'($signed(score[NEAR_W-1:0])), test_t'(delta), test_t'(threshold));
+    return sum_negative(test_t'($signed(score[NEAR_W-1:0])), delta, test_t'(threshold));
   endfunction
 
   // Pairs in the order (0,1), (0,2), (0,3), (1,2), (1,3), (2,3)
@@ -375,6 +384,7 @@ module hs_steal_ctrl
   logic                            capture_valid_q;
   delta_t       [  PAIR_SLOTS-1:0] capture_delta_d;
   delta_t       [  PAIR_SLOTS-1:0] capture_delta_q;
+  test_t        [  PAIR_SLOTS-1:0] capture_test_q;
   logic         [  PAIR_SLOTS-1:0] capture_involved_d;
   logic         [  PAIR_SLOTS-1:0] capture_involved_q;
   logic                            capture_blocked_d;
@@ -410,6 +420,7 @@ module hs_steal_ctrl
     if (!rst_ni) begin
       capture_valid_q     <= 1'b0;
       capture_delta_q     <= '0;
+      capture_test_q      <= '0;
       capture_involved_q  <= '0;
       capture_blocked_q   <= 1'b0;
       capture_above_min_q <= '0;
@@ -422,6 +433,12 @@ module hs_steal_ctrl
         capture_blocked_q   <= capture_blocked_d;
         capture_above_min_q <= capture_above_min_d;
         capture_after_q     <= capture_after_d;
+
+        // The deltas are kept sign-extended a second time for the threshold
+        // tests, so that no one sign bit drives every upper bit of both sums
+        for (int unsigned k = 0; k < PAIR_SLOTS; k++) begin
+          capture_test_q[k] <= test_t'(capture_delta_d[k]);
+        end
       end
     end
   end
@@ -469,11 +486,11 @@ module hs_steal_ctrl
       logic low_negative;
 
       if (crossed_q[k]) begin
-        high_negative = test_t'(capture_delta_q[k]) < -test_t'(threshold_neg_q);
-        low_negative  = test_t'(capture_delta_q[k]) < -test_t'(threshold_less_q);
+        high_negative = capture_test_q[k] < -test_t'(threshold_neg_q);
+        low_negative  = capture_test_q[k] < -test_t'(threshold_less_q);
       end else begin
-        high_negative = test_negative(score_q[k], capture_delta_q[k], threshold_neg_q);
-        low_negative  = test_negative(score_q[k], capture_delta_q[k], threshold_less_q);
+        high_negative = test_negative(score_q[k], capture_test_q[k], threshold_neg_q);
+        low_negative  = test_negative(score_q[k], capture_test_q[k], threshold_less_q);
       end
 
       crossed_high[k] = !high_negative;
@@ -802,6 +819,7 @@ module hs_steal_ctrl
   `HS_ASSERT_INIT(counts_hold_sets, NUM_SETS < (1 << LEADER_CNT_W))
   `HS_ASSERT_INIT(wait_holds_delay, TRAIN_DELAY_K + 2 < (1 << WAIT_W))
   `HS_ASSERT_INIT(delta_in_low_part, DELTA_W <= SCORE_LOW_W)
+  `HS_ASSERT_INIT(test_chunks_even, TEST_W % TEST_CHUNKS == 0)
   `HS_ASSERT_INIT(near_range_fits, NEAR_W > STEAL_THR_W + 1 && NEAR_W > DELTA_W + 1)
   `HS_ASSERT_INIT(delay_covers_pipeline, TRAIN_DELAY_K > 3 * NUM_TAG_BANKS)
 
