@@ -574,16 +574,29 @@ module hs_tag_bank
   assign commit_valid_o     = valid_m_q;
   assign commit_o           = commit_m_q.rec;
 
-  // Credit counts
+  // Credit counts. The count with and without this cycle's issue is formed
+  // beforehand, and the issue, which settles late, only picks one.
+  logic [BANK_DQ-1:0][CREDIT_W-1:0] credit_kept;
+  logic [BANK_DQ-1:0][CREDIT_W-1:0] credit_taken;
+  logic [BANK_DQ-1:0]               credit_back;
+  logic [BANK_DQ-1:0]               credit_take;
+
+  always_comb begin
+    for (int k = 0; k < BANK_DQ; k++) begin
+      credit_back[k] = valid_m_q && commit_m_q.data_return &&
+          (line_dq(commit_m_q.rec.line) == 1'(k));
+      credit_kept[k] = credit_q[k] + CREDIT_W'(credit_back[k]) + CREDIT_W'(dq_pop_i[k]);
+      credit_taken[k] = credit_kept[k] - CREDIT_W'(1);
+      credit_take[k] = issue && issue_op.data_took && (line_dq(issue_req.line) == 1'(k));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= {BANK_DQ{CREDIT_W'(DATA_QUEUE_DEPTH)}};
     end else begin
       for (int k = 0; k < BANK_DQ; k++) begin
-        credit_q[k] <= credit_q[k] -
-            CREDIT_W'(issue && issue_op.data_took && (line_dq(issue_req.line) == 1'(k))) + CREDIT_W
-            '(valid_m_q && commit_m_q.data_return && (line_dq(commit_m_q.rec.line) == 1'(k))) +
-            CREDIT_W'(dq_pop_i[k]);
+        credit_q[k] <= credit_take[k] ? credit_taken[k] : credit_kept[k];
       end
     end
   end
