@@ -178,18 +178,19 @@ module hs_evict_wbb
     end
   end
 
-  // Pin counts. The pins taken at issue arrive late in the cycle, so the
-  // count without them is tested for each number of arrivals beforehand and
-  // the arrivals only pick the result.
+  // Pin counts. The pins taken at issue arrive late in the cycle, so they are
+  // added to the count one cycle later, and in their own cycle they only
+  // hold off the release of their entry.
   logic [NUM_WBB-1:0][PIN_W-1:0] pins_left;
   logic [NUM_WBB-1:0][      1:0] pins_new;
-  logic [NUM_WBB-1:0][      2:0] left_is;
+  logic [NUM_WBB-1:0][      1:0] pins_late_q;
+  logic [NUM_WBB-1:0]            pin_now;
   logic [NUM_WBB-1:0]            unpinned;
   logic [NUM_WBB-1:0]            release_now;
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
-      pins_left[e] = pins_q[e];
+      pins_left[e] = pins_q[e] + PIN_W'(pins_late_q[e]);
       pins_new[e]  = '0;
       for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
         if (unpin_valid_i[b] && (unpin_i[b] == WBB_IDX_W'(e))) begin
@@ -203,11 +204,16 @@ module hs_evict_wbb
         pins_left[e] = pins_left[e] - 1'b1;
       end
 
-      // Zero once 0, 1 or 2 pins are added
-      left_is[e][0] = pins_left[e] == '0;
-      left_is[e][1] = pins_left[e] == '1;
-      left_is[e][2] = pins_left[e] == PIN_W'(-2);
-      unpinned[e]   = left_is[e][pins_new[e]];
+      pin_now[e]  = pins_new[e] != '0;
+      unpinned[e] = (pins_left[e] == '0) && !pin_now[e];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pins_late_q <= '0;
+    end else begin
+      pins_late_q <= pins_new;
     end
   end
 
@@ -249,7 +255,7 @@ module hs_evict_wbb
 
     // Pins
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
-      pins_d[e] = pins_left[e] + PIN_W'(pins_new[e]);
+      pins_d[e] = pins_left[e];
     end
 
     // Readout beats
@@ -361,15 +367,17 @@ module hs_evict_wbb
     `HS_ASSERT(alloc_reserved, alloc_valid_i[b] |-> reserved_q[alloc_i[b].idx])
     `HS_ASSERT(unrsv_reserved, unrsv_valid_i[b] |-> reserved_q[unrsv_i[b]])
     `HS_ASSERT(pin_valid_entry, pin_valid_i[b] |-> (valid_q[pin_i[b]] && !around_q[pin_i[b]]))
-    `HS_ASSERT(unpin_pinned, unpin_valid_i[b] |-> (pins_q[unpin_i[b]] != '0))
+    `HS_ASSERT(unpin_pinned,
+               unpin_valid_i[b] |-> (pins_q[unpin_i[b]] + PIN_W'(pins_late_q[unpin_i[b]]) != '0))
     `HS_ASSERT(one_newest_per_line, alloc_valid_i[b] |-> $onehot0(same_line[b] & newest_q))
     `HS_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i[b])
     `HS_ASSERT_KNOWN(pin_valid_known, pin_valid_i[b])
   end
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry_checks
-    `HS_ASSERT(pins_no_wrap, (pins_q[e] == '1) |-> (pins_d[e] != '0))
-    `HS_ASSERT(free_entry_unpinned, !valid_q[e] |-> (pins_q[e] == '0))
+    `HS_ASSERT(pins_no_wrap,
+               (PIN_W + 2)'(pins_left[e]) + (PIN_W + 2)'(pins_new[e]) < (PIN_W + 2)'(1 << PIN_W))
+    `HS_ASSERT(free_entry_unpinned, !valid_q[e] |-> (pins_q[e] == '0) && (pins_late_q[e] == '0))
     `HS_ASSERT(written_after_alloc, !(valid_q[e] || reserved_q[e]) |-> (written_q[e] == '0))
   end
 
