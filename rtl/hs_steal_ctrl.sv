@@ -637,9 +637,24 @@ module hs_steal_ctrl
     end
   end
 
+  // The commits of this cycle come from the last pipeline stage and reach
+  // decide in the same cycle, so the wait is compared for each count
+  // beforehand and the commit valids only pick the result.
   always_comb begin
     for (int unsigned i = 0; i < DOMINANT_AHEAD; i++) begin
-      dominant_o[i] = (32'(dominant_wait_q) <= 32'(commits) + i) ? dominant_next_q : dominant_now_q;
+      logic [NUM_TAG_BANKS:0] due;
+      logic                   switched;
+      for (int unsigned c = 0; c <= NUM_TAG_BANKS; c++) begin
+        due[c] = 32'(dominant_wait_q) <= c + i;
+      end
+      if (commit_valid_i[0] && commit_valid_i[1]) begin
+        switched = due[2];
+      end else if (commit_valid_i[0] || commit_valid_i[1]) begin
+        switched = due[1];
+      end else begin
+        switched = due[0];
+      end
+      dominant_o[i] = switched ? dominant_next_q : dominant_now_q;
     end
   end
 
@@ -805,6 +820,9 @@ module hs_steal_ctrl
   `HS_ASSERT(leader_total_matches, init_done_o |-> (leader_total == placed_q))
   `HS_ASSERT(leader_total_fixed, init_done_o |=> $stable(leader_total) || $past(reseed_i))
   `HS_ASSERT(dominant_in_range, 32'(dominant_o[0]) < NUM_POLICIES)
+  `HS_ASSERT(
+      dominant_by_count,
+      dominant_o[0] == ((32'(dominant_wait_q) <= 32'(commits)) ? dominant_next_q : dominant_now_q))
   `HS_ASSERT(one_score_per_cycle, $onehot0(score_hit))
   `HS_ASSERT(no_steal_before_walk, !init_done_o |-> !exec_any)
   `HS_ASSERT(steal_keeps_minimum, exec_move |-> (count_exec[loser_q] >= cfg_i.leader_min))
