@@ -68,7 +68,9 @@ module hs_data_queue
       dop_popped_q <= '0;
     end else begin
       dop_pushed_q <= dop_pushed_q + DOP_COUNT_W'(dop_valid_i);
-      dop_popped_q <= dop_popped_q + DOP_COUNT_W'(dop_pop);
+      if (dop_pop) begin
+        dop_popped_q <= dop_popped_q + 1'b1;
+      end
     end
   end
 
