@@ -68,9 +68,7 @@ module hs_data_queue
       dop_popped_q <= '0;
     end else begin
       dop_pushed_q <= dop_pushed_q + DOP_COUNT_W'(dop_valid_i);
-      if (dop_pop) begin
-        dop_popped_q <= dop_popped_q + 1'b1;
-      end
+      dop_popped_q <= dop_popped_q + DOP_COUNT_W'(dop_pop);
     end
   end
 

@@ -27,14 +27,7 @@ module hs_fifo #(
   logic [  PTR_W-1:0] wr_ptr_q;
   logic [COUNT_W-1:0] count_q;
 
-  // Pointers and count. Pops are often decided late in the cycle, so the
-  // count with and without one is formed beforehand and the pop picks.
-  logic [COUNT_W-1:0] count_pushed;
-  logic [COUNT_W-1:0] count_popped;
-
-  assign count_pushed = count_q + COUNT_W'(push_i);
-  assign count_popped = count_pushed - 1'b1;
-
+  // Pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
@@ -49,7 +42,11 @@ module hs_fifo #(
         rd_ptr_q <= (rd_ptr_q == LAST_PTR) ? '0 : rd_ptr_q + 1'b1;
       end
 
-      count_q <= pop_i ? count_popped : count_pushed;
+      if (push_i && !pop_i) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop_i && !push_i) begin
+        count_q <= count_q - 1'b1;
+      end
     end
   end
 
