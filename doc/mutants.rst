@@ -118,12 +118,14 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-The table below is the run of ``make mutants`` on the committed tree: 28 rows killed and the two waived rows surviving, as their status says.
+The table below is the run of ``make mutants`` on the committed tree: 27 rows killed and the two waived rows surviving, as their status says.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
 rows m35 to m38 were drawn in their place. Before its line went, m20 was
-proved equivalent by ``prove.sh m20``. Line numbers are those of the draw;
+proved equivalent by ``prove.sh m20``. Row m24 left the table later, when the
+leader placement walk came to take a policy's leader end as a clamped sum,
+and no row has been drawn in its place yet. Line numbers are those of the draw;
 ``run.sh`` follows a row's text when lines above it move.
 
 ====  ===========================  ====  =======  =============  ========
@@ -147,7 +149,6 @@ m18   rtl/hs_regs.sv               281   control  unit_regs      killed
 m21   rtl/hs_sampler.sv            137   control  unit_engine    killed
 m22   rtl/hs_sampler.sv            160   data     unit_engine    killed
 m23   rtl/hs_sampler.sv            191   data     unit_engine    survived
-m24   rtl/hs_steal_ctrl.sv         138   data     unit_repl      killed
 m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe  killed
 m26   rtl/hs_tag_bank.sv           248   data     unit_tag_pipe  killed
 m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe  killed
