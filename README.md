@@ -73,7 +73,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Line coverage of `rtl/` | 90% | 99.3% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.9% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 27 killed, 2 waived (29 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off. Coverage is measured in Verilator over every
@@ -118,12 +118,21 @@ and their versions are in `tools/README.rst`.
 * The replacement state array has no parity.
 * A data array error event gives set, way and beat but no address
   (`ERR_ADDR` reads zero for it).
-* Timing is not closed. The last `make synth` of the full slice (470,522
-  cells) meets 2,604 ps by synthesis's estimate of the layout with 4 ps to
-  spare, but on ideal clocks before any repair its worst slack is -236 ps,
-  on the ingress read pick (`u_ingress.u_rd.wait_q`) and the event counters.
+* Timing is not closed on ideal clocks. The last `make synth` of the full
+  slice (472,625 cells) meets 2,604 ps by synthesis's estimate of the layout
+  with 5 ps to spare, but on ideal clocks before any repair its worst slack
+  is -41 ps and its total negative slack -55 ps, on four endpoints: the dop
+  FIFO count and `dop_popped_q` of a data bank queue, reached from another
+  bank's FIFO head through the data array's port arbitration. The worst
+  path moves from run to run by more than the changes between the runs
+  explain. After small changes the WBB release, the MSHR replay pick and
+  the tag pipeline's decide stage have each gone from passing to between
+  -140 ps and -270 ps, so this figure is one sample rather than a margin.
   Layout (`make pnr`), equivalence of the routed netlist and gate-level
   simulation have not been run.
+* The mutant table has 29 rows, one short of the 30 the figures call for:
+  row m24 left it when the leader placement walk's line went, and no row has
+  been drawn in its place yet.
 * Two cover points of the test plan, a leader set stolen with a fill or
   writeback in flight and a re-seed with a steal pending, have no cover
   property yet. The tests `steal_inflight` and `steal_reseed` drive both cases
