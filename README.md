@@ -121,15 +121,15 @@ and their versions are in `tools/README.rst`.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
   slice (472,625 cells) meets 2,604 ps by synthesis's estimate of the layout
   with 5 ps to spare, but on ideal clocks before any repair its worst slack
-  is -41 ps and its total negative slack -55 ps, on four endpoints: the dop
-  FIFO count and `dop_popped_q` of a data bank queue, reached from another
-  bank's FIFO head through the data array's port arbitration. The worst
-  path moves from run to run by more than the changes between the runs
-  explain. After small changes the WBB release, the MSHR replay pick and
-  the tag pipeline's decide stage have each gone from passing to between
-  -140 ps and -270 ps, so this figure is one sample rather than a margin.
-  Layout (`make pnr`), equivalence of the routed netlist and gate-level
-  simulation have not been run.
+  is -41 ps and its total negative slack -55 ps, on four endpoints of the
+  data bank queues (the dop FIFO count of bank 3 and `dop_popped_q` of banks
+  3 and 0), reached from another bank's FIFO head through the data array's
+  port arbitration. The worst path moves from run to run by more than the
+  changes between the runs explain. After small changes the WBB release,
+  the MSHR replay pick and the tag pipeline's decide stage have each gone
+  from passing to between -140 ps and -270 ps, so this figure is one sample
+  rather than a margin. Layout (`make pnr`), equivalence of the routed
+  netlist and gate-level simulation have not been run.
 * The mutant table has 29 rows, one short of the 30 the figures call for:
   row m24 left it when the leader placement walk's line went, and no row has
   been drawn in its place yet.
