@@ -434,8 +434,7 @@ module hs_steal_ctrl
         capture_above_min_q <= capture_above_min_d;
         capture_after_q     <= capture_after_d;
 
-        // The deltas are kept sign-extended a second time for the threshold
-        // tests, so that no one sign bit drives every upper bit of both sums
+        // Deltas at the threshold tests' width
         for (int unsigned k = 0; k < PAIR_SLOTS; k++) begin
           capture_test_q[k] <= test_t'(capture_delta_d[k]);
         end
