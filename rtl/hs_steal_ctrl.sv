@@ -55,8 +55,8 @@ module hs_steal_ctrl
     WALK_DONE
   } walk_state_e;
 
-  localparam int unsigned TEST_LOW_W = TEST_W / 2;
-  localparam int unsigned TEST_HIGH_W = TEST_W - TEST_LOW_W;
+  localparam int unsigned TEST_CHUNKS = 4;
+  localparam int unsigned TEST_CHUNK_W = TEST_W / TEST_CHUNKS;
 
   localparam score_t SCORE_MAX = {1'b0, {(SCORE_W - 1) {1'b1}}};
   localparam score_t SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
@@ -70,20 +70,29 @@ module hs_steal_ctrl
   endfunction
 
   // Sign of a + b + c. The three inputs are reduced to two, and the final
-  // add is split in halves with the upper half done for both carries, so the
-  // threshold test fits beside the score add in one cycle.
+  // add is split in chunks, each done for both carries in and picked by the
+  // carry out of the chunk below, so the threshold test fits beside the score
+  // add in one cycle.
   function automatic logic sum_negative(test_t a, test_t b, test_t c);
-    test_t                   partial;
-    test_t                   carries;
-    logic  [   TEST_LOW_W:0] low;
-    logic  [TEST_HIGH_W-1:0] high_carry_clear;
-    logic  [TEST_HIGH_W-1:0] high_carry_set;
-    partial = a ^ b ^ c;
-    carries = ((a & b) | (a & c) | (b & c)) << 1;
-    low = {1'b0, partial[TEST_LOW_W-1:0]} + {1'b0, carries[TEST_LOW_W-1:0]};
-    high_carry_clear = partial[TEST_W-1:TEST_LOW_W] + carries[TEST_W-1:TEST_LOW_W];
-    high_carry_set = partial[TEST_W-1:TEST_LOW_W] + carries[TEST_W-1:TEST_LOW_W] + TEST_HIGH_W'(1);
-    return low[TEST_LOW_W] ? high_carry_set[TEST_HIGH_W-1] : high_carry_clear[TEST_HIGH_W-1];
+    test_t                    partial;
+    test_t                    carries;
+    logic  [TEST_CHUNK_W+1:0] sum_clear;
+    logic  [TEST_CHUNK_W+1:0] sum_set;
+    logic                     carry;
+    logic                     negative;
+    partial  = a ^ b ^ c;
+    carries  = ((a & b) | (a & c) | (b & c)) << 1;
+    carry    = 1'b0;
+    negative = 1'b0;
+    for (int unsigned i = 0; i < TEST_CHUNKS; i++) begin
+      sum_clear = {1'b0, partial[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b0} +
+          {1'b0, carries[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b0};
+      sum_set = {1'b0, partial[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b1} +
+          {1'b0, carries[i*TEST_CHUNK_W+:TEST_CHUNK_W], 1'b1};
+      negative = carry ? sum_set[TEST_CHUNK_W] : sum_clear[TEST_CHUNK_W];
+      carry = carry ? sum_set[TEST_CHUNK_W+1] : sum_clear[TEST_CHUNK_W+1];
+    end
+    return negative;
   endfunction
 
   // Saturating score + delta. The delta is short, so the bits above the
@@ -135,13 +144,13 @@ module hs_steal_ctrl
   // Sign of score + delta + threshold. A score too far from zero for the
   // threshold and delta to reach across settles the sign alone, so the
   // sum is formed only over the bits that can matter.
-  function automatic logic test_negative(score_t score, delta_t delta, thr_t threshold);
+  function automatic logic test_negative(score_t score, test_t delta, thr_t threshold);
     logic near;
     near = (score[SCORE_W-1:NEAR_W-1] == '0) || (score[SCORE_W-1:NEAR_W-1] == '1);
     if (!near) begin
       return score[SCORE_W-1];
     end
-    return sum_negative(test_t'($signed(score[NEAR_W-1:0])), test_t'(delta), test_t'(threshold));
+    return sum_negative(test_t'($signed(score[NEAR_W-1:0])), delta, test_t'(threshold));
   endfunction
 
   // Pairs in the order (0,1), (0,2), (0,3), (1,2), (1,3), (2,3)
@@ -205,6 +214,8 @@ module hs_steal_ctrl
   count_t                         wanted;
   count_t                         room;
   count_t                         taken;
+  logic        [  LEADER_CNT_W:0] end_sum;
+  count_t                         placed_next;
   logic                           last_policy;
 
   always_comb begin
@@ -216,11 +227,18 @@ module hs_steal_ctrl
     end
   end
 
-  assign wanted      = (reset_count < cfg_i.leader_min) ? cfg_i.leader_min : reset_count;
-  assign room        = count_t'(NUM_SETS) - placed_q;
-  assign taken       = (wanted < room) ? wanted : room;
+  assign wanted = (reset_count < cfg_i.leader_min) ? cfg_i.leader_min : reset_count;
+  assign room = count_t'(NUM_SETS) - placed_q;
+  assign taken = (wanted < room) ? wanted : room;
   assign last_policy = walk_policy_q == hs_policy_t'(NUM_POLICIES - 1);
-  assign walk_end    = (walk_state_q == WALK_MAP) && (walk_row_q == row_t'(BANK_SETS - 1));
+
+  // The new end is the sum clamped to the sets, which equals placed_q + taken
+  // without waiting for the subtract and compare of taken.
+  assign end_sum = {1'b0, placed_q} + {1'b0, wanted};
+  assign placed_next = (end_sum > (LEADER_CNT_W + 1)'(NUM_SETS)) ? count_t'(NUM_SETS) :
+      count_t'(end_sum);
+
+  assign walk_end = (walk_state_q == WALK_MAP) && (walk_row_q == row_t'(BANK_SETS - 1));
 
   hs_owner_t [NUM_TAG_BANKS-1:0] walk_owner;
 
@@ -366,6 +384,7 @@ module hs_steal_ctrl
   logic                            capture_valid_q;
   delta_t       [  PAIR_SLOTS-1:0] capture_delta_d;
   delta_t       [  PAIR_SLOTS-1:0] capture_delta_q;
+  test_t        [  PAIR_SLOTS-1:0] capture_test_q;
   logic         [  PAIR_SLOTS-1:0] capture_involved_d;
   logic         [  PAIR_SLOTS-1:0] capture_involved_q;
   logic                            capture_blocked_d;
@@ -401,6 +420,7 @@ module hs_steal_ctrl
     if (!rst_ni) begin
       capture_valid_q     <= 1'b0;
       capture_delta_q     <= '0;
+      capture_test_q      <= '0;
       capture_involved_q  <= '0;
       capture_blocked_q   <= 1'b0;
       capture_above_min_q <= '0;
@@ -413,6 +433,11 @@ module hs_steal_ctrl
         capture_blocked_q   <= capture_blocked_d;
         capture_above_min_q <= capture_above_min_d;
         capture_after_q     <= capture_after_d;
+
+        // Deltas at the threshold tests' width
+        for (int unsigned k = 0; k < PAIR_SLOTS; k++) begin
+          capture_test_q[k] <= test_t'(capture_delta_d[k]);
+        end
       end
     end
   end
@@ -460,11 +485,11 @@ module hs_steal_ctrl
       logic low_negative;
 
       if (crossed_q[k]) begin
-        high_negative = test_t'(capture_delta_q[k]) < -test_t'(threshold_neg_q);
-        low_negative  = test_t'(capture_delta_q[k]) < -test_t'(threshold_less_q);
+        high_negative = capture_test_q[k] < -test_t'(threshold_neg_q);
+        low_negative  = capture_test_q[k] < -test_t'(threshold_less_q);
       end else begin
-        high_negative = test_negative(score_q[k], capture_delta_q[k], threshold_neg_q);
-        low_negative  = test_negative(score_q[k], capture_delta_q[k], threshold_less_q);
+        high_negative = test_negative(score_q[k], capture_test_q[k], threshold_neg_q);
+        low_negative  = test_negative(score_q[k], capture_test_q[k], threshold_less_q);
       end
 
       crossed_high[k] = !high_negative;
@@ -611,9 +636,24 @@ module hs_steal_ctrl
     end
   end
 
+  // The commits of this cycle come from the last pipeline stage and reach
+  // decide in the same cycle, so the wait is compared for each count
+  // beforehand and the commit valids only pick the result.
   always_comb begin
     for (int unsigned i = 0; i < DOMINANT_AHEAD; i++) begin
-      dominant_o[i] = (32'(dominant_wait_q) <= 32'(commits) + i) ? dominant_next_q : dominant_now_q;
+      logic [NUM_TAG_BANKS:0] due;
+      logic                   switched;
+      for (int unsigned c = 0; c <= NUM_TAG_BANKS; c++) begin
+        due[c] = 32'(dominant_wait_q) <= c + i;
+      end
+      if (commit_valid_i[0] && commit_valid_i[1]) begin
+        switched = due[2];
+      end else if (commit_valid_i[0] || commit_valid_i[1]) begin
+        switched = due[1];
+      end else begin
+        switched = due[0];
+      end
+      dominant_o[i] = switched ? dominant_next_q : dominant_now_q;
     end
   end
 
@@ -631,10 +671,10 @@ module hs_steal_ctrl
         for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
           if (walk_policy_q == hs_policy_t'(p)) begin
             leader_count_d[p] = taken;
-            leader_end_d[p]   = placed_q + taken;
+            leader_end_d[p]   = placed_next;
           end
         end
-        placed_d      = placed_q + taken;
+        placed_d      = placed_next;
         walk_policy_d = walk_policy_q + hs_policy_t'(1);
         if (last_policy) begin
           walk_state_d  = WALK_MAP;
@@ -775,9 +815,13 @@ module hs_steal_ctrl
 
   `HS_ASSERT(init_done_holds, init_done_o |=> init_done_o || reseed_i)
   `HS_ASSERT(leaders_fit, placed_q <= count_t'(NUM_SETS))
+  `HS_ASSERT(placed_next_matches, placed_next == placed_q + taken)
   `HS_ASSERT(leader_total_matches, init_done_o |-> (leader_total == placed_q))
   `HS_ASSERT(leader_total_fixed, init_done_o |=> $stable(leader_total) || $past(reseed_i))
   `HS_ASSERT(dominant_in_range, 32'(dominant_o[0]) < NUM_POLICIES)
+  `HS_ASSERT(
+      dominant_by_count,
+      dominant_o[0] == ((32'(dominant_wait_q) <= 32'(commits)) ? dominant_next_q : dominant_now_q))
   `HS_ASSERT(one_score_per_cycle, $onehot0(score_hit))
   `HS_ASSERT(no_steal_before_walk, !init_done_o |-> !exec_any)
   `HS_ASSERT(steal_keeps_minimum, exec_move |-> (count_exec[loser_q] >= cfg_i.leader_min))
@@ -792,6 +836,7 @@ module hs_steal_ctrl
   `HS_ASSERT_INIT(counts_hold_sets, NUM_SETS < (1 << LEADER_CNT_W))
   `HS_ASSERT_INIT(wait_holds_delay, TRAIN_DELAY_K + 2 < (1 << WAIT_W))
   `HS_ASSERT_INIT(delta_in_low_part, DELTA_W <= SCORE_LOW_W)
+  `HS_ASSERT_INIT(test_chunks_even, TEST_W % TEST_CHUNKS == 0)
   `HS_ASSERT_INIT(near_range_fits, NEAR_W > STEAL_THR_W + 1 && NEAR_W > DELTA_W + 1)
   `HS_ASSERT_INIT(delay_covers_pipeline, TRAIN_DELAY_K > 3 * NUM_TAG_BANKS)
 

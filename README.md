@@ -87,7 +87,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Line coverage of `rtl/` | 90% | 99.3% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.9% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 27 killed, 2 waived (29 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -151,12 +151,18 @@ and their versions are in `tools/README.rst`.
 * The atomic ALU and the data bank's atomic path have not been through
   `make synth`. Their stages were sized by hand, with the 64-bit add and the
   signed and unsigned compares in one stage.
-* Timing is not closed. The last `make synth` of the full slice (470,522
-  cells) meets 2,604 ps by synthesis's estimate of the layout with 4 ps to
-  spare, but on ideal clocks before any repair its worst slack is -236 ps,
-  on the ingress read pick (`u_ingress.u_rd.wait_q`) and the event counters.
-  Layout (`make pnr`), equivalence of the routed netlist and gate-level
-  simulation have not been run.
+* Timing is not closed on ideal clocks. The last `make synth` of the full
+  slice (472,625 cells) meets 2,604 ps by synthesis's estimate of the layout
+  with 5 ps to spare, but on ideal clocks before any repair its worst slack
+  is -41 ps and its total negative slack -55 ps, on four endpoints of the
+  data bank queues (the dop FIFO count of bank 3 and `dop_popped_q` of banks
+  3 and 0), reached from another bank's FIFO head through the data array's
+  port arbitration. The worst path moves from run to run by more than the
+  changes between the runs explain. After small changes the WBB release,
+  the MSHR replay pick and the tag pipeline's decide stage have each gone
+  from passing to between -140 ps and -270 ps, so this figure is one sample
+  rather than a margin. Layout (`make pnr`), equivalence of the routed
+  netlist and gate-level simulation have not been run.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
 * Formal proofs of the tag pipeline and the writeback path are bounded at
