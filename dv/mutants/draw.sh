@@ -21,6 +21,8 @@ unit_of() {
     hs_repl_* | hs_steal_*) echo "repl unit_repl" ;;
     hs_pred_* | hs_sampler*) echo "engine unit_engine" ;;
     hs_regs*) echo "regs unit_regs" ;;
+    hs_atomic*) echo "atomic unit_alu" ;;
+    hs_maint*) echo "maint maint_lines" ;;
     hs_llc*) echo "top random" ;;
   esac
 }
