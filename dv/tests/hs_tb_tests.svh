@@ -223,8 +223,7 @@ endtask
 
 // Mixed random traffic over a few sets with backpressure and reordering
 task automatic test_random(int unsigned count = 3000, int unsigned error_pct = 0, bit faults = 0,
-                          bit state_faults = 0);
-                           int unsigned atomic_pct = 0);
+                           int unsigned atomic_pct = 0, bit state_faults = 0);
   int unsigned sets[8];
   bit done = 0;
   for (int i = 0; i < 8; i++) sets[i] = (i * 37 + 1) % NUM_SETS;
@@ -759,7 +758,7 @@ initial begin
     "random_errors":      test_random(2000, 5);
     "random_faults":      test_random(2000, 0, 1);
     "random_pressure":    test_random_pressure();
-    "random_state":       test_random(2000, 0, 0, 1);
+    "random_state":       test_random(2000, 0, 0, 0, 1);
     "fig_hit_latency":    test_fig_hit_latency();
     "fig_hit_rate":       test_fig_hit_rate();
     "fig_stream":         test_fig_stream(0);
