@@ -264,10 +264,14 @@ module hs_tag_bank
   assign replay_np = replay_ok && !replay_pred;
 
   // Maintenance is never predicted. It takes turns with the queue, behind
-  // the replays.
+  // the replays. The queue's eligibility of the cycle before picks between
+  // them, and an eligible replay keeps maintenance out, so neither the grant
+  // nor the queue's selection sits in front of the maintenance choice.
   logic maint_ok;
   logic maint_cleans_req;
   logic maint_turn_q;
+  logic q_any_valid_q;
+  logic q_np_valid_q;
   logic maint_any;
   logic maint_np;
 
@@ -277,13 +281,13 @@ module hs_tag_bank
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok[line_dq(
       maint_i.line
   )]));
-  assign maint_any = maint_ok && !replay_any && (maint_turn_q || !q_any_valid);
-  assign maint_np = maint_ok && !replay_np && (maint_turn_q || !q_np_valid);
+  assign maint_any = maint_ok && !replay_ok && (maint_turn_q || !q_any_valid_q);
+  assign maint_np = maint_ok && !replay_ok && (maint_turn_q || !q_np_valid_q);
 
-  assign any_valid_o = gate && (replay_any || maint_ok || q_any_valid);
+  assign any_valid_o = gate && (replay_any || maint_any || q_any_valid);
   assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(q_any_req.op));
   assign any_replay_o = replay_any;
-  assign np_valid_o = gate && (replay_np || maint_ok || q_np_valid);
+  assign np_valid_o = gate && (replay_np || maint_np || q_np_valid);
 
   // Issue
   logic        issue;
@@ -325,7 +329,17 @@ module hs_tag_bank
 
   // Replays and maintenance enter lookup beside the queue, which holds their set
   assign side_issue     = replay_issue_o || maint_issue_o;
-  assign side_line      = from_maint ? maint_i.line : replay_i.line;
+  assign side_line      = replay_ok ? replay_i.line : maint_i.line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_any_valid_q <= 1'b0;
+      q_np_valid_q  <= 1'b0;
+    end else begin
+      q_any_valid_q <= q_any_valid;
+      q_np_valid_q  <= q_np_valid;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
