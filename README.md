@@ -132,7 +132,12 @@ and their versions are in `tools/README.rst`.
   any of them sets `MAINT_STATUS.ERROR`.
 * The hold of a maintenance operation by address is a full search of the
   MSHR, WBB and OWT lines in the issue cycle, beside the replay's search.
-  Its timing has not been checked by synthesis.
+  The maintenance source costs the tag pipeline issue timing: a unit
+  synthesis of `hs_tag_pipe` (`make synth-unit UNIT=hs_tag_pipe`, ideal
+  clocks, ports at 15% of the period) gives a worst slack of -260 ps, from
+  `wbb_valid_i` to the prediction request, against -129 ps without
+  maintenance. The engine alone (`UNIT=hs_maint`) meets the period with
+  436 ps to spare. The full slice has not been synthesized with it.
 * The replacement state array has no parity.
 * A data array error event gives set, way and beat but no address
   (`ERR_ADDR` reads zero for it).
