@@ -14,20 +14,21 @@ hit, miss, bypass, victim and counter.
                                    |
                             +-------------+
                             |   ingress   |  read trackers, RDB, write slots, WDB,
-                            +-------------+  per-ID order of R and B
+                            +-------------+  atomic decode, per-ID order of R and B
                         bank 0 |       | bank 1
                   +-----------------------------+      +---------------------+
   APB --> regs -->|  tag pipeline (two banks):  |<---->| prediction engine,  |
      cfg, counters|  issue, lookup, check,      |      | 4 samplers, training|
-                  |  decide, commit             |<---->| set-stealing control|
+     maintenance->|  decide, commit             |<---->| set-stealing control|
                   +-----------------------------+      +---------------------+
                      |            |           |
              data ops|  MSHR alloc|  WBB alloc|
                      v            v           v
                +------------+ +-----------+ +---------------------+
                | data array | | MSHR file |-| WBB, outstanding    |--> AXI4 manager
-               | 4 banks    |<| fills     | | writes, fetches     |    (256-bit)
-               +------------+ +-----------+ +---------------------+
+               | 4 banks,   |<| fills     | | writes, fetches     |    (256-bit)
+               | atomic ALUs| +-----------+ +---------------------+
+               +------------+
 ```
 
 The design is described in `doc/specification.rst`, its ports and registers
