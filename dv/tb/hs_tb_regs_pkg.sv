@@ -27,6 +27,7 @@ package hs_tb_regs_pkg;
   localparam bit [11:0] REG_IRQ_STATUS = 12'(H_IRQ_STATUS);
   localparam bit [11:0] REG_IRQ_ENABLE = 12'(H_IRQ_ENABLE);
   localparam bit [31:0] IRQ_ALL = H_IRQ_ALL;
+  localparam bit [31:0] IRQ_ERRORS = H_IRQ_ALL & ~H_IRQ_MAINT_DONE;
   localparam bit [11:0] REG_CNT_CLEAR = 12'(H_CNT_CLEAR);
   localparam bit [31:0] CNT_CLEAR_ALL = H_CNT_CLEAR_ALL;
   localparam bit [11:0] REG_ERR_COUNT = 12'(H_ERR_COUNT);

@@ -148,7 +148,7 @@ task automatic check_error_log(string what, hs_err_kind_e kind, int unsigned sou
     check(count == count_before + events, $sformatf(
           "%s: ERR_COUNT grew by %0d, expected %0d", what, count - count_before, events));
   u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
-  u_apb.write(REG_IRQ_STATUS, IRQ_ALL);
+  u_apb.write(REG_IRQ_STATUS, IRQ_ERRORS);
 endtask
 
 // No event logged since count_before
