@@ -685,6 +685,7 @@ module hs_tag_bank
 
   // Assertions
   `HS_ASSERT(issue_one_grant, !(grant_any_i && grant_np_i))
+  `HS_ASSERT(write_replay_first, (issue && replay_ok && !replay_pred) |-> from_replay)
   `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
   `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
   `HS_ASSERT(issue_set_free, issue |-> !set_held(line_set(issue_req.line), busy_valid, busy_set))
