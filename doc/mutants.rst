@@ -121,52 +121,76 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-The table below is the run of ``make mutants`` on the committed tree: 27 rows killed and the two waived rows surviving, as their status says.
+The table below is the run of ``make mutants`` on the committed tree: 38 rows killed and the two waived rows surviving, as their status says.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
 rows m35 to m38 were drawn in their place. Before its line went, m20 was
 proved equivalent by ``prove.sh m20``. Row m24 left the table later, when the
 leader placement walk came to take a policy's leader end as a clamped sum,
-and no row has been drawn in its place yet. Line numbers are those of the draw;
+and m39 was drawn in its place. Rows m40 to m49 were drawn by
+``draw.sh 10 BASE`` from the lines added for atomics, maintenance, the state
+parity and the timing work. Their catching tests were named before the first
+run where the unit's default test cannot reach the line: the data unit test
+drives no atomics (m42) and the tag pipeline unit test no maintenance (m48,
+m49). Line numbers are those of the draw;
 ``run.sh`` follows a row's text when lines above it move.
 
-====  ===========================  ====  =======  =============  ========
-id    file                         line  kind     test           result
-====  ===========================  ====  =======  =============  ========
-m01   rtl/hs_data_array.sv         123   data     unit_data      killed
-m02   rtl/hs_data_array.sv         152   control  unit_data      killed
-m03   rtl/hs_data_bank.sv          384   control  unit_data      killed
-m05   rtl/hs_data_queue.sv         131   data     unit_data      killed
-m06   rtl/hs_evict.sv              372   control  unit_mshr      killed
-m07   rtl/hs_evict_wbb.sv          222   data     unit_mshr      killed
-m09   rtl/hs_ingress_rd.sv         210   data     random         killed
-m10   rtl/hs_ingress_rd.sv         264   data     random         killed
-m12   rtl/hs_ingress_rd.sv         387   control  random         killed
-m13   rtl/hs_ingress_wr.sv         355   control  random         killed
-m14   rtl/hs_mshr_file.sv          182   data     unit_mshr      killed
-m15   rtl/hs_mshr_file.sv          277   control  unit_mshr      killed
-m16   rtl/hs_offer.sv              93    control  unit_mshr      killed
-m17   rtl/hs_regs.sv               211   data     unit_regs      killed
-m18   rtl/hs_regs.sv               281   control  unit_regs      killed
-m21   rtl/hs_sampler.sv            137   control  unit_engine    killed
-m22   rtl/hs_sampler.sv            160   data     unit_engine    killed
-m23   rtl/hs_sampler.sv            191   data     unit_engine    survived
-m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe  killed
-m26   rtl/hs_tag_bank.sv           248   data     unit_tag_pipe  killed
-m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe  killed
-m28   rtl/hs_tag_decide.sv         211   control  unit_tag_pipe  killed
-m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe  survived
-m30   rtl/hs_tag_queue.sv          198   control  unit_tag_pipe  killed
-m31   rtl/hs_data_array.sv         195   control  unit_data      killed
-m35   rtl/hs_data_bank.sv          253   control  unit_data      killed
-m36   rtl/hs_steal_ctrl.sv         638   data     unit_repl      killed
-m37   rtl/hs_tag_decide.sv         230   control  unit_tag_pipe  killed
-m38   rtl/hs_tag_queue.sv          199   control  unit_tag_pipe  killed
-====  ===========================  ====  =======  =============  ========
+====  ===========================  ====  =======  ==============  ========
+id    file                         line  kind     test            result
+====  ===========================  ====  =======  ==============  ========
+m01   rtl/hs_data_array.sv         123   data     unit_data       killed
+m02   rtl/hs_data_array.sv         152   control  unit_data       killed
+m03   rtl/hs_data_bank.sv          384   control  unit_data       killed
+m05   rtl/hs_data_queue.sv         131   data     unit_data       killed
+m06   rtl/hs_evict.sv              372   control  unit_mshr       killed
+m07   rtl/hs_evict_wbb.sv          222   data     unit_mshr       killed
+m09   rtl/hs_ingress_rd.sv         210   data     random          killed
+m10   rtl/hs_ingress_rd.sv         264   data     random          killed
+m12   rtl/hs_ingress_rd.sv         387   control  random          killed
+m13   rtl/hs_ingress_wr.sv         355   control  random          killed
+m14   rtl/hs_mshr_file.sv          182   data     unit_mshr       killed
+m15   rtl/hs_mshr_file.sv          277   control  unit_mshr       killed
+m16   rtl/hs_offer.sv              93    control  unit_mshr       killed
+m17   rtl/hs_regs.sv               211   data     unit_regs       killed
+m18   rtl/hs_regs.sv               281   control  unit_regs       killed
+m21   rtl/hs_sampler.sv            137   control  unit_engine     killed
+m22   rtl/hs_sampler.sv            160   data     unit_engine     killed
+m23   rtl/hs_sampler.sv            191   data     unit_engine     survived
+m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe   killed
+m26   rtl/hs_tag_bank.sv           248   data     unit_tag_pipe   killed
+m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe   killed
+m28   rtl/hs_tag_decide.sv         211   control  unit_tag_pipe   killed
+m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe   survived
+m30   rtl/hs_tag_queue.sv          198   control  unit_tag_pipe   killed
+m31   rtl/hs_data_array.sv         195   control  unit_data       killed
+m35   rtl/hs_data_bank.sv          253   control  unit_data       killed
+m36   rtl/hs_steal_ctrl.sv         638   data     unit_repl       killed
+m37   rtl/hs_tag_decide.sv         230   control  unit_tag_pipe   killed
+m38   rtl/hs_tag_queue.sv          199   control  unit_tag_pipe   killed
+m39   rtl/hs_tag_bank.sv           264   control  random          killed
+m40   rtl/hs_atomic_alu.sv         72    control  unit_alu        killed
+m41   rtl/hs_data_bank.sv          243   control  unit_data       killed
+m42   rtl/hs_data_bank.sv          525   data     atomic_ops_hit  killed
+m43   rtl/hs_ingress_rd.sv         232   data     random          killed
+m44   rtl/hs_maint.sv              230   data     maint_lines     killed
+m45   rtl/hs_maint.sv              324   control  maint_lines     killed
+m46   rtl/hs_regs.sv               684   control  unit_regs       killed
+m47   rtl/hs_steal_ctrl.sv         656   data     unit_repl       killed
+m48   rtl/hs_tag_bank.sv           308   control  maint_lines     killed
+m49   rtl/hs_tag_decide.sv         195   data     maint_random    killed
+====  ===========================  ====  =======  ==============  ========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
-progress checks, which count as kills. The miss-path unit test
+progress checks, which count as kills. Two of the new rows survived their
+first run. m39 stops a write replay from taking the issue slot left beside
+the other bank's prediction, so a queued request passes it there, which
+breaks the rule that replays go ahead of new requests but changes no data.
+The tag bank now asserts that rule (``write_replay_first``), and the row now
+names the random test, which catches it through that assertion. m49 leaves a cleaned line dirty. The
+line-by-line maintenance test never evicts a line after cleaning it, so the
+row now names ``maint_random``, where the model sees the stale dirty bit at a
+later eviction. The miss-path unit test
 (``unit_mshr``) was written for the survivors of the first run: it kills m06,
 the fill arbiter that stops alternating, by bounding how long a waiting fill
 source can be passed over, and m07, the writeback that is never released, by

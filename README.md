@@ -88,7 +88,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Line coverage of `rtl/` | 90% | 99.3% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 98.9% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 27 killed, 2 waived (29 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 38 killed, 2 waived (40 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -131,46 +131,45 @@ and their versions are in `tools/README.rst`.
   `from_fill` field, and the tag request queues hold 32 requests each
   instead of the specified 16, so that 32-byte streaming still reaches its
   figure.
+* Timing is not closed on ideal clocks. The last `make synth` of the full
+  slice, with atomics, maintenance and the state parity (550,707 cells),
+  meets 2,604 ps by synthesis's estimate of the layout with 6 ps to spare,
+  but on ideal clocks before any repair its worst slack is -500 ps and its
+  total negative slack -124 ns. The worst endpoints are the write data of the
+  replacement state macros: the commit stage moves the row, computes its
+  parity and drives the eight macros of the array from one unbuffered net.
+  Before atomics, maintenance and the parity were added the same run gave
+  -41 ps (472,625 cells). The worst path also moves from run to run by more
+  than the changes between runs explain. Layout (`make pnr`), equivalence of
+  the routed netlist and gate-level simulation have not been run.
+* A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
+  gives -260 ps with the maintenance source, from `wbb_valid_i` to the
+  prediction request, against -129 ps without it. A maintenance operation by
+  address waits on a full search of the MSHR, WBB and OWT lines in its issue
+  cycle.
 * A clean of a dirty line whose readout meets a double-bit data error leaves
   the line valid and clean while its writeback goes out with no strobes. The
   clean completes with `MAINT_STATUS.ERROR`, but the line's newer good half
   is later dropped without a further error when the line is evicted.
 * After a clean, accesses to the line wait at issue while its writeback is in
-  the outstanding-write table, about one memory write latency. A flush under
-  traffic therefore slows accesses to the lines it has just written back.
+  the outstanding-write table, about one memory write latency. During a flush
+  maintenance and queued requests take turns in each bank, so traffic gets
+  about half of the issue slots.
 * A full flush covers every writeback in flight while it runs, including
   evictions of other traffic, so a writeback error or a poisoned writeback on
   any of them sets `MAINT_STATUS.ERROR`.
-* The hold of a maintenance operation by address is a full search of the
-  MSHR, WBB and OWT lines in the issue cycle, beside the replay's search.
-  The maintenance source costs the tag pipeline issue timing: a unit
-  synthesis of `hs_tag_pipe` (`make synth-unit UNIT=hs_tag_pipe`, ideal
-  clocks, ports at 15% of the period) gives a worst slack of -260 ps, from
-  `wbb_valid_i` to the prediction request, against -129 ps without
-  maintenance. The engine alone (`UNIT=hs_maint`) meets the period with
-  436 ps to spare. The full slice has not been synthesized with it.
 * Each data bank has one ALU result register, so a second atomic in a bank
   waits until the first one's write has issued. Atomics to one bank run at
   one per five cycles at best, while other accesses of the bank pass them.
 * The write to memory of an atomic without allocation is not counted by the
   `WRITEBACK` event counter, which counts from the commit record.
-* The atomic ALU and the data bank's atomic path have not been through
-  `make synth`. Their stages were sized by hand, with the 64-bit add and the
-  signed and unsigned compares in one stage.
-* Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice (472,625 cells) meets 2,604 ps by synthesis's estimate of the layout
-  with 5 ps to spare, but on ideal clocks before any repair its worst slack
-  is -41 ps and its total negative slack -55 ps, on four endpoints of the
-  data bank queues (the dop FIFO count of bank 3 and `dop_popped_q` of banks
-  3 and 0), reached from another bank's FIFO head through the data array's
-  port arbitration. The worst path moves from run to run by more than the
-  changes between the runs explain. After small changes the WBB release,
-  the MSHR replay pick and the tag pipeline's decide stage have each gone
-  from passing to between -140 ps and -270 ps, so this figure is one sample
-  rather than a margin. Layout (`make pnr`), equivalence of the routed
-  netlist and gate-level simulation have not been run.
+* A tag error and a state repair in the same commit give one error event, the
+  worse one, and the other is neither counted nor raised. Two flipped bits
+  among one way's reuse and lastmiss bits are not detected; the row is still
+  a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
 * Formal proofs of the tag pipeline and the writeback path are bounded at
   15 cycles, and re-seeds are assumed off in the stealing proof
-  (`doc/formal.rst`).
+  (`doc/formal.rst`). The tag pipeline harness ties the maintenance source
+  off and leaves atomics out, so neither has a proof yet.
