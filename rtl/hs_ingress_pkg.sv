@@ -67,21 +67,10 @@ package hs_ingress_pkg;
     ATOM_RESERVED = 3'd5
   } hs_atom_class_e;
 
-  typedef enum logic [2:0] {
-    ATOM_OP_ADD  = 3'd0,
-    ATOM_OP_CLR  = 3'd1,
-    ATOM_OP_EOR  = 3'd2,
-    ATOM_OP_SET  = 3'd3,
-    ATOM_OP_SMAX = 3'd4,
-    ATOM_OP_SMIN = 3'd5,
-    ATOM_OP_UMAX = 3'd6,
-    ATOM_OP_UMIN = 3'd7
-  } hs_atom_op_e;
-
   typedef struct packed {
     hs_atom_class_e kind;
     logic           big_endian;
-    hs_atom_op_e    op;
+    hs_atomic_fn_e  op;
   } hs_atom_t;
 
   // R beat that an atomic owes, with only an SLVERR response when refused
@@ -95,7 +84,7 @@ package hs_ingress_pkg;
   function automatic hs_atom_t atom_decode(logic [5:0] atop);
     hs_atom_t atom;
     atom.big_endian = atop[3];
-    atom.op = hs_atom_op_e'(atop[2:0]);
+    atom.op = hs_atomic_fn_e'(atop[2:0]);
     unique case (atop[5:4])
       2'b00: atom.kind = ATOM_NONE;
       2'b01: atom.kind = ATOM_STORE;
@@ -109,12 +98,12 @@ package hs_ingress_pkg;
           atom.kind = ATOM_RESERVED;
         end
         atom.big_endian = 1'b0;
-        atom.op = ATOM_OP_ADD;
+        atom.op = ATOMIC_ADD;
       end
     endcase
     if (atom.kind == ATOM_NONE) begin
       atom.big_endian = 1'b0;
-      atom.op = ATOM_OP_ADD;
+      atom.op = ATOMIC_ADD;
     end
     return atom;
   endfunction
@@ -159,7 +148,7 @@ package hs_ingress_pkg;
       ATOM_COMPARE: operation.kind = ATOMIC_COMPARE;
       default: operation.kind = ATOMIC_STORE;
     endcase
-    operation.fn = hs_atomic_fn_e'(atom.op);
+    operation.fn = atom.op;
     operation.big_endian = atom.big_endian;
     operation.size = size;
     operation.offset = addr;
