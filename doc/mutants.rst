@@ -133,7 +133,11 @@ and m39 was drawn in its place. Rows m40 to m49 were drawn by
 parity and the timing work. Their catching tests were named before the first
 run where the unit's default test cannot reach the line: the data unit test
 drives no atomics (m42) and the tag pipeline unit test no maintenance (m48,
-m49). Line numbers are those of the draw;
+m49). Row m26 left when the maintenance source changed its line, and m50
+was drawn in its place. Row m15's line now has a twin of the same text in
+its file, so ``run.sh`` could no longer follow it by text, and its line number
+was moved to the line it was drawn on (277 then, 295 now). Line numbers are
+otherwise those of the draw;
 ``run.sh`` follows a row's text when lines above it move.
 
 ====  ===========================  ====  =======  ==============  ========
@@ -150,7 +154,7 @@ m10   rtl/hs_ingress_rd.sv         264   data     random          killed
 m12   rtl/hs_ingress_rd.sv         387   control  random          killed
 m13   rtl/hs_ingress_wr.sv         355   control  random          killed
 m14   rtl/hs_mshr_file.sv          182   data     unit_mshr       killed
-m15   rtl/hs_mshr_file.sv          277   control  unit_mshr       killed
+m15   rtl/hs_mshr_file.sv          295   control  unit_mshr       killed
 m16   rtl/hs_offer.sv              93    control  unit_mshr       killed
 m17   rtl/hs_regs.sv               211   data     unit_regs       killed
 m18   rtl/hs_regs.sv               281   control  unit_regs       killed
@@ -158,7 +162,6 @@ m21   rtl/hs_sampler.sv            137   control  unit_engine     killed
 m22   rtl/hs_sampler.sv            160   data     unit_engine     killed
 m23   rtl/hs_sampler.sv            191   data     unit_engine     survived
 m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe   killed
-m26   rtl/hs_tag_bank.sv           248   data     unit_tag_pipe   killed
 m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe   killed
 m28   rtl/hs_tag_decide.sv         211   control  unit_tag_pipe   killed
 m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe   survived
@@ -179,6 +182,7 @@ m46   rtl/hs_regs.sv               684   control  unit_regs       killed
 m47   rtl/hs_steal_ctrl.sv         656   data     unit_repl       killed
 m48   rtl/hs_tag_bank.sv           308   control  maint_lines     killed
 m49   rtl/hs_tag_decide.sv         195   data     maint_random    killed
+m50   rtl/hs_tag_bank.sv           646   control  unit_tag_pipe   killed
 ====  ===========================  ====  =======  ==============  ========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
