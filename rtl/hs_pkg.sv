@@ -144,7 +144,7 @@ package hs_pkg;
   localparam int unsigned PIPE_STAGES     = 5;
   // Deep enough that the second half of each streaming line can wait for its
   // MSHR while the queue keeps feeding new lines
-  localparam int unsigned REQ_QUEUE_DEPTH = 32;
+  localparam int unsigned REQ_QUEUE_DEPTH = 16;
   localparam int unsigned DATA_QUEUE_DEPTH = 8;
 
   // Error log sources: tag pipeline, data array, MSHR file, eviction
@@ -331,9 +331,33 @@ package hs_pkg;
     hs_part_t                  part;
     logic                      replay;    // issued by its MSHR
     hs_mshr_idx_t              mshr;      // MSHR of a replay
+    logic                      merged;    // first issue of a request appended to an MSHR
+    logic                      rearm;     // merged target that re-arms its MSHR
+    logic                      from_fill; // served read or error completion, no lookup effect
+    logic                      fill_error; // error completion of a failed fill
     hs_maint_t                 maint;     // OP_MAINT only
     hs_atomic_t                atomic;    // OP_ATOMIC only
   } hs_req_t;
+
+  // Merged target: the request fields that its replay needs besides the
+  // MSHR's own line. Both banks can append in one cycle, each to an MSHR of
+  // its own sets.
+  typedef struct packed {
+    hs_op_e                    op;
+    hs_offset_t                offset;
+    hs_beat_mask_t             beats;
+    logic [BEATS_PER_LINE-1:0][RDB_ROW_W-1:0] rdb_row;
+    hs_wslot_t                 wslot;
+    logic                      full_line;
+    hs_pc_t                    pc;
+    hs_part_t                  part;
+    hs_atomic_t                atomic;
+  } hs_target_t;
+
+  typedef struct packed {
+    hs_mshr_idx_t              mshr;
+    hs_target_t                target;
+  } hs_append_t;
 
   // Data array operation from a commit. A victim readout, when present, is
   // carried out before the action.
@@ -417,6 +441,7 @@ package hs_pkg;
     hs_wbb_idx_t               fwd_idx;
     hs_req_t                   primary;
     hs_wbb_idx_t               wbb;       // write-around entry of an atomic
+    logic                      rearm;     // idx is the MSHR of a re-arm, its list kept
   } hs_mshr_alloc_t;
 
   // MSHR file to the memory port, and fill beats back
@@ -544,6 +569,8 @@ package hs_pkg;
     hs_resp_e                  resp;
     hs_maint_t                 maint;     // OP_MAINT only
     hs_epoch_t                 epoch;
+    logic                      merged;    // first commit of an appended request
+    logic                      from_fill; // served read or error completion
   } hs_commit_t;
 
 endpackage
