@@ -89,24 +89,6 @@ module hs_ingress_rd
   // Free rows. The lowest and highest free rows are found with log-depth
   // prefix ORs and kept one-hot for the entry writes, because a search loop
   // over the rows becomes a ripple chain in front of every entry register.
-  function automatic logic [ROWS-1:0] any_below(logic [ROWS-1:0] bits);
-    logic [ROWS-1:0] seen;
-    seen = bits << 1;
-    for (int unsigned step = 1; step < ROWS; step *= 2) begin
-      seen |= seen << step;
-    end
-    return seen;
-  endfunction
-
-  function automatic logic [ROWS-1:0] any_above(logic [ROWS-1:0] bits);
-    logic [ROWS-1:0] seen;
-    seen = bits >> 1;
-    for (int unsigned step = 1; step < ROWS; step *= 2) begin
-      seen |= seen >> step;
-    end
-    return seen;
-  endfunction
-
   function automatic hs_rdb_row_t encode_row(logic [ROWS-1:0] onehot);
     hs_rdb_row_t row;
     row = '0;
@@ -123,8 +105,19 @@ module hs_ingress_rd
   logic any_free;
   logic two_free;
 
-  assign low_onehot = free_q & ~any_below(free_q);
-  assign high_onehot = free_q & ~any_above(free_q);
+  logic [ROWS-1:0] free_below;
+  logic [ROWS-1:0] free_above;
+
+  hs_prefix_or #(
+      .WIDTH(ROWS)
+  ) u_free_prefix (
+      .bits_i (free_q),
+      .below_o(free_below),
+      .above_o(free_above)
+  );
+
+  assign low_onehot = free_q & ~free_below;
+  assign high_onehot = free_q & ~free_above;
   assign low_row = encode_row(low_onehot);
   assign high_row = encode_row(high_onehot);
   assign any_free = |free_q;

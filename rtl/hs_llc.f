@@ -9,6 +9,7 @@ rtl/hs_secded_enc.sv
 rtl/hs_secded_dec.sv
 rtl/hs_fifo.sv
 rtl/hs_rr_arb.sv
+rtl/hs_prefix_or.sv
 rtl/hs_offer.sv
 rtl/hs_ingress_skid.sv
 rtl/hs_ingress_rd.sv

@@ -43,32 +43,24 @@ module hs_offer #(
 
   // The lowest and highest candidates are found with log-depth prefix ORs,
   // because a priority loop over the entries becomes a ripple chain.
-  function automatic logic [NUM_ENTRIES-1:0] any_below(logic [NUM_ENTRIES-1:0] bits);
-    logic [NUM_ENTRIES-1:0] seen;
-    seen = bits << 1;
-    for (int unsigned step = 1; step < NUM_ENTRIES; step *= 2) begin
-      seen |= seen << step;
-    end
-    return seen;
-  endfunction
-
-  function automatic logic [NUM_ENTRIES-1:0] any_above(logic [NUM_ENTRIES-1:0] bits);
-    logic [NUM_ENTRIES-1:0] seen;
-    seen = bits >> 1;
-    for (int unsigned step = 1; step < NUM_ENTRIES; step *= 2) begin
-      seen |= seen >> step;
-    end
-    return seen;
-  endfunction
-
+  logic [NUM_ENTRIES-1:0] cand_below;
+  logic [NUM_ENTRIES-1:0] cand_above;
   logic [NUM_ENTRIES-1:0] first_onehot;
   logic [NUM_ENTRIES-1:0] last_onehot;
   logic                   several;
 
-  assign first_onehot = candidate & ~any_below(candidate);
-  assign last_onehot  = candidate & ~any_above(candidate);
+  hs_prefix_or #(
+      .WIDTH(NUM_ENTRIES)
+  ) u_prefix (
+      .bits_i (candidate),
+      .below_o(cand_below),
+      .above_o(cand_above)
+  );
+
+  assign first_onehot = candidate & ~cand_below;
+  assign last_onehot  = candidate & ~cand_above;
   assign found        = |candidate;
-  assign several      = |(candidate & any_below(candidate));
+  assign several      = |(candidate & cand_below);
 
   always_comb begin
     first_idx = '0;

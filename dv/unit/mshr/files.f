@@ -3,6 +3,7 @@ rtl/hs_pkg.sv
 rtl/hs_ram_1r1w.sv
 rtl/hs_fifo.sv
 rtl/hs_rr_arb.sv
+rtl/hs_prefix_or.sv
 rtl/hs_offer.sv
 rtl/hs_mshr_file.sv
 rtl/hs_evict_wbb.sv
