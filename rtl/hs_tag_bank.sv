@@ -415,6 +415,9 @@ module hs_tag_bank
   logic                          state_we;
   logic         [BANK_SET_W-1:0] state_wrow;
   hs_repl_row_t                  state_wdata;
+  logic                          state_we_q;
+  logic         [BANK_SET_W-1:0] state_wrow_q;
+  logic         [   STATE_W-1:0] state_wword_q;
 
   hs_ram_1r1w #(
       .DEPTH(BANK_SETS),
@@ -425,9 +428,9 @@ module hs_tag_bank
       .re_i   (valid_l_q),
       .raddr_i(row_l_q),
       .rdata_o(state_rdata),
-      .we_i   (state_we),
-      .waddr_i(state_wrow),
-      .wdata_i({repl_parity(state_wdata), state_wdata})
+      .we_i   (state_we_q),
+      .waddr_i(state_wrow_q),
+      .wdata_i(state_wword_q)
   );
 
   assign owner_rd_valid_o = valid_l_q;
@@ -631,6 +634,24 @@ module hs_tag_bank
   assign state_we           = walk_q || (valid_m_q && commit_m_q.state_write);
   assign state_wrow         = walk_q ? walk_row_q : line_row(commit_m_q.rec.line);
   assign state_wdata        = walk_q ? repl_reset_row() : moved_row;
+
+  // The state row is written one cycle after commit. Its move, parity and
+  // fanout to the array's macros do not fit behind the commit register, and
+  // the same-set hold keeps the next lookup of the set two cycles behind the
+  // commit, so no read sees the row before the write lands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_we_q    <= 1'b0;
+      state_wrow_q  <= '0;
+      state_wword_q <= '0;
+    end else begin
+      state_we_q <= state_we;
+      if (state_we) begin
+        state_wrow_q  <= state_wrow;
+        state_wword_q <= {repl_parity(state_wdata), state_wdata};
+      end
+    end
+  end
 
   // Commit: tables, data array, responses, training, record
   assign mshr_alloc_valid_o = valid_m_q && commit_m_q.mshr_alloc_valid;

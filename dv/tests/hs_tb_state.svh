@@ -13,17 +13,23 @@ function automatic int unsigned state_position(int unsigned way, int unsigned bi
   return way * STATE_WAY_BITS + bit_index;
 endfunction
 
-// Whether an operation on the set is between lookup and commit in its bank
+// Whether an operation on the set is between lookup and commit in its bank,
+// or its state write, a cycle after commit, is still to land
 function automatic bit state_set_busy(int unsigned set);
   bit busy = 0;
+  int unsigned row = set >> 1;
   if (set % NUM_TAG_BANKS == 0) begin
     for (int s = 0; s < $bits(dut.u_tag_pipe.g_bank[0].u_bank.busy_valid); s++)
     busy |= dut.u_tag_pipe.g_bank[0].u_bank.busy_valid[s] &&
         dut.u_tag_pipe.g_bank[0].u_bank.busy_set[s] == hs_set_t'(set);
+    busy |= dut.u_tag_pipe.g_bank[0].u_bank.state_we_q &&
+        dut.u_tag_pipe.g_bank[0].u_bank.state_wrow_q == row;
   end else begin
     for (int s = 0; s < $bits(dut.u_tag_pipe.g_bank[0].u_bank.busy_valid); s++)
     busy |= dut.u_tag_pipe.g_bank[1].u_bank.busy_valid[s] &&
         dut.u_tag_pipe.g_bank[1].u_bank.busy_set[s] == hs_set_t'(set);
+    busy |= dut.u_tag_pipe.g_bank[1].u_bank.state_we_q &&
+        dut.u_tag_pipe.g_bank[1].u_bank.state_wrow_q == row;
   end
   return busy;
 endfunction
