@@ -17,6 +17,7 @@ rtl/hs_ingress.sv
 rtl/hs_tag_queue.sv
 rtl/hs_tag_array.sv
 rtl/hs_tag_decide.sv
+rtl/hs_tag_select.sv
 rtl/hs_tag_issue.sv
 rtl/hs_tag_bank.sv
 rtl/hs_tag_pipe.sv

@@ -141,6 +141,13 @@ module hs_llc
   hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] mshr_alloc;
   logic [NUM_TAG_BANKS-1:0]          mshr_unrsv_valid;
   hs_mshr_idx_t [NUM_TAG_BANKS-1:0]  mshr_unrsv;
+  logic [NUM_TAG_BANKS-1:0]          mshr_append_valid;
+  hs_append_t [NUM_TAG_BANKS-1:0]    mshr_append;
+
+  // Every target list reads as full until the MSHR file keeps target lists,
+  // so no request is appended yet
+  logic                              unused_append;
+  assign unused_append = ^{mshr_append_valid, mshr_append};
   logic                              fetch_valid;
   hs_fetch_t                         fetch;
   logic                              fetch_ready;
@@ -286,6 +293,7 @@ module hs_llc
     .mshr_line_i         (mshr_line),
     .mshr_holds_way_i    (mshr_holds_way),
     .mshr_way_i          (mshr_way),
+    .mshr_full_i         ('1),
     .mshr_rsv_valid_i    (mshr_rsv_valid),
     .mshr_rsv_idx_i      (mshr_rsv_idx),
     .mshr_take_o         (mshr_take),
@@ -293,6 +301,8 @@ module hs_llc
     .mshr_alloc_o        (mshr_alloc),
     .mshr_unrsv_valid_o  (mshr_unrsv_valid),
     .mshr_unrsv_o        (mshr_unrsv),
+    .mshr_append_valid_o (mshr_append_valid),
+    .mshr_append_o       (mshr_append),
     .wbb_valid_i         (wbb_valid),
     .wbb_line_i          (wbb_line),
     .wbb_around_i        (wbb_around),

@@ -305,10 +305,14 @@ module hs_steal_ctrl
 
   assign clear = reseed_i || score_clear_i;
 
+  // Error completions of a failed fill never score and never execute a steal
+  logic [NUM_TAG_BANKS-1:0] fill_failed;
+
   always_comb begin
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      fill_failed[b] = commit_i[b].from_fill && !commit_i[b].predicted;
       exec_hit[b] = pending_q && commit_valid_i[b] && (commit_i[b].op != OP_FILL_INVAL)
-          && commit_owner_q[b].leader && (commit_owner_q[b].owner == loser_q)
+          && !fill_failed[b] && commit_owner_q[b].leader && (commit_owner_q[b].owner == loser_q)
           && (32'(remain_q) <= 32'(position[b]));
     end
   end
@@ -369,7 +373,7 @@ module hs_steal_ctrl
 
   always_comb begin
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-      score_hit[b] = commit_valid_i[b] && commit_owner_q[b].leader
+      score_hit[b] = commit_valid_i[b] && commit_owner_q[b].leader && !fill_failed[b]
           && ((commit_i[b].op == OP_READ) || (commit_i[b].op == OP_ATOMIC))
           && (commit_i[b].outcome != OUT_HIT);
     end

@@ -1,6 +1,7 @@
 // One tag bank: request queue, issue, lookup, check, decide and commit
 //
-// The bank issues an MSHR replay or the oldest eligible queued request, reads
+// The bank issues an MSHR replay or the oldest eligible queued request, or
+// appends a queued request to the live MSHR of its line. An issued one reads
 // the set's tags, replacement state and owner in lookup, corrects and compares
 // the tags in check, decides in decide and applies the result in commit, four
 // cycles after issue. Nothing stalls after issue, which is why every hazard and
@@ -52,6 +53,7 @@ module hs_tag_bank
 
     // Table state
     input logic     [NUM_MSHRS-1:0] mshr_valid_i,
+    input logic     [NUM_MSHRS-1:0] mshr_full_i,
     input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
     input logic     [NUM_MSHRS-1:0] mshr_holds_way_i,
     input hs_way_t  [NUM_MSHRS-1:0] mshr_way_i,
@@ -75,6 +77,10 @@ module hs_tag_bank
     output hs_mshr_alloc_t mshr_alloc_o,
     output logic           mshr_unrsv_valid_o,
     output hs_mshr_idx_t   mshr_unrsv_o,
+
+    // Append to a live MSHR at issue
+    output logic       mshr_append_valid_o,
+    output hs_append_t mshr_append_o,
 
     // WBB reservation, allocation and pins
     input  logic          wbb_rsv_valid_i,
@@ -163,16 +169,6 @@ module hs_tag_bank
     line_set(op_l_q.req.line)
   };
 
-  function automatic logic set_held(hs_set_t set, logic [HOLD_STAGES-1:0] valid,
-                                    hs_set_t [HOLD_STAGES-1:0] sets);
-    logic held;
-    held = 1'b0;
-    for (int s = 0; s < HOLD_STAGES; s++) begin
-      held |= valid[s] && (sets[s] == set);
-    end
-    return held;
-  endfunction
-
   // Data queue credits
   logic [BANK_DQ-1:0][CREDIT_W-1:0] credit_q;
   logic [BANK_DQ-1:0]               credit_ok;
@@ -181,29 +177,44 @@ module hs_tag_bank
     assign credit_ok[k] = credit_q[k] != '0;
   end
 
-  // Request queue
-  logic        side_issue;
-  hs_line_t    side_line;
-  logic        q_any_valid;
-  hs_req_t     q_any_req;
-  logic        q_any_pin_valid;
-  hs_wbb_idx_t q_any_pin;
-  logic        q_np_valid;
-  hs_req_t     q_np_req;
-  logic        q_np_pin_valid;
-  hs_wbb_idx_t q_np_pin;
-  logic        pop_any;
-  logic        pop_np;
+  // Issue stage. The lookup slot in the commit cycle of an operation that may
+  // write its tag row is left empty, because the tag SRAM has one port.
+  logic       gate;
+  logic       issue;
+  hs_req_t    issue_req;
+  hs_tag_op_t issue_op;
 
-  hs_tag_queue u_queue (
+  assign gate = issue_en_i && !(valid_d_q && may_write_d_q);
+
+  hs_tag_select #(
+      .BANK(BANK)
+  ) u_select (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .open_i            (open_i),
-      .push_valid_i      (req_valid_i),
-      .push_i            (req_i),
-      .push_ready_o      (req_ready_o),
+      .gate_i            (gate),
+      .req_valid_i       (req_valid_i),
+      .req_i             (req_i),
+      .req_ready_o       (req_ready_o),
+      .replay_valid_i    (replay_valid_i),
+      .replay_i          (replay_i),
+      .replay_hold_i     (replay_hold_i),
+      .replay_pin_valid_i(replay_pin_valid_i),
+      .replay_pin_i      (replay_pin_i),
+      .replay_issue_o    (replay_issue_o),
+      .maint_valid_i     (maint_valid_i),
+      .maint_i           (maint_i),
+      .maint_hold_i      (maint_hold_i),
+      .maint_issue_o     (maint_issue_o),
+      .any_valid_o       (any_valid_o),
+      .any_pred_o        (any_pred_o),
+      .any_replay_o      (any_replay_o),
+      .np_valid_o        (np_valid_o),
+      .grant_any_i       (grant_any_i),
+      .grant_np_i        (grant_np_i),
       .mshr_valid_i      (mshr_valid_i),
       .mshr_line_i       (mshr_line_i),
+      .mshr_full_i       (mshr_full_i),
       .wbb_valid_i       (wbb_valid_i),
       .wbb_line_i        (wbb_line_i),
       .wbb_around_i      (wbb_around_i),
@@ -221,157 +232,25 @@ module hs_tag_bank
       .wbb_alloc_line_i  (wbb_alloc_o.line),
       .busy_valid_i      (busy_valid),
       .busy_set_i        (busy_set),
-      .replay_issue_i    (side_issue),
-      .replay_line_i     (side_line),
-      .mshr_credit_i     (mshr_rsv_valid_i),
-      .wbb_credit_i      (wbb_rsv_valid_i),
-      .data_credit_i     (credit_ok),
-      .pred_credit_i     (pred_ready_i),
-      .any_valid_o       (q_any_valid),
-      .any_req_o         (q_any_req),
-      .any_pin_valid_o   (q_any_pin_valid),
-      .any_pin_o         (q_any_pin),
-      .np_valid_o        (q_np_valid),
-      .np_req_o          (q_np_req),
-      .np_pin_valid_o    (q_np_pin_valid),
-      .np_pin_o          (q_np_pin),
-      .pop_any_i         (pop_any),
-      .pop_np_i          (pop_np)
+      .mshr_rsv_valid_i  (mshr_rsv_valid_i),
+      .mshr_rsv_idx_i    (mshr_rsv_idx_i),
+      .wbb_rsv_valid_i   (wbb_rsv_valid_i),
+      .wbb_rsv_idx_i     (wbb_rsv_idx_i),
+      .credit_ok_i       (credit_ok),
+      .pred_ready_i      (pred_ready_i),
+      .issue_o           (issue),
+      .issue_req_o       (issue_req),
+      .issue_op_o        (issue_op),
+      .append_valid_o    (mshr_append_valid_o),
+      .append_o          (mshr_append_o)
   );
 
-  // Issue candidates. The lookup slot in the commit cycle of an operation
-  // that may write its tag row is left empty, because the tag SRAM has one port.
-  logic gate;
-  logic replay_ok;
-  logic replay_pred;
-  logic replay_any;
-  logic replay_np;
-
-  assign gate = issue_en_i && !(valid_d_q && may_write_d_q);
-
-  assign replay_pred = is_predicted(replay_i.op);
-  assign replay_ok   = replay_valid_i && (replay_i.line[0] == 1'(BANK)) && !replay_hold_i
-                    && !set_held(
-      line_set(replay_i.line), busy_valid, busy_set
-  ) && (!needs_wbb(
-      replay_i.op
-  ) || wbb_rsv_valid_i) && (!needs_data(
-      replay_i.op
-  ) || credit_ok[line_dq(
-      replay_i.line
-  )]);
-  assign replay_any = replay_ok && (!replay_pred || pred_ready_i);
-  assign replay_np = replay_ok && !replay_pred;
-
-  // Maintenance is never predicted. It takes turns with the queue, behind
-  // the replays. The queue's eligibility of the cycle before picks between
-  // them, and an eligible replay keeps maintenance out, so neither the grant
-  // nor the queue's selection sits in front of the maintenance choice.
-  logic maint_ok;
-  logic maint_cleans_req;
-  logic maint_turn_q;
-  logic q_any_valid_q;
-  logic q_np_valid_q;
-  logic maint_any;
-  logic maint_np;
-
-  assign maint_cleans_req = maint_cleans(maint_i.maint.kind);
-  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK)) && !set_held(
-      line_set(maint_i.line), busy_valid, busy_set
-  ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok[line_dq(
-      maint_i.line
-  )]));
-  assign maint_any = maint_ok && !replay_ok && (maint_turn_q || !q_any_valid_q);
-  assign maint_np = maint_ok && !replay_ok && (maint_turn_q || !q_np_valid_q);
-
-  assign any_valid_o = gate && (replay_any || maint_any || q_any_valid);
-  assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(q_any_req.op));
-  assign any_replay_o = replay_any;
-  assign np_valid_o = gate && (replay_np || maint_np || q_np_valid);
-
-  // Issue
-  logic        issue;
-  logic        from_replay;
-  logic        from_maint;
-  hs_req_t     issue_req;
-  logic        issue_pinned;
-  hs_wbb_idx_t issue_pin;
-  hs_tag_op_t  issue_op;
-
-  assign issue       = grant_any_i || grant_np_i;
-  assign from_replay = grant_any_i ? replay_any : replay_np;
-  assign from_maint  = grant_any_i ? maint_any : maint_np;
-
-  always_comb begin
-    if (from_replay) begin
-      issue_req    = replay_i;
-      issue_pinned = replay_pin_valid_i;
-      issue_pin    = replay_pin_i;
-    end else if (from_maint) begin
-      issue_req    = maint_i;
-      issue_pinned = 1'b0;
-      issue_pin    = '0;
-    end else if (grant_any_i) begin
-      issue_req    = q_any_req;
-      issue_pinned = q_any_pin_valid;
-      issue_pin    = q_any_pin;
-    end else begin
-      issue_req    = q_np_req;
-      issue_pinned = q_np_pin_valid;
-      issue_pin    = q_np_pin;
-    end
-  end
-
-  assign pop_any        = grant_any_i && !replay_any && !maint_any;
-  assign pop_np         = grant_np_i && !replay_np && !maint_np;
-  assign replay_issue_o = issue && from_replay;
-  assign maint_issue_o  = issue && from_maint;
-
-  // Replays and maintenance enter lookup beside the queue, which holds their set
-  assign side_issue     = replay_issue_o || maint_issue_o;
-  assign side_line      = replay_ok ? replay_i.line : maint_i.line;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q_any_valid_q <= 1'b0;
-      q_np_valid_q  <= 1'b0;
-    end else begin
-      q_any_valid_q <= q_any_valid;
-      q_np_valid_q  <= q_np_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_turn_q <= 1'b0;
-    end else if (maint_issue_o) begin
-      maint_turn_q <= 1'b0;
-    end else if (pop_any || pop_np) begin
-      maint_turn_q <= 1'b1;
-    end
-  end
-  assign issue_o     = issue;
-  assign issue_req_o = issue_req;
-
-  always_comb begin
-    issue_op = '0;
-    issue_op.req = issue_req;
-    issue_op.predicted = is_predicted(issue_req.op);
-    issue_op.data_took = needs_data(issue_req.op) ||
-        ((issue_req.op == OP_MAINT) && maint_cleans(issue_req.maint.kind));
-    issue_op.mshr_took = needs_mshr(issue_req.op, issue_req.replay, issue_req.full_line);
-    issue_op.mshr_rsv = mshr_rsv_idx_i;
-    issue_op.wbb_took = needs_wbb(issue_req.op) ||
-        ((issue_req.op == OP_MAINT) && maint_cleans(issue_req.maint.kind));
-    issue_op.wbb_rsv = wbb_rsv_idx_i;
-    issue_op.pinned = issue_pinned;
-    issue_op.pin = issue_pin;
-  end
-
+  assign issue_o         = issue;
+  assign issue_req_o     = issue_req;
   assign mshr_take_o     = issue && issue_op.mshr_took;
   assign wbb_take_o      = issue && issue_op.wbb_took;
-  assign wbb_pin_valid_o = issue && issue_pinned;
-  assign wbb_pin_o       = issue_pin;
+  assign wbb_pin_valid_o = issue && issue_op.pinned;
+  assign wbb_pin_o       = issue_op.pin;
 
   // Lookup: tag row, state row and owner. The row has a register of its own
   // in front of the macros, because their address pins would otherwise load
@@ -684,10 +563,6 @@ module hs_tag_bank
   assign idle_o = !(valid_l_q || valid_c_q || valid_d_q || valid_m_q);
 
   // Assertions
-  `HS_ASSERT(issue_one_grant, !(grant_any_i && grant_np_i))
-  `HS_ASSERT(write_replay_first, (issue && replay_ok && !replay_pred) |-> from_replay)
-  `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
-  `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
   `HS_ASSERT(issue_set_free, issue |-> !set_held(line_set(issue_req.line), busy_valid, busy_set))
   `HS_ASSERT(push_in_bank, req_valid_i |-> (req_i.line[0] == 1'(BANK)))
   `HS_ASSERT(issue_in_bank, issue |-> (issue_req.line[0] == 1'(BANK)))
@@ -699,10 +574,33 @@ module hs_tag_bank
   `HS_ASSERT(tag_write_foreseen, (valid_d_q && commit_d.tag_write) |-> may_write_d_q)
   `HS_ASSERT(
       write_replay_hits,
-      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+      (valid_d_q && replay_into_way(op_d_q.req
+      ) && (op_d_q.req.op == OP_WRITE)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
   `HS_ASSERT(
       atomic_replay_hits,
-      (valid_d_q && op_d_q.req.replay && (op_d_q.req.op == OP_ATOMIC)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+      (valid_d_q && replay_into_way(op_d_q.req
+      ) && (op_d_q.req.op == OP_ATOMIC)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+  `HS_ASSERT(
+      read_replay_hits,
+      (valid_d_q && replay_into_way(op_d_q.req
+      ) && (op_d_q.req.op == OP_READ)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
+
+  // A re-arm always misses, because no other operation brings in a line that
+  // an MSHR holds, and it always tells its MSHR
+  `HS_ASSERT(rearm_misses,
+             (valid_d_q && op_d_q.req.rearm) |-> !(check_d_q.hit || check_d_q.fix_hit))
+  `HS_ASSERT(
+      rearm_tells_mshr,
+      (valid_d_q && op_d_q.req.rearm) |-> (commit_d.mshr_alloc_valid && commit_d.mshr_alloc.rearm))
+  `HS_ASSERT(
+      rearm_own_mshr,
+      (mshr_alloc_valid_o && mshr_alloc_o.rearm) |-> (mshr_valid_i[mshr_alloc_o.idx] && (mshr_line_i[mshr_alloc_o.idx] == mshr_alloc_o.line)))
+
+  // A served read or an error completion changes no tag and allocates nothing
+  `HS_ASSERT(
+      from_fill_no_effect,
+      (valid_d_q && op_d_q.req.from_fill) |-> !(commit_d.tag_modify || commit_d.state_move || commit_d.mshr_alloc_valid || commit_d.wbb_alloc_valid))
+  `HS_ASSERT(merged_is_replay, (valid_d_q && op_d_q.req.merged) |-> op_d_q.req.replay)
 
   // A dop carries one tag, the victim's when it has a readout, so the action
   // behind a readout must not read the old row
@@ -712,7 +610,6 @@ module hs_tag_bank
 
   `HS_COVER(cover_state_repair, valid_c_q && state_error)
 
-  `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
   `HS_ASSERT(
       maint_way_not_pending,
       (valid_d_q && (op_d_q.req.op == OP_MAINT) && op_d_q.req.maint.by_way) |-> !commit_d.rec.pending[op_d_q.req.maint.way])

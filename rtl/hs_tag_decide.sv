@@ -6,7 +6,9 @@
 // prediction is finished and the replacement decision taken, and from hit,
 // bypass and victim the stage derives every action of the commit: tag writes,
 // the recency move, MSHR and WBB allocations, the data array operation,
-// responses and the commit record.
+// responses and the commit record. A merged target completed from its MSHR's
+// fill looks up its set only for the owner, the prediction and the error
+// checks, and changes nothing in it.
 
 module hs_tag_decide
   import hs_pkg::*;
@@ -27,12 +29,19 @@ module hs_tag_decide
   assign req = op_i.req;
   assign set = line_set(req.line);
 
+  // Served read or error completion
+  logic served;
+  logic fill_failed;
+
+  assign served      = req.from_fill && !req.fill_error;
+  assign fill_failed = req.from_fill && req.fill_error;
+
   // Hit in a clean way, or in a way that SECDED corrected
   logic            hit;
   hs_way_t         hit_way;
   hs_lookup_bits_t bits;
 
-  assign hit     = check_i.hit || check_i.fix_hit;
+  assign hit     = (check_i.hit || check_i.fix_hit) && !req.from_fill;
   assign hit_way = check_i.fix_hit ? check_i.fix_way : check_i.hit_way;
   assign bits    = check_i.fix_hit ? check_i.fix_bits : check_i.bits;
 
@@ -110,6 +119,8 @@ module hs_tag_decide
   logic          returns;
   logic          inval;
   logic          tag_error;
+  logic          failed;
+  logic          into_way;
   logic          miss;
   logic          alloc;
   logic          fetch;
@@ -140,35 +151,39 @@ module hs_tag_decide
     maint_clear     = maint_found && entry[maint_way].dirty && (req.maint.kind == MAINT_CLEAN);
   end
 
-  assign access       = is_access(req.op);
-  assign write        = req.op == OP_WRITE;
-  assign atomic       = req.op == OP_ATOMIC;
-  assign returns      = atomic && atomic_returns(req.atomic.kind);
-  assign inval        = req.op == OP_FILL_INVAL;
+  assign access = is_access(req.op);
+  assign write = req.op == OP_WRITE;
+  assign atomic = req.op == OP_ATOMIC;
+  assign returns = atomic && atomic_returns(req.atomic.kind);
+  assign inval = req.op == OP_FILL_INVAL;
 
-  // An atomic replay that misses has lost its filled line, which only an
-  // uncorrectable tag can cause. It has no MSHR to fetch with and answers
-  // SLVERR like the tag error.
-  assign tag_error    = access && !hit && ((check_i.ue != '0) || (atomic && req.replay));
-  assign miss         = access && !hit && !tag_error;
+  // A read or atomic replay into its filled way that misses has lost the
+  // line, which only an uncorrectable tag can cause. It has no MSHR to fetch
+  // with and answers SLVERR like the tag error. A re-arm misses by rule and
+  // decides like a new request.
+  assign into_way = replay_into_way(req);
+  assign tag_error    = access && !hit && !req.from_fill &&
+      ((check_i.ue != '0) || (!write && into_way));
+  assign failed = tag_error || fill_failed;
+  assign miss = access && !hit && !tag_error && !req.from_fill;
 
   // A write replay found its line gone, which only a tag error elsewhere in
   // the row can cause. It has no MSHR to fetch with, so it is written around.
   // An atomic without a way fetches without allocating and is written around
   // from the fill.
-  assign alloc        = miss && victim_valid && !(write && req.replay);
-  assign fetch        = miss && (!write || (alloc && !req.full_line));
-  assign around       = miss && (write || atomic) && !alloc;
-  assign victim       = entry[maint ? maint_way : victim_way];
+  assign alloc = miss && victim_valid && !(write && into_way);
+  assign fetch = miss && (!write || (alloc && !req.full_line));
+  assign around = miss && (write || atomic) && !alloc;
+  assign victim = entry[maint?maint_way : victim_way];
   assign dirty_victim = alloc && victim.valid && victim.dirty;
-  assign way          = maint ? maint_way : (hit ? hit_way : victim_way);
+  assign way = maint ? maint_way : (hit ? hit_way : victim_way);
 
   always_comb begin
     if (maint) begin
       outcome = maint_found ? OUT_HIT : OUT_NOALLOC;
     end else if (hit) begin
       outcome = OUT_HIT;
-    end else if (miss && bypass) begin
+    end else if (served || (miss && bypass)) begin
       outcome = OUT_BYPASS;
     end else if (alloc) begin
       outcome = OUT_MISS;
@@ -235,7 +250,7 @@ module hs_tag_decide
       dop.act = DACT_WRITE;
     end else if (around && write) begin
       dop.act = DACT_AROUND;
-    end else if (tag_error && !write && (!atomic || returns)) begin
+    end else if (failed && !write && (!atomic || returns)) begin
       dop.act = DACT_ERROR;
     end
   end
@@ -275,15 +290,17 @@ module hs_tag_decide
     commit_o.dop_valid          = dop_valid;
     commit_o.dop                = dop;
 
-    commit_o.mshr_alloc_valid   = fetch;
+    // A re-arm reports every outcome to its MSHR, fetch or not
+    commit_o.mshr_alloc_valid   = fetch || (access && req.rearm);
     commit_o.mshr_alloc.idx     = mshr_idx;
     commit_o.mshr_alloc.line    = req.line;
     commit_o.mshr_alloc.way     = victim_way;
     commit_o.mshr_alloc.alloc   = alloc;
-    commit_o.mshr_alloc.fwd     = op_i.pinned;
+    commit_o.mshr_alloc.fwd     = op_i.pinned && fetch;
     commit_o.mshr_alloc.fwd_idx = op_i.pin;
     commit_o.mshr_alloc.primary = req;
     commit_o.mshr_alloc.wbb     = op_i.wbb_rsv;
+    commit_o.mshr_alloc.rearm   = req.rearm;
     commit_o.mshr_unrsv         = op_i.mshr_took && !fetch;
 
     commit_o.wbb_alloc_valid    = dirty_victim || around || maint_writeback;
@@ -295,7 +312,7 @@ module hs_tag_decide
     commit_o.unpin              = op_i.pinned && !fetch;
     commit_o.data_return        = op_i.data_took && !dop_valid;
 
-    commit_o.bresp_valid        = tag_error && (write || atomic);
+    commit_o.bresp_valid        = failed && (write || atomic);
     commit_o.bresp.slot         = req.wslot;
     commit_o.bresp.resp         = RESP_SLVERR;
 
@@ -346,9 +363,11 @@ module hs_tag_decide
     commit_o.rec.new_pos      = maint ? check_i.state[maint_way].pos : new_pos;
     commit_o.rec.mshr         = mshr_idx;
     commit_o.rec.wbb          = op_i.wbb_rsv;
-    commit_o.rec.resp         = tag_error ? RESP_SLVERR : RESP_OKAY;
+    commit_o.rec.resp         = failed ? RESP_SLVERR : RESP_OKAY;
     commit_o.rec.maint        = req.maint;
     commit_o.rec.epoch        = cfg_i.epoch;
+    commit_o.rec.merged       = req.merged;
+    commit_o.rec.from_fill    = req.from_fill;
   end
 
 endmodule

@@ -129,7 +129,29 @@ package hs_tag_pkg;
   function automatic logic line_dq(hs_line_t line);
     return line[1];
   endfunction
+
+  // Reads and atomics are predicted, except the error completions of a failed fill
+  function automatic logic req_predicted(hs_req_t req);
+    return is_predicted(req.op) && !req.fill_error;
+  endfunction
+
+  // A replay of a write or atomic primary, or of a merged target into the
+  // way its MSHR filled, must hit
+  function automatic logic replay_into_way(hs_req_t req);
+    return req.replay && !req.rearm && !req.from_fill;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A set is held while an operation on it is in lookup, check, decide or commit
+  function automatic logic set_held(hs_set_t set, logic [HOLD_STAGES-1:0] valid,
+                                    hs_set_t [HOLD_STAGES-1:0] sets);
+    logic held;
+    held = 1'b0;
+    for (int s = 0; s < HOLD_STAGES; s++) begin
+      held |= valid[s] && (sets[s] == set);
+    end
+    return held;
+  endfunction
 
   function automatic logic is_access(hs_op_e op);
     return (op == OP_READ) || (op == OP_WRITE) || (op == OP_ATOMIC);

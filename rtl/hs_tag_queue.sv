@@ -6,7 +6,8 @@
 // line and the pipeline stages that hold its set. The flags are searched in
 // full once at push and afterwards follow the bank's issues and allocations,
 // the memory port's AWs and the tables' valid bits, so at issue they are
-// exact without a line or set compare on the issue path.
+// exact without a line or set compare on the issue path. An entry whose line
+// has a live MSHR is appended to that MSHR instead of entering lookup.
 
 module hs_tag_queue
   import hs_pkg::*;
@@ -30,6 +31,7 @@ module hs_tag_queue
     input logic     [  NUM_WBB-1:0] wbb_newest_i,
     input logic     [  NUM_OWT-1:0] owt_valid_i,
     input hs_line_t [  NUM_OWT-1:0] owt_line_i,
+    input logic     [NUM_MSHRS-1:0] mshr_full_i,
 
     // OWT allocation by the memory port's AW of this cycle
     input logic        owt_alloc_valid_i,
@@ -56,17 +58,22 @@ module hs_tag_queue
     input logic [BANK_DQ-1:0] data_credit_i,
     input logic               pred_credit_i,
 
-    // Oldest eligible entry, and oldest eligible entry that is not predicted
-    output logic        any_valid_o,
-    output hs_req_t     any_req_o,
-    output logic        any_pin_valid_o,
-    output hs_wbb_idx_t any_pin_o,
-    output logic        np_valid_o,
-    output hs_req_t     np_req_o,
-    output logic        np_pin_valid_o,
-    output hs_wbb_idx_t np_pin_o,
-    input  logic        pop_any_i,
-    input  logic        pop_np_i
+    // Oldest eligible entry, and oldest eligible entry that is not predicted.
+    // An append goes to the MSHR given beside it.
+    output logic         any_valid_o,
+    output hs_req_t      any_req_o,
+    output logic         any_pin_valid_o,
+    output hs_wbb_idx_t  any_pin_o,
+    output logic         any_append_o,
+    output hs_mshr_idx_t any_mshr_o,
+    output logic         np_valid_o,
+    output hs_req_t      np_req_o,
+    output logic         np_pin_valid_o,
+    output hs_wbb_idx_t  np_pin_o,
+    output logic         np_append_o,
+    output hs_mshr_idx_t np_mshr_o,
+    input  logic         pop_any_i,
+    input  logic         pop_np_i
 );
 
   `include "hs_assert.svh"
@@ -170,19 +177,22 @@ module hs_tag_queue
   assign push_aw = owt_alloc_valid_i && push_wbb[owt_alloc_wbb_i];
 
   // Live hazards of each entry
-  logic [DEPTH-1:0]              mshr_live;
-  logic [DEPTH-1:0]              owt_live;
-  logic [DEPTH-1:0]              owt_from_aw;
-  logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
-  logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
-  logic [DEPTH-1:0]              around;
-  logic [DEPTH-1:0]              same_wait;
-  logic [DEPTH-1:0]              set_busy;
-  logic [DEPTH-1:0]              credit_ok;
-  logic [DEPTH-1:0]              predicted;
-  logic [DEPTH-1:0]              mshr_alloc_hit;
-  logic [DEPTH-1:0]              wbb_alloc_hit;
-  logic [DEPTH-1:0]              replay_same_set;
+  logic         [DEPTH-1:0]              mshr_live;
+  logic         [DEPTH-1:0]              owt_live;
+  logic         [DEPTH-1:0]              owt_from_aw;
+  logic         [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
+  logic         [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
+  logic         [DEPTH-1:0]              around;
+  logic         [DEPTH-1:0]              same_wait;
+  logic         [DEPTH-1:0]              set_busy;
+  logic         [DEPTH-1:0]              credit_ok;
+  logic         [DEPTH-1:0]              predicted;
+  logic         [DEPTH-1:0]              mshr_alloc_hit;
+  logic         [DEPTH-1:0]              wbb_alloc_hit;
+  logic         [DEPTH-1:0]              replay_same_set;
+  logic         [DEPTH-1:0]              append_ok;
+  logic                                  appended_q;
+  hs_mshr_idx_t                          appended_idx_q;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -190,7 +200,7 @@ module hs_tag_queue
       owt_live[i] = owt_hit_q[i] && owt_valid_i[owt_idx_q[i]];
       wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
       owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
-      pin_vec[i] = wbb_live[i] & ~wbb_around_i & wbb_newest_i;
+      pin_vec[i] = wbb_live[i] & ~wbb_around_i & wbb_newest_i & {NUM_WBB{!mshr_live[i]}};
       around[i] = (wbb_live[i] & wbb_around_i) != '0;
       same_wait[i] = (same_q[i] & valid_q) != '0;
       set_busy[i] = (held_q[i] & busy_valid_i) != '0;
@@ -198,7 +208,12 @@ module hs_tag_queue
       credit_ok[i] = (!needs_mshr(req_q[i].op, req_q[i].replay, req_q[i].full_line) ||
                       mshr_credit_i) && (!needs_wbb(req_q[i].op) || wbb_credit_i) &&
           (!needs_data(req_q[i].op) || data_credit_i[line_dq(req_q[i].line)]);
-      predicted[i] = is_predicted(req_q[i].op);
+      predicted[i] = is_predicted(req_q[i].op) && !mshr_live[i];
+
+      // The count of a list that we appended to in the previous cycle may not
+      // show that append yet, so the same MSHR is skipped for one cycle.
+      append_ok[i] = mshr_live[i] && !mshr_full_i[mshr_idx_q[i]] &&
+          !(appended_q && (appended_idx_q == mshr_idx_q[i]));
 
       mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
       wbb_alloc_hit[i] = wbb_alloc_valid_i && (wbb_alloc_line_i == req_q[i].line);
@@ -206,14 +221,16 @@ module hs_tag_queue
     end
   end
 
-  // Oldest eligible entries
+  // Oldest eligible entries. An entry waiting for a full list is held like
+  // one waiting for its MSHR to free.
   slot_mask_t base_ready;
   slot_mask_t any_ready;
   slot_mask_t np_ready;
   slot_mask_t any_sel;
   slot_mask_t np_sel;
 
-  assign base_ready = valid_q & ~same_wait & ~set_busy & ~mshr_live & ~owt_live & ~around & credit_ok;
+  assign base_ready = valid_q & ~same_wait & ~set_busy &
+      ((~mshr_live & ~owt_live & ~around & credit_ok) | append_ok);
   assign any_ready = base_ready & (~predicted | {DEPTH{pred_credit_i}});
   assign np_ready = base_ready & ~predicted;
 
@@ -242,6 +259,16 @@ module hs_tag_queue
         np_pin_vec |= pin_vec[i];
       end
     end
+    any_mshr_o = '0;
+    np_mshr_o  = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (any_sel[i]) begin
+        any_mshr_o |= mshr_idx_q[i];
+      end
+      if (np_sel[i]) begin
+        np_mshr_o |= mshr_idx_q[i];
+      end
+    end
     any_pin_o = '0;
     np_pin_o  = '0;
     for (int e = 0; e < NUM_WBB; e++) begin
@@ -258,17 +285,25 @@ module hs_tag_queue
   assign np_valid_o      = np_ready != '0;
   assign any_pin_valid_o = any_pin_vec != '0;
   assign np_pin_valid_o  = np_pin_vec != '0;
+  assign any_append_o    = (any_sel & mshr_live) != '0;
+  assign np_append_o     = (np_sel & mshr_live) != '0;
 
   // Next state
   slot_mask_t pop_vec;
   slot_mask_t stay;
   logic       push_issue_held;
   slot_mask_t issue_held;
+  slot_mask_t any_enter;
+  slot_mask_t np_enter;
 
-  // The set of the operation issued now enters lookup. Both candidates are
-  // matched before the grant picks one, which keeps the grant at the end.
-  assign push_issue_held = (pop_any_i && ((any_sel & push_same_set) != '0)) ||
-      (pop_np_i && ((np_sel & push_same_set) != '0)) ||
+  // The set of the operation issued now enters lookup, unless it is appended.
+  // Both candidates are matched before the grant picks one, which keeps the
+  // grant at the end.
+  assign any_enter = any_sel & ~mshr_live;
+  assign np_enter = np_sel & ~mshr_live;
+
+  assign push_issue_held = (pop_any_i && ((any_enter & push_same_set) != '0)) ||
+      (pop_np_i && ((np_enter & push_same_set) != '0)) ||
       (replay_issue_i && (line_set(
       replay_line_i
   ) == line_set(
@@ -277,8 +312,8 @@ module hs_tag_queue
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      issue_held[i] = (pop_any_i && ((any_sel & same_set_q[i]) != '0)) ||
-          (pop_np_i && ((np_sel & same_set_q[i]) != '0)) ||
+      issue_held[i] = (pop_any_i && ((any_enter & same_set_q[i]) != '0)) ||
+          (pop_np_i && ((np_enter & same_set_q[i]) != '0)) ||
           (replay_issue_i && replay_same_set[i]);
     end
   end
@@ -346,6 +381,16 @@ module hs_tag_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      appended_q     <= 1'b0;
+      appended_idx_q <= '0;
+    end else begin
+      appended_q     <= (pop_any_i && any_append_o) || (pop_np_i && np_append_o);
+      appended_idx_q <= pop_any_i ? any_mshr_o : np_mshr_o;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       valid_q    <= '0;
       req_q      <= '0;
       older_q    <= '0;
@@ -384,16 +429,22 @@ module hs_tag_queue
   `HS_ASSERT(one_pin_any, $onehot0(any_pin_vec))
   `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
   `HS_ASSERT_KNOWN(valid_known, valid_q)
+  `HS_ASSERT(append_not_full, (pop_any_i && any_append_o) |-> !mshr_full_i[any_mshr_o])
+  `HS_ASSERT(append_np_not_full, (pop_np_i && np_append_o) |-> !mshr_full_i[np_mshr_o])
 
 `ifndef HS_NO_ASSERT
   // The registered flags give what a full search in the issue cycle would
   for (genvar i = 0; i < DEPTH; i++) begin : g_exact
-    logic [NUM_OWT-1:0] owt_match;
-    logic               set_match;
+    logic [  NUM_OWT-1:0] owt_match;
+    logic [NUM_MSHRS-1:0] mshr_match;
+    logic                 set_match;
 
     always_comb begin
       for (int o = 0; o < NUM_OWT; o++) begin
         owt_match[o] = owt_valid_i[o] && (owt_line_i[o] == req_q[i].line);
+      end
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        mshr_match[m] = mshr_valid_i[m] && (mshr_line_i[m] == req_q[i].line);
       end
       set_match = 1'b0;
       for (int s = 0; s < HOLD_STAGES; s++) begin
@@ -403,6 +454,7 @@ module hs_tag_queue
 
     `HS_ASSERT(owt_flag_exact, valid_q[i] |-> (owt_live[i] == (owt_match != '0)))
     `HS_ASSERT(set_flag_exact, valid_q[i] |-> (set_busy[i] == set_match))
+    `HS_ASSERT(mshr_flag_exact, valid_q[i] |-> (mshr_live[i] == (mshr_match != '0)))
   end
 `endif
 

@@ -13,6 +13,7 @@ rtl/hs_repl_update.sv
 rtl/hs_tag_queue.sv
 rtl/hs_tag_array.sv
 rtl/hs_tag_decide.sv
+rtl/hs_tag_select.sv
 rtl/hs_tag_issue.sv
 rtl/hs_tag_bank.sv
 rtl/hs_tag_pipe.sv

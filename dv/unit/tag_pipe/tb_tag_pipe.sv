@@ -46,6 +46,9 @@ module tb;
   hs_line_t         [     NUM_MSHRS-1:0] mshr_line;
   logic             [     NUM_MSHRS-1:0] mshr_holds;
   hs_way_t          [     NUM_MSHRS-1:0] mshr_way;
+  logic             [     NUM_MSHRS-1:0] mshr_full;
+  logic             [               1:0] append_valid;
+  hs_append_t       [               1:0] append;
   logic             [               1:0] mshr_rsv_valid;
   hs_mshr_idx_t     [               1:0] mshr_rsv_idx;
   logic             [               1:0] mshr_take;
@@ -116,6 +119,7 @@ module tb;
       .mshr_line_i       (mshr_line),
       .mshr_holds_way_i  (mshr_holds),
       .mshr_way_i        (mshr_way),
+      .mshr_full_i       (mshr_full),
       .mshr_rsv_valid_i  (mshr_rsv_valid),
       .mshr_rsv_idx_i    (mshr_rsv_idx),
       .mshr_take_o       (mshr_take),
@@ -123,6 +127,8 @@ module tb;
       .mshr_alloc_o      (mshr_alloc),
       .mshr_unrsv_valid_o(mshr_unrsv_valid),
       .mshr_unrsv_o      (mshr_unrsv),
+      .mshr_append_valid_o(append_valid),
+      .mshr_append_o     (append),
       .wbb_valid_i       (wbb_valid),
       .wbb_line_i        (wbb_line),
       .wbb_around_i      (wbb_around),
@@ -949,6 +955,7 @@ module tb;
     mshr_holds       = '0;
     mshr_line        = '0;
     mshr_way         = '0;
+    mshr_full        = '1;
 
     // Configuration: partition 1 uncached, partition 2 in the low half
     cfg              = '0;

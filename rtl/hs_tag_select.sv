@@ -1,0 +1,341 @@
+// Issue stage of one tag bank: replay, maintenance or queued request
+//
+// An MSHR replay goes first, maintenance takes turns with the queue, and the
+// queue offers its oldest eligible entry and its oldest unpredicted one for
+// the cross-bank grant. A queued request whose line has a live MSHR is
+// appended to that MSHR's target list in the issue slot and never enters
+// lookup. Everything an operation takes at issue is recorded in its pipeline
+// entry, so the commit can return what it does not use.
+
+module hs_tag_select
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+#(
+    parameter int unsigned BANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic open_i,
+    input logic gate_i,
+
+    // Requests from the ingress
+    input  logic    req_valid_i,
+    input  hs_req_t req_i,
+    output logic    req_ready_o,
+
+    // Replay from the MSHR file, with its WBB and OWT hazards
+    input  logic        replay_valid_i,
+    input  hs_req_t     replay_i,
+    input  logic        replay_hold_i,
+    input  logic        replay_pin_valid_i,
+    input  hs_wbb_idx_t replay_pin_i,
+    output logic        replay_issue_o,
+
+    // Maintenance operation from the engine, with its line or way hold
+    input  logic    maint_valid_i,
+    input  hs_req_t maint_i,
+    input  logic    maint_hold_i,
+    output logic    maint_issue_o,
+
+    // Issue candidates and grant from the cross-bank arbiter
+    output logic any_valid_o,
+    output logic any_pred_o,
+    output logic any_replay_o,
+    output logic np_valid_o,
+    input  logic grant_any_i,
+    input  logic grant_np_i,
+
+    // Table state
+    input logic     [NUM_MSHRS-1:0] mshr_valid_i,
+    input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
+    input logic     [NUM_MSHRS-1:0] mshr_full_i,
+    input logic     [  NUM_WBB-1:0] wbb_valid_i,
+    input hs_line_t [  NUM_WBB-1:0] wbb_line_i,
+    input logic     [  NUM_WBB-1:0] wbb_around_i,
+    input logic     [  NUM_WBB-1:0] wbb_newest_i,
+    input logic     [  NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t [  NUM_OWT-1:0] owt_line_i,
+
+    // OWT allocation by the memory port's AW of this cycle
+    input logic        owt_alloc_valid_i,
+    input hs_wbb_idx_t owt_alloc_wbb_i,
+    input hs_owt_idx_t owt_alloc_idx_i,
+
+    // This bank's allocations in the current commit
+    input logic         mshr_alloc_valid_i,
+    input hs_mshr_idx_t mshr_alloc_idx_i,
+    input hs_line_t     mshr_alloc_line_i,
+    input logic         wbb_alloc_valid_i,
+    input hs_wbb_idx_t  wbb_alloc_idx_i,
+    input hs_line_t     wbb_alloc_line_i,
+
+    // Sets in lookup, check, decide and commit
+    input logic    [HOLD_STAGES-1:0] busy_valid_i,
+    input hs_set_t [HOLD_STAGES-1:0] busy_set_i,
+
+    // Reservations and credits
+    input logic                       mshr_rsv_valid_i,
+    input hs_mshr_idx_t               mshr_rsv_idx_i,
+    input logic                       wbb_rsv_valid_i,
+    input hs_wbb_idx_t                wbb_rsv_idx_i,
+    input logic         [BANK_DQ-1:0] credit_ok_i,
+    input logic                       pred_ready_i,
+
+    // Operation entering lookup, and append to a live MSHR
+    output logic       issue_o,
+    output hs_req_t    issue_req_o,
+    output hs_tag_op_t issue_op_o,
+    output logic       append_valid_o,
+    output hs_append_t append_o
+);
+
+  `include "hs_assert.svh"
+
+  // Request queue
+  logic         side_issue;
+  hs_line_t     side_line;
+  logic         q_any_valid;
+  hs_req_t      q_any_req;
+  logic         q_any_pin_valid;
+  hs_wbb_idx_t  q_any_pin;
+  logic         q_any_append;
+  hs_mshr_idx_t q_any_mshr;
+  logic         q_np_valid;
+  hs_req_t      q_np_req;
+  logic         q_np_pin_valid;
+  hs_wbb_idx_t  q_np_pin;
+  logic         q_np_append;
+  hs_mshr_idx_t q_np_mshr;
+  logic         pop_any;
+  logic         pop_np;
+
+  hs_tag_queue u_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .open_i            (open_i),
+      .push_valid_i      (req_valid_i),
+      .push_i            (req_i),
+      .push_ready_o      (req_ready_o),
+      .mshr_valid_i      (mshr_valid_i),
+      .mshr_line_i       (mshr_line_i),
+      .wbb_valid_i       (wbb_valid_i),
+      .wbb_line_i        (wbb_line_i),
+      .wbb_around_i      (wbb_around_i),
+      .wbb_newest_i      (wbb_newest_i),
+      .owt_valid_i       (owt_valid_i),
+      .owt_line_i        (owt_line_i),
+      .mshr_full_i       (mshr_full_i),
+      .owt_alloc_valid_i (owt_alloc_valid_i),
+      .owt_alloc_wbb_i   (owt_alloc_wbb_i),
+      .owt_alloc_idx_i   (owt_alloc_idx_i),
+      .mshr_alloc_valid_i(mshr_alloc_valid_i),
+      .mshr_alloc_idx_i  (mshr_alloc_idx_i),
+      .mshr_alloc_line_i (mshr_alloc_line_i),
+      .wbb_alloc_valid_i (wbb_alloc_valid_i),
+      .wbb_alloc_idx_i   (wbb_alloc_idx_i),
+      .wbb_alloc_line_i  (wbb_alloc_line_i),
+      .busy_valid_i      (busy_valid_i),
+      .busy_set_i        (busy_set_i),
+      .replay_issue_i    (side_issue),
+      .replay_line_i     (side_line),
+      .mshr_credit_i     (mshr_rsv_valid_i),
+      .wbb_credit_i      (wbb_rsv_valid_i),
+      .data_credit_i     (credit_ok_i),
+      .pred_credit_i     (pred_ready_i),
+      .any_valid_o       (q_any_valid),
+      .any_req_o         (q_any_req),
+      .any_pin_valid_o   (q_any_pin_valid),
+      .any_pin_o         (q_any_pin),
+      .any_append_o      (q_any_append),
+      .any_mshr_o        (q_any_mshr),
+      .np_valid_o        (q_np_valid),
+      .np_req_o          (q_np_req),
+      .np_pin_valid_o    (q_np_pin_valid),
+      .np_pin_o          (q_np_pin),
+      .np_append_o       (q_np_append),
+      .np_mshr_o         (q_np_mshr),
+      .pop_any_i         (pop_any),
+      .pop_np_i          (pop_np)
+  );
+
+  // Replay candidate
+  logic replay_ok;
+  logic replay_pred;
+  logic replay_any;
+  logic replay_np;
+
+  assign replay_pred = req_predicted(replay_i);
+  assign replay_ok   = replay_valid_i && (replay_i.line[0] == 1'(BANK)) && !replay_hold_i
+                    && !set_held(
+      line_set(replay_i.line), busy_valid_i, busy_set_i
+  ) && (!needs_wbb(
+      replay_i.op
+  ) || wbb_rsv_valid_i) && (!needs_data(
+      replay_i.op
+  ) || credit_ok_i[line_dq(
+      replay_i.line
+  )]);
+  assign replay_any = replay_ok && (!replay_pred || pred_ready_i);
+  assign replay_np = replay_ok && !replay_pred;
+
+  // Maintenance is never predicted. It takes turns with the queue, behind
+  // the replays. The queue's eligibility of the cycle before picks between
+  // them, and an eligible replay keeps maintenance out, so neither the grant
+  // nor the queue's selection sits in front of the maintenance choice.
+  logic maint_ok;
+  logic maint_cleans_req;
+  logic maint_turn_q;
+  logic q_any_valid_q;
+  logic q_np_valid_q;
+  logic maint_any;
+  logic maint_np;
+
+  assign maint_cleans_req = maint_cleans(maint_i.maint.kind);
+  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK)) && !set_held(
+      line_set(maint_i.line), busy_valid_i, busy_set_i
+  ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
+      maint_i.line
+  )]));
+  assign maint_any = maint_ok && !replay_ok && (maint_turn_q || !q_any_valid_q);
+  assign maint_np = maint_ok && !replay_ok && (maint_turn_q || !q_np_valid_q);
+
+  assign any_valid_o = gate_i && (replay_any || maint_any || q_any_valid);
+  assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(
+      q_any_req.op
+  ) && !q_any_append);
+  assign any_replay_o = replay_any;
+  assign np_valid_o = gate_i && (replay_np || maint_np || q_np_valid);
+
+  // Grant
+  logic        grant;
+  logic        from_replay;
+  logic        from_maint;
+  logic        from_append;
+  hs_req_t     grant_req;
+  logic        grant_pinned;
+  hs_wbb_idx_t grant_pin;
+
+  assign grant       = grant_any_i || grant_np_i;
+  assign from_replay = grant_any_i ? replay_any : replay_np;
+  assign from_maint  = grant_any_i ? maint_any : maint_np;
+  assign from_append = !from_replay && !from_maint && (grant_any_i ? q_any_append : q_np_append);
+
+  always_comb begin
+    if (from_replay) begin
+      grant_req    = replay_i;
+      grant_pinned = replay_pin_valid_i;
+      grant_pin    = replay_pin_i;
+    end else if (from_maint) begin
+      grant_req    = maint_i;
+      grant_pinned = 1'b0;
+      grant_pin    = '0;
+    end else if (grant_any_i) begin
+      grant_req    = q_any_req;
+      grant_pinned = q_any_pin_valid;
+      grant_pin    = q_any_pin;
+    end else begin
+      grant_req    = q_np_req;
+      grant_pinned = q_np_pin_valid;
+      grant_pin    = q_np_pin;
+    end
+  end
+
+  assign pop_any        = grant_any_i && !replay_any && !maint_any;
+  assign pop_np         = grant_np_i && !replay_np && !maint_np;
+  assign replay_issue_o = grant && from_replay;
+  assign maint_issue_o  = grant && from_maint;
+
+  // Replays and maintenance enter lookup beside the queue, which holds their set
+  assign side_issue     = replay_issue_o || maint_issue_o;
+  assign side_line      = replay_ok ? replay_i.line : maint_i.line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_any_valid_q <= 1'b0;
+      q_np_valid_q  <= 1'b0;
+    end else begin
+      q_any_valid_q <= q_any_valid;
+      q_np_valid_q  <= q_np_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_turn_q <= 1'b0;
+    end else if (maint_issue_o) begin
+      maint_turn_q <= 1'b0;
+    end else if (pop_any || pop_np) begin
+      maint_turn_q <= 1'b1;
+    end
+  end
+
+  // Append
+  assign append_valid_o = grant && from_append;
+
+  always_comb begin
+    append_o                  = '0;
+    append_o.mshr             = grant_any_i ? q_any_mshr : q_np_mshr;
+    append_o.target.op        = grant_req.op;
+    append_o.target.offset    = grant_req.offset;
+    append_o.target.beats     = grant_req.beats;
+    append_o.target.rdb_row   = grant_req.rdb_row;
+    append_o.target.wslot     = grant_req.wslot;
+    append_o.target.full_line = grant_req.full_line;
+    append_o.target.pc        = grant_req.pc;
+    append_o.target.part      = grant_req.part;
+    append_o.target.atomic    = grant_req.atomic;
+  end
+
+  // Lookup entry
+  assign issue_o     = grant && !from_append;
+  assign issue_req_o = grant_req;
+
+  always_comb begin
+    issue_op_o = '0;
+    issue_op_o.req = grant_req;
+    issue_op_o.predicted = req_predicted(grant_req);
+    issue_op_o.data_took = needs_data(grant_req.op) ||
+        ((grant_req.op == OP_MAINT) && maint_cleans(grant_req.maint.kind));
+    issue_op_o.mshr_took = needs_mshr(grant_req.op, grant_req.replay, grant_req.full_line);
+    issue_op_o.mshr_rsv = mshr_rsv_idx_i;
+    issue_op_o.wbb_took = needs_wbb(grant_req.op) ||
+        ((grant_req.op == OP_MAINT) && maint_cleans(grant_req.maint.kind));
+    issue_op_o.wbb_rsv = wbb_rsv_idx_i;
+    issue_op_o.pinned = grant_pinned;
+    issue_op_o.pin = grant_pin;
+  end
+
+  // Assertions
+  `HS_ASSERT(one_grant, !(grant_any_i && grant_np_i))
+  `HS_ASSERT(write_replay_first, (grant && replay_ok && !replay_pred) |-> from_replay)
+  `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
+  `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
+  `HS_ASSERT(grant_set_free, grant |-> !set_held(line_set(grant_req.line), busy_valid_i, busy_set_i
+                             ))
+  `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
+
+  // An append goes to a live MSHR of this bank's line and is a new access
+  `HS_ASSERT(append_live, append_valid_o |-> mshr_valid_i[append_o.mshr])
+  `HS_ASSERT(append_own_line, append_valid_o |-> (mshr_line_i[append_o.mshr] == grant_req.line))
+  `HS_ASSERT(append_in_bank, append_valid_o |-> (grant_req.line[0] == 1'(BANK)))
+  `HS_ASSERT(append_access, append_valid_o |-> (is_access(grant_req.op) && !grant_req.replay))
+  `HS_ASSERT(append_not_full, append_valid_o |-> !mshr_full_i[append_o.mshr])
+  `HS_ASSERT(append_not_repeated, append_valid_o |=> !(append_valid_o && (append_o.mshr == $past
+                                  (append_o.mshr))))
+
+`ifndef HS_NO_ASSERT
+  // No access enters lookup on a line that a live MSHR holds, except that
+  // MSHR's own replay
+  logic [NUM_MSHRS-1:0] line_held;
+
+  always_comb begin
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      line_held[m] = mshr_valid_i[m] && (mshr_line_i[m] == grant_req.line) &&
+          !(grant_req.replay && (grant_req.mshr == hs_mshr_idx_t'(m)));
+    end
+  end
+
+  `HS_ASSERT(lookup_line_free, (issue_o && is_access(grant_req.op)) |-> (line_held == '0))
+`endif
+
+endmodule
