@@ -11,6 +11,7 @@ module tb;
   localparam int unsigned SET_SPREAD = 3;
   localparam int unsigned CODE_W = TAG_CODE_W;
   localparam int signed T_BYPASS = 28;
+  localparam int unsigned HOT_PERCENT = 15;
 
   int unsigned errors;
   int unsigned cycle;
@@ -99,77 +100,77 @@ module tb;
   hs_commit_t       [               1:0] commit;
 
   hs_tag_pipe dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .init_done_o       (init_done),
-      .cfg_drain_req_i   (drain_req),
-      .cfg_drain_idle_o  (drain_idle),
-      .req_valid_i       (req_valid),
-      .req_i             (req),
-      .req_ready_o       (req_ready),
-      .replay_valid_i    (replay_valid),
-      .replay_i          (replay),
-      .replay_ready_o    (replay_ready),
-      .maint_valid_i     ('0),
-      .maint_i           ('0),
-      .maint_hold_i      ('0),
-      .maint_issue_o     (),
-      .mshr_valid_i      (mshr_valid),
-      .mshr_line_i       (mshr_line),
-      .mshr_holds_way_i  (mshr_holds),
-      .mshr_way_i        (mshr_way),
-      .mshr_full_i       (mshr_full),
-      .mshr_rsv_valid_i  (mshr_rsv_valid),
-      .mshr_rsv_idx_i    (mshr_rsv_idx),
-      .mshr_take_o       (mshr_take),
-      .mshr_alloc_valid_o(mshr_alloc_valid),
-      .mshr_alloc_o      (mshr_alloc),
-      .mshr_unrsv_valid_o(mshr_unrsv_valid),
-      .mshr_unrsv_o      (mshr_unrsv),
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (cfg),
+      .init_done_o        (init_done),
+      .cfg_drain_req_i    (drain_req),
+      .cfg_drain_idle_o   (drain_idle),
+      .req_valid_i        (req_valid),
+      .req_i              (req),
+      .req_ready_o        (req_ready),
+      .replay_valid_i     (replay_valid),
+      .replay_i           (replay),
+      .replay_ready_o     (replay_ready),
+      .maint_valid_i      ('0),
+      .maint_i            ('0),
+      .maint_hold_i       ('0),
+      .maint_issue_o      (),
+      .mshr_valid_i       (mshr_valid),
+      .mshr_line_i        (mshr_line),
+      .mshr_holds_way_i   (mshr_holds),
+      .mshr_way_i         (mshr_way),
+      .mshr_full_i        (mshr_full),
+      .mshr_rsv_valid_i   (mshr_rsv_valid),
+      .mshr_rsv_idx_i     (mshr_rsv_idx),
+      .mshr_take_o        (mshr_take),
+      .mshr_alloc_valid_o (mshr_alloc_valid),
+      .mshr_alloc_o       (mshr_alloc),
+      .mshr_unrsv_valid_o (mshr_unrsv_valid),
+      .mshr_unrsv_o       (mshr_unrsv),
       .mshr_append_valid_o(append_valid),
-      .mshr_append_o     (append),
-      .wbb_valid_i       (wbb_valid),
-      .wbb_line_i        (wbb_line),
-      .wbb_around_i      (wbb_around),
-      .wbb_newest_i      (wbb_newest),
-      .owt_valid_i       (owt_valid),
-      .owt_line_i        (owt_line),
-      .owt_alloc_valid_i (owt_alloc_valid),
-      .owt_alloc_wbb_i   (owt_alloc_wbb),
-      .owt_alloc_idx_i   (owt_alloc_idx),
-      .wbb_rsv_valid_i   (wbb_rsv_valid),
-      .wbb_rsv_idx_i     (wbb_rsv_idx),
-      .wbb_take_o        (wbb_take),
-      .wbb_alloc_valid_o (wbb_alloc_valid),
-      .wbb_alloc_o       (wbb_alloc),
-      .wbb_unrsv_valid_o (wbb_unrsv_valid),
-      .wbb_unrsv_o       (wbb_unrsv),
-      .wbb_pin_valid_o   (wbb_pin_valid),
-      .wbb_pin_o         (wbb_pin),
-      .wbb_unpin_valid_o (wbb_unpin_valid),
-      .wbb_unpin_o       (wbb_unpin),
-      .dop_valid_o       (dop_valid),
-      .dop_o             (dop),
-      .dq_pop_i          (dq_pop),
-      .bresp_valid_o     (bresp_valid),
-      .bresp_o           (bresp),
-      .pred_valid_o      (pred_valid),
-      .pred_req_o        (pred_req),
-      .pred_ready_i      (pred_ready),
-      .pred_idle_i       (pred_idle),
-      .pred_partial_i    (pred_partial),
-      .train_valid_o     (train_valid),
-      .train_o           (train),
-      .owner_rd_valid_o  (owner_rd_valid),
-      .owner_rd_set_o    (owner_rd_set),
-      .owner_i           (owner),
-      .dominant_i        (dominant),
-      .owner_init_done_i (owner_init_done),
-      .err_valid_o       (err_valid),
-      .err_o             (err),
-      .commit_valid_o    (commit_valid),
-      .commit_o          (commit)
+      .mshr_append_o      (append),
+      .wbb_valid_i        (wbb_valid),
+      .wbb_line_i         (wbb_line),
+      .wbb_around_i       (wbb_around),
+      .wbb_newest_i       (wbb_newest),
+      .owt_valid_i        (owt_valid),
+      .owt_line_i         (owt_line),
+      .owt_alloc_valid_i  (owt_alloc_valid),
+      .owt_alloc_wbb_i    (owt_alloc_wbb),
+      .owt_alloc_idx_i    (owt_alloc_idx),
+      .wbb_rsv_valid_i    (wbb_rsv_valid),
+      .wbb_rsv_idx_i      (wbb_rsv_idx),
+      .wbb_take_o         (wbb_take),
+      .wbb_alloc_valid_o  (wbb_alloc_valid),
+      .wbb_alloc_o        (wbb_alloc),
+      .wbb_unrsv_valid_o  (wbb_unrsv_valid),
+      .wbb_unrsv_o        (wbb_unrsv),
+      .wbb_pin_valid_o    (wbb_pin_valid),
+      .wbb_pin_o          (wbb_pin),
+      .wbb_unpin_valid_o  (wbb_unpin_valid),
+      .wbb_unpin_o        (wbb_unpin),
+      .dop_valid_o        (dop_valid),
+      .dop_o              (dop),
+      .dq_pop_i           (dq_pop),
+      .bresp_valid_o      (bresp_valid),
+      .bresp_o            (bresp),
+      .pred_valid_o       (pred_valid),
+      .pred_req_o         (pred_req),
+      .pred_ready_i       (pred_ready),
+      .pred_idle_i        (pred_idle),
+      .pred_partial_i     (pred_partial),
+      .train_valid_o      (train_valid),
+      .train_o            (train),
+      .owner_rd_valid_o   (owner_rd_valid),
+      .owner_rd_set_o     (owner_rd_set),
+      .owner_i            (owner),
+      .dominant_i         (dominant),
+      .owner_init_done_i  (owner_init_done),
+      .err_valid_o        (err_valid),
+      .err_o              (err),
+      .commit_valid_o     (commit_valid),
+      .commit_o           (commit)
   );
 
   // Issue probes
@@ -182,12 +183,23 @@ module tb;
   assign issue_req[1] = dut.g_bank[1].u_bank.issue_req;
 
   // MSHR file model
+  // An MSHR fetches, then sends its replays one at a time, and waits for the
+  // commit of a re-arm or of its invalidate before it goes on.
   typedef enum int {
     M_FREE,
     M_FETCH,
-    M_REPLAY,
-    M_INVAL
+    M_SEND,
+    M_WAIT
   } mshr_state_e;
+
+  // What the targets of a fill get: replays into the filled way, service
+  // from the fill, or error completions
+  typedef enum int {
+    PH_WAY,
+    PH_SERVE,
+    PH_ERROR,
+    PH_REARM
+  } mshr_phase_e;
 
   mshr_state_e  m_state      [     NUM_MSHRS];
   logic         m_rsv        [     NUM_MSHRS];
@@ -198,6 +210,15 @@ module tb;
   logic         m_fwd        [     NUM_MSHRS];
   hs_wbb_idx_t  m_fwd_idx    [     NUM_MSHRS];
   int unsigned  m_timer      [     NUM_MSHRS];
+  hs_req_t      m_list       [     NUM_MSHRS] [$];
+  mshr_phase_e  m_phase      [     NUM_MSHRS];
+  int unsigned  m_left       [     NUM_MSHRS];
+  logic         m_inval_due  [     NUM_MSHRS];
+  logic         m_primary_due[     NUM_MSHRS];
+  int unsigned  m_limit      [     NUM_MSHRS];
+  hs_req_t      m_next       [     NUM_MSHRS];
+  logic         prev_append  [             2];
+  hs_mshr_idx_t prev_append_m[             2];
   int unsigned  replay_q     [             $];
   logic         m_offer_valid[             2];
   hs_mshr_idx_t m_offer      [             2];
@@ -233,6 +254,10 @@ module tb;
 
   typedef struct packed {
     logic        replay;
+    logic        merged;
+    logic        rearm;
+    logic        from_fill;
+    logic        fill_error;
     logic        full_line;
     hs_op_e      op;
     logic [15:0] id;
@@ -269,6 +294,12 @@ module tb;
   int unsigned n_ue_seen;
   int unsigned n_tag_error;
   int unsigned n_drain;
+  int unsigned n_append;
+  int unsigned n_merged;
+  int unsigned n_served;
+  int unsigned n_fill_failed;
+  int unsigned n_rearm;
+  int unsigned n_full_wait;
 
   function automatic hs_set_t pick_set();
     return hs_set_t'(($urandom_range(0, USED_SETS - 1)) * SET_SPREAD + 1);
@@ -278,10 +309,16 @@ module tb;
     hs_req_t r;
     hs_set_t set;
     int unsigned kind;
-    r            = '0;
-    set          = pick_set();
-    set[0]       = 1'(bank);
-    r.line       = {hs_tag_t'($urandom_range(0, USED_TAGS - 1)), set};
+    r      = '0;
+    set    = pick_set();
+    set[0] = 1'(bank);
+    r.line = {hs_tag_t'($urandom_range(0, USED_TAGS - 1)), set};
+    // A few hot lines, so that requests meet on lines with live MSHRs
+    if ($urandom_range(0, 99) < HOT_PERCENT) begin
+      set    = hs_set_t'($urandom_range(0, 1) * SET_SPREAD + 1);
+      set[0] = 1'(bank);
+      r.line = {hs_tag_t'($urandom_range(0, 1)), set};
+    end
     kind         = $urandom_range(0, 99);
     r.op         = (kind < 60) ? OP_READ : OP_WRITE;
     r.full_line  = (r.op == OP_WRITE) && (kind < 80);
@@ -325,6 +362,7 @@ module tb;
       mshr_line[m]  = m_line[m];
       mshr_holds[m] = (m_state[m] != M_FREE) && m_alloc[m];
       mshr_way[m]   = m_way[m];
+      mshr_full[m]  = (m_state[m] != M_FREE) && (32'(m_list[m].size()) + 1 >= m_limit[m]);
     end
     for (int b = 0; b < 2; b++) begin
       mshr_rsv_valid[b] = m_offer_valid[b];
@@ -358,12 +396,7 @@ module tb;
     replay_valid = replay_q.size() != 0;
     replay       = '0;
     if (replay_valid) begin
-      replay        = m_primary[replay_q[0]];
-      replay.replay = 1'b1;
-      replay.mshr   = hs_mshr_idx_t'(replay_q[0]);
-      if (m_state[replay_q[0]] == M_INVAL) begin
-        replay.op = OP_FILL_INVAL;
-      end
+      replay = m_next[replay_q[0]];
     end
     pred_ready = $urandom_range(0, 9) != 0;
     pred_idle = 1'b1;
@@ -406,7 +439,7 @@ module tb;
         fail($sformatf("bank %0d issued line %h with a write outstanding", b, r.line));
       end
     end
-    if ((r.op == OP_READ) && (!pred_valid || (pred_req.line != r.line))) begin
+    if ((r.op == OP_READ) && !r.fill_error && (!pred_valid || (pred_req.line != r.line))) begin
       fail($sformatf("bank %0d read %h issued without its prediction", b, r.line));
     end
     if (!r.replay) begin
@@ -427,7 +460,94 @@ module tb;
     if (wbb_pin_valid[b]) begin
       n_pin++;
     end
-    inflight[b].push_back({r.replay, r.full_line, r.op, r.pc, wbb_pin_valid[b], wbb_pin[b]});
+    inflight[b].push_back({
+                          r.replay,
+                          r.merged,
+                          r.rearm,
+                          r.from_fill,
+                          r.fill_error,
+                          r.full_line,
+                          r.op,
+                          r.pc,
+                          wbb_pin_valid[b],
+                          wbb_pin[b]
+                          });
+  endtask
+
+  // Checks at append: a live MSHR of this bank with room, in line order
+  task automatic check_append(int b);
+    int unsigned m;
+    hs_line_t    line;
+    m    = append[b].mshr;
+    line = m_line[m];
+    n_append++;
+    if ((m_state[m] == M_FREE) || !mshr_valid[m]) begin
+      fail($sformatf("bank %0d appended to free MSHR %0d", b, m));
+      return;
+    end
+    if (line[0] != 1'(b)) begin
+      fail($sformatf("bank %0d appended to MSHR %0d of the other bank", b, m));
+    end
+    if (mshr_full[m]) begin
+      fail($sformatf("bank %0d appended to full MSHR %0d", b, m));
+    end
+    if (prev_append[b] && (prev_append_m[b] == hs_mshr_idx_t'(m))) begin
+      fail($sformatf("bank %0d appended to MSHR %0d in two cycles running", b, m));
+    end
+    if (!line_order.exists(
+            line
+        ) || (line_order[line].size() == 0) ||
+            (line_order[line][0] != int'(append[b].target.pc))) begin
+      fail($sformatf(
+           "bank %0d appended request %0d to %h out of line order", b, append[b].target.pc, line));
+    end else begin
+      void'(line_order[line].pop_front());
+    end
+  endtask
+
+  // The next replay of an MSHR, if it has one to send now
+  function automatic logic next_replay(int unsigned m);
+    hs_req_t r;
+    if (m_state[m] != M_SEND) begin
+      return 1'b0;
+    end
+    if (m_primary_due[m]) begin
+      r        = m_primary[m];
+      r.merged = 1'b0;
+      r.rearm  = 1'b0;
+    end else if ((m_phase[m] == PH_ERROR) && (m_left[m] != 0)) begin
+      r            = m_list[m][0];
+      r.from_fill  = 1'b1;
+      r.fill_error = 1'b1;
+    end else if ((m_phase[m] == PH_ERROR) && m_inval_due[m]) begin
+      r    = '0;
+      r.op = OP_FILL_INVAL;
+    end else if ((m_phase[m] == PH_SERVE) && (m_left[m] != 0) && (m_list[m][0].op == OP_READ)) begin
+      r           = m_list[m][0];
+      r.from_fill = 1'b1;
+    end else if ((m_phase[m] == PH_WAY) && (m_list[m].size() != 0)) begin
+      r = m_list[m][0];
+    end else if (m_list[m].size() != 0) begin
+      r       = m_list[m][0];
+      r.rearm = 1'b1;
+    end else begin
+      return 1'b0;
+    end
+    r.line    = m_line[m];
+    r.replay  = 1'b1;
+    r.merged  = !m_primary_due[m] && (r.op != OP_FILL_INVAL);
+    r.mshr    = hs_mshr_idx_t'(m);
+    m_next[m] = r;
+    return 1'b1;
+  endfunction
+
+  // Queue the next replay of an MSHR, or free it when its list is done
+  task automatic mshr_go_on(int unsigned m);
+    if (next_replay(m)) begin
+      replay_q.push_back(m);
+    end else if (m_state[m] == M_SEND) begin
+      m_state[m] = M_FREE;
+    end
   endtask
 
   // Checks at commit against the shadow tags
@@ -456,10 +576,28 @@ module tb;
     if ((f.replay != c.replay) || (f.op != c.op) || (f.id != c.pc)) begin
       fail($sformatf("bank %0d committed %0d out of issue order (expected %0d)", b, c.pc, f.id));
     end
-    if (!c.replay) begin
+    if ((c.merged != f.merged) || (c.from_fill != f.from_fill)) begin
+      fail($sformatf(
+           "bank %0d commit of %0d has merged %0d from_fill %0d", b, c.pc, c.merged, c.from_fill));
+    end
+    if (!c.replay || c.merged) begin
       outstanding.delete(int'(c.pc));
-    end else begin
+    end
+    if (c.replay) begin
       n_replay++;
+    end
+    if (c.merged) begin
+      n_merged++;
+    end
+    if (mshr_alloc_valid[b] && (mshr_alloc[b].rearm != f.rearm)) begin
+      fail($sformatf("bank %0d MSHR allocation of %h has rearm %0d", b, c.line, mshr_alloc[b].rearm
+           ));
+    end
+    if (f.rearm) begin
+      n_rearm++;
+      if (!mshr_alloc_valid[b] || (mshr_alloc[b].idx != c.mshr)) begin
+        fail($sformatf("bank %0d re-arm of %h did not report to MSHR %0d", b, c.line, c.mshr));
+      end
     end
 
     hit_way = -1;
@@ -497,6 +635,33 @@ module tb;
       return;
     end
 
+    // Served reads and error completions change nothing
+    if (f.from_fill) begin
+      // An error completion comes before the invalidate of its filled way
+      if (mshr_alloc_valid[b] || wbb_alloc_valid[b] || ((hit_way >= 0) && !f.fill_error)) begin
+        fail($sformatf("bank %0d completion of %h from its fill allocated or hit", b, c.line));
+      end
+      if (f.fill_error) begin
+        n_fill_failed++;
+        if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || c.predicted) begin
+          fail($sformatf("bank %0d error completion of %h disagrees", b, c.line));
+        end
+        if (is_write && !(bresp_valid[b] && (bresp[b].resp == RESP_SLVERR))) begin
+          fail($sformatf("bank %0d error completion of write %h got no error response", b, c.line));
+        end
+        if (!is_write && !(dop_valid[b] && (dop[b].act == DACT_ERROR))) begin
+          fail($sformatf("bank %0d error completion of read %h got no error beats", b, c.line));
+        end
+      end else begin
+        n_served++;
+        if ((c.outcome != OUT_BYPASS) || (c.resp != RESP_OKAY) || !c.predicted || dop_valid[b]
+            || bresp_valid[b]) begin
+          fail($sformatf("bank %0d served read of %h disagrees", b, c.line));
+        end
+      end
+      return;
+    end
+
     if (hit_way >= 0) begin
       n_hit++;
       if ((c.outcome != OUT_HIT) || (c.way != hs_way_t'(hit_way))) begin
@@ -524,7 +689,7 @@ module tb;
 
     if (any_ue) begin
       n_tag_error++;
-      if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || mshr_alloc_valid[b]
+      if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || (mshr_alloc_valid[b] != f.rearm)
           || wbb_alloc_valid[b]) begin
         fail($sformatf("bank %0d miss of %h beside a bad tag did not fail", b, c.line));
       end
@@ -537,8 +702,8 @@ module tb;
       return;
     end
 
-    if (c.replay && is_write) begin
-      fail($sformatf("bank %0d write replay of %h missed", b, c.line));
+    if (c.replay && !f.rearm) begin
+      fail($sformatf("bank %0d replay of %h into its way missed", b, c.line));
     end
 
     if (c.resp != RESP_OKAY) begin
@@ -576,7 +741,7 @@ module tb;
       end
       default: begin
         n_noalloc++;
-        if ((cand != '0) && !(is_write && c.replay)) begin
+        if ((cand != '0) && !(is_write && c.replay && !f.rearm)) begin
           fail($sformatf(
                "bank %0d access to %h allocated nothing with candidates %h", b, c.line, cand));
         end
@@ -584,7 +749,7 @@ module tb;
     endcase
 
     fetch = !is_write || ((c.outcome == OUT_MISS) && !f.full_line);
-    if (fetch != mshr_alloc_valid[b]) begin
+    if ((fetch || f.rearm) != mshr_alloc_valid[b]) begin
       fail($sformatf("bank %0d MSHR allocation %0d, expected %0d", b, mshr_alloc_valid[b], fetch));
     end else if (fetch) begin
       if ((mshr_alloc[b].line != c.line) || (mshr_alloc[b].alloc != (c.outcome == OUT_MISS))
@@ -604,6 +769,28 @@ module tb;
   // Advance the models by one cycle of DUT outputs
   task automatic update();
     logic aw_sent;
+    // Appends of this cycle come first, so an MSHR that would free now stays
+    for (int b = 0; b < 2; b++) begin
+      if (append_valid[b]) begin
+        hs_req_t t;
+        int unsigned m;
+        m           = append[b].mshr;
+        t           = '0;
+        t.op        = append[b].target.op;
+        t.offset    = append[b].target.offset;
+        t.beats     = append[b].target.beats;
+        t.rdb_row   = append[b].target.rdb_row;
+        t.wslot     = append[b].target.wslot;
+        t.full_line = append[b].target.full_line;
+        t.pc        = append[b].target.pc;
+        t.part      = append[b].target.part;
+        t.atomic    = append[b].target.atomic;
+        m_list[m].push_back(t);
+      end
+      prev_append[b]   = append_valid[b];
+      prev_append_m[b] = append[b].mshr;
+    end
+
     // Reservations and allocations
     for (int b = 0; b < 2; b++) begin
       if (mshr_take[b]) begin
@@ -618,12 +805,44 @@ module tb;
         end
         m_rsv[mshr_unrsv[b]] = 1'b0;
       end
-      if (mshr_alloc_valid[b]) begin
+      if (mshr_alloc_valid[b] && mshr_alloc[b].rearm) begin
+        int unsigned m;
+        hs_req_t     p;
+        m = mshr_alloc[b].idx;
+        p = mshr_alloc[b].primary;
+        if (m_state[m] != M_WAIT) begin
+          fail($sformatf("bank %0d re-armed MSHR %0d that was not waiting", b, m));
+        end
+        m_alloc[m] = 1'b0;
+        m_state[m] = M_SEND;
+        m_phase[m] = PH_REARM;
+        m_left[m]  = 0;
+        if (commit[b].resp != RESP_OKAY) begin
+          mshr_go_on(m);
+        end else if ((p.op != OP_WRITE) || (mshr_alloc[b].alloc && !p.full_line)) begin
+          m_state[m]   = M_FETCH;
+          m_alloc[m]   = mshr_alloc[b].alloc;
+          m_way[m]     = mshr_alloc[b].way;
+          m_primary[m] = p;
+          m_fwd[m]     = mshr_alloc[b].fwd;
+          m_fwd_idx[m] = mshr_alloc[b].fwd_idx;
+          m_timer[m]   = $urandom_range(4, 60);
+        end else if (mshr_alloc[b].alloc) begin
+          m_alloc[m] = 1'b1;
+          m_way[m]   = mshr_alloc[b].way;
+          m_phase[m] = PH_WAY;
+          mshr_go_on(m);
+        end else begin
+          mshr_go_on(m);
+        end
+      end else if (mshr_alloc_valid[b]) begin
         int unsigned m;
         m = mshr_alloc[b].idx;
         if (!m_rsv[m] || (m_state[m] != M_FREE)) begin
           fail($sformatf("bank %0d allocated MSHR %0d it did not hold", b, m));
         end
+        m_list[m].delete();
+        m_limit[m]   = $urandom_range(2, MSHR_TARGETS);
         m_rsv[m]     = 1'b0;
         m_state[m]   = M_FETCH;
         m_line[m]    = mshr_alloc[b].line;
@@ -682,19 +901,41 @@ module tb;
         end
       end
       if (commit_valid[b] && (commit[b].op == OP_FILL_INVAL)) begin
-        if (m_state[commit[b].mshr] != M_INVAL) begin
-          fail($sformatf("invalidate committed for MSHR %0d not waiting for it", commit[b].mshr));
+        int unsigned m;
+        m = commit[b].mshr;
+        if ((m_state[m] != M_WAIT) || (m_phase[m] != PH_ERROR)) begin
+          fail($sformatf("invalidate committed for MSHR %0d not waiting for it", m));
         end
-        m_state[commit[b].mshr] = M_FREE;
+        m_alloc[m] = 1'b0;
+        m_state[m] = M_SEND;
+        m_phase[m] = PH_REARM;
+        mshr_go_on(m);
       end
     end
 
-    // Replay handshake: a write replay frees its MSHR as it issues
+    // Replay handshake. A re-arm and an invalidate wait for their commit, and
+    // anything else lets the MSHR go on or free.
     if (replay_valid && replay_ready) begin
       int unsigned m;
+      hs_req_t     r;
       m = replay_q.pop_front();
-      if (m_state[m] == M_REPLAY) begin
-        m_state[m] = M_FREE;
+      r = m_next[m];
+      if (m_primary_due[m]) begin
+        m_primary_due[m] = 1'b0;
+      end else if (r.op == OP_FILL_INVAL) begin
+        m_inval_due[m] = 1'b0;
+        m_state[m]     = M_WAIT;
+      end else begin
+        void'(m_list[m].pop_front());
+        if (r.from_fill) begin
+          m_left[m]--;
+        end
+        if (r.rearm) begin
+          m_state[m] = M_WAIT;
+        end
+      end
+      if (m_state[m] == M_SEND) begin
+        mshr_go_on(m);
       end
     end
 
@@ -712,15 +953,21 @@ module tb;
               w_pins[m_fwd_idx[m]]--;
             end
           end
-          if (m_alloc[m] && (m_primary[m].op == OP_WRITE)) begin
-            m_state[m] = M_REPLAY;
-            replay_q.push_back(m);
-          end else if (m_alloc[m] && ($urandom_range(0, 19) == 0)) begin
-            m_state[m] = M_INVAL;
-            replay_q.push_back(m);
+          // The targets held now are the fill's
+          m_state[m]       = M_SEND;
+          m_left[m]        = m_list[m].size();
+          m_primary_due[m] = 1'b0;
+          m_inval_due[m]   = 1'b0;
+          if ($urandom_range(0, 19) == 0) begin
+            m_phase[m]     = PH_ERROR;
+            m_inval_due[m] = m_alloc[m];
+          end else if (m_alloc[m]) begin
+            m_phase[m]       = PH_WAY;
+            m_primary_due[m] = m_primary[m].op == OP_WRITE;
           end else begin
-            m_state[m] = M_FREE;
+            m_phase[m] = PH_SERVE;
           end
+          mshr_go_on(m);
         end
       end
     end
@@ -764,7 +1011,7 @@ module tb;
             aw_pend_wbb = e;
             aw_pend_owt = free_owt;
             w_sent[e]   = 1'b1;
-            w_timer[e]        = 2;
+            w_timer[e]  = 2;
           end
         end
       end else if (w_valid[e] && w_sent[e]) begin
@@ -874,6 +1121,9 @@ module tb;
     for (int k = 0; k < NUM_DATA_BANKS; k++) begin
       queued |= (dq_count[k] != 0) || dq_pop_next[k];
     end
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      queued |= m_state[m] != M_FREE;
+    end
     return (cycle < RUN_CYCLES) || (outstanding.size() != 0) || (replay_q.size() != 0)
         || (inflight[0].size() != 0) || (inflight[1].size() != 0) || queued;
   endfunction
@@ -904,6 +1154,12 @@ module tb;
     n_ue_seen = 0;
     n_tag_error = 0;
     n_drain = 0;
+    n_append = 0;
+    n_merged = 0;
+    n_served = 0;
+    n_fill_failed = 0;
+    n_rearm = 0;
+    n_full_wait = 0;
 
     for (int m = 0; m < NUM_MSHRS; m++) begin
       m_state[m] = M_FREE;
@@ -915,7 +1171,18 @@ module tb;
       m_fwd[m] = 1'b0;
       m_fwd_idx[m] = '0;
       m_timer[m] = 0;
+      m_list[m].delete();
+      m_phase[m] = PH_WAY;
+      m_left[m] = 0;
+      m_inval_due[m] = 1'b0;
+      m_primary_due[m] = 1'b0;
+      m_limit[m] = MSHR_TARGETS;
+      m_next[m] = '0;
     end
+    prev_append[0]   = 1'b0;
+    prev_append[1]   = 1'b0;
+    prev_append_m[0] = '0;
+    prev_append_m[1] = '0;
     for (int e = 0; e < NUM_WBB; e++) begin
       w_valid[e] = 1'b0;
       w_rsv[e] = 1'b0;
@@ -988,7 +1255,7 @@ module tb;
     drive();
 
     repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n        = 1'b1;
 
     drain_cycles = 0;
     idle_wait    = 0;
@@ -1003,6 +1270,17 @@ module tb;
       for (int b = 0; b < 2; b++) begin
         if (issue[b]) begin
           check_issue(b);
+        end
+        if (append_valid[b]) begin
+          check_append(b);
+        end
+        if (issue[b] && append_valid[b]) begin
+          fail($sformatf("bank %0d issued and appended in one cycle", b));
+        end
+      end
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        if (mshr_full[m]) begin
+          n_full_wait++;
         end
       end
       for (int b = 0; b < 2; b++) begin
@@ -1070,9 +1348,13 @@ module tb;
     for (int k = 0; k < 2; k++) begin
       if ((32'(dut.g_bank[0].u_bank.credit_q[k]) != DATA_QUEUE_DEPTH)
           || (32'(dut.g_bank[1].u_bank.credit_q[k]) != DATA_QUEUE_DEPTH)) begin
-        fail($sformatf("data-queue credits %0d and %0d of queue %0d at the end, expected %0d",
-                       dut.g_bank[0].u_bank.credit_q[k], dut.g_bank[1].u_bank.credit_q[k], k,
-                       DATA_QUEUE_DEPTH));
+        fail($sformatf(
+             "data-queue credits %0d and %0d of queue %0d at the end, expected %0d",
+             dut.g_bank[0].u_bank.credit_q[k],
+             dut.g_bank[1].u_bank.credit_q[k],
+             k,
+             DATA_QUEUE_DEPTH
+             ));
       end
     end
 
@@ -1080,7 +1362,8 @@ module tb;
       fail("initialisation walk did not finish");
     end
     if ((n_hit == 0) || (n_miss == 0) || (n_bypass == 0) || (n_noalloc == 0) || (n_replay == 0)
-        || (n_inval == 0) || (n_pin == 0)) begin
+        || (n_inval == 0) || (n_pin == 0) || (n_append == 0) || (n_served == 0)
+        || (n_rearm == 0) || (n_fill_failed == 0)) begin
       fail("a class of outcome never occurred");
     end
     if ((n_ce_injected != 0) && (n_ce_seen == 0)) begin
@@ -1092,6 +1375,9 @@ module tb;
 
     $display("commits %0d: hit %0d miss %0d bypass %0d noalloc %0d replay %0d inval %0d pin %0d",
              n_commit, n_hit, n_miss, n_bypass, n_noalloc, n_replay, n_inval, n_pin);
+    $display("appends %0d, merged commits %0d: served %0d, error completions %0d, re-arms %0d",
+             n_append, n_merged, n_served, n_fill_failed, n_rearm);
+    $display("MSHR cycles with a full target list %0d", n_full_wait);
     $display("drains %0d, tag errors injected %0d CE %0d UE, reported %0d CE %0d UE, failed %0d",
              n_drain, n_ce_injected, n_ue_injected, n_ce_seen, n_ue_seen, n_tag_error);
     if (errors == 0) begin
