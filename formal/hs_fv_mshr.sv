@@ -37,6 +37,7 @@ module hs_fv_mshr
   hs_way_t      [    NUM_MSHRS-1:0] mshr_way;
   logic         [NUM_TAG_BANKS-1:0] rsv_valid;
   hs_mshr_idx_t [NUM_TAG_BANKS-1:0] rsv_idx;
+  logic         [    NUM_MSHRS-1:0] mshr_full;
   logic         [NUM_TAG_BANKS-1:0] commit_valid;
   hs_commit_t   [NUM_TAG_BANKS-1:0] commit;
   logic                             fetch_valid;
@@ -58,6 +59,7 @@ module hs_fv_mshr
       .mshr_line_o     (mshr_line),
       .mshr_holds_way_o(mshr_holds_way),
       .mshr_way_o      (mshr_way),
+      .mshr_full_o     (mshr_full),
       .rsv_valid_o     (rsv_valid),
       .rsv_idx_o       (rsv_idx),
       .take_i          (take_i),
@@ -65,6 +67,8 @@ module hs_fv_mshr
       .alloc_i         (alloc_i),
       .unrsv_valid_i   (unrsv_valid_i),
       .unrsv_i         (unrsv_i),
+      .append_valid_i  ('0),
+      .append_i        ('0),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit),
       .fetch_valid_o   (fetch_valid),
@@ -202,6 +206,7 @@ module hs_fv_mshr
       if (alloc_valid_i[b]) begin
         assume (taken_q[alloc_i[b].idx]);
         assume (alloc_i[b].line[0] == 1'(b));
+        assume (!alloc_i[b].rearm);
         assume ((alloc_i[b].primary.op == OP_READ) || (alloc_i[b].primary.op == OP_WRITE) ||
                 (alloc_i[b].primary.op == OP_ATOMIC));
         assume ((alloc_i[b].primary.op != OP_WRITE) || alloc_i[b].alloc);

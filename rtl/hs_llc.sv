@@ -141,6 +141,15 @@ module hs_llc
   hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] mshr_alloc;
   logic [NUM_TAG_BANKS-1:0]          mshr_unrsv_valid;
   hs_mshr_idx_t [NUM_TAG_BANKS-1:0]  mshr_unrsv;
+  logic [NUM_MSHRS-1:0]              mshr_full;
+  logic [NUM_TAG_BANKS-1:0]          mshr_append_valid;
+  hs_append_t [NUM_TAG_BANKS-1:0]    mshr_append;
+
+  // No bank appends until the tag pipeline searches for live MSHRs at issue
+  logic                              unused_full;
+  assign mshr_append_valid = '0;
+  assign mshr_append       = '0;
+  assign unused_full       = ^mshr_full;
   logic                              fetch_valid;
   hs_fetch_t                         fetch;
   logic                              fetch_ready;
@@ -343,6 +352,7 @@ module hs_llc
     .mshr_line_o         (mshr_line),
     .mshr_holds_way_o    (mshr_holds_way),
     .mshr_way_o          (mshr_way),
+    .mshr_full_o         (mshr_full),
     .rsv_valid_o         (mshr_rsv_valid),
     .rsv_idx_o           (mshr_rsv_idx),
     .take_i              (mshr_take),
@@ -350,6 +360,8 @@ module hs_llc
     .alloc_i             (mshr_alloc),
     .unrsv_valid_i       (mshr_unrsv_valid),
     .unrsv_i             (mshr_unrsv),
+    .append_valid_i      (mshr_append_valid),
+    .append_i            (mshr_append),
     .commit_valid_i      (commit_valid),
     .commit_i            (commit_rec),
     .fetch_valid_o       (fetch_valid),

@@ -1,11 +1,16 @@
-// MSHR file: miss tracking, fetches, fill sequencing and replays
+// MSHR file: miss tracking, merged targets, fetches, fills and replays
 //
 // An entry is allocated at a miss commit and holds the line, the way it fills
-// and the primary request until the miss is finished. Fetches and replays are
-// picked round-robin into registered ports, and fill beats stream through to
-// the data array one per cycle, each looked up by its MSHR index on arrival.
-// An entry frees after its fill, after a write's replay has issued, or after
-// a failed fill's invalidate has committed.
+// and the primary request, and every later request to the line is appended
+// to its target list. Fill beats stream through to the data array, held only
+// while copies go to the reads that a fill without a way serves. After the
+// fill the entry replays, serves or fails its targets one at a time from the
+// list head, re-arms itself when a target needs another fetch, and frees once
+// no target is left.
+//
+// mshr_full_o[m] is registered and counts the primary as one of the
+// MSHR_TARGETS targets for as long as m is live, so the list holds at most
+// MSHR_TARGETS - 1 appended targets. Appends of earlier cycles are counted.
 
 module hs_mshr_file
   import hs_pkg::*;
@@ -18,6 +23,7 @@ module hs_mshr_file
     output hs_line_t [NUM_MSHRS-1:0] mshr_line_o,
     output logic     [NUM_MSHRS-1:0] mshr_holds_way_o,
     output hs_way_t  [NUM_MSHRS-1:0] mshr_way_o,
+    output logic     [NUM_MSHRS-1:0] mshr_full_o,
 
     // Reservation per tag bank, allocation or return at commit
     output logic [NUM_TAG_BANKS-1:0] rsv_valid_o,
@@ -28,7 +34,11 @@ module hs_mshr_file
     input logic [NUM_TAG_BANKS-1:0] unrsv_valid_i,
     input hs_mshr_idx_t [NUM_TAG_BANKS-1:0] unrsv_i,
 
-    // Commit record, for replays and invalidates of this file's entries
+    // Targets appended at issue
+    input logic       [NUM_TAG_BANKS-1:0] append_valid_i,
+    input hs_append_t [NUM_TAG_BANKS-1:0] append_i,
+
+    // Commit record, for the invalidates and re-arms of this file's entries
     input logic [NUM_TAG_BANKS-1:0] commit_valid_i,
     input hs_commit_t [NUM_TAG_BANKS-1:0] commit_i,
 
@@ -40,7 +50,7 @@ module hs_mshr_file
     input  hs_fill_beat_t fill_i,
     output logic          fill_ready_o,
 
-    // Fill beats into the data array
+    // Fill beats and copies into the data array
     output logic        fill_op_valid_o,
     output hs_fill_op_t fill_op_o,
     input  logic        fill_op_ready_i,
@@ -50,7 +60,7 @@ module hs_mshr_file
     output hs_req_t replay_o,
     input  logic    replay_ready_i,
 
-    // Write responses for write targets that end without a replay
+    // Write responses for write primaries whose fill failed
     output logic      bresp_valid_o,
     output hs_bresp_t bresp_o,
 
@@ -62,9 +72,34 @@ module hs_mshr_file
 
   localparam int unsigned FILL_FIFO_DEPTH = 2;
   localparam int unsigned FILL_OP_W = $bits(hs_fill_op_t);
-  localparam int unsigned FILL_ENTRY_W = FILL_OP_W + MSHR_IDX_W + 3 + WSLOT_W;
+  localparam int unsigned FILL_ENTRY_W = FILL_OP_W + MSHR_IDX_W + 2 + WSLOT_W;
   localparam int unsigned FILL_CNT_W = $clog2(FILL_FIFO_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
+  localparam int unsigned BANK_W = $clog2(NUM_TAG_BANKS);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [BANK_W-1:0] bank_t;
+
+  // What a live entry waits for
+  typedef enum logic [2:0] {
+    ST_FILL       = 3'd0,  // fetch and fill
+    ST_PRIMARY    = 3'd1,  // replay of a write or atomic primary after its fill
+    ST_LIST       = 3'd2,  // targets leave from the list head
+    ST_INVAL      = 3'd3,  // invalidate of a failed fill to send
+    ST_INVAL_WAIT = 3'd4,  // invalidate sent, commit awaited
+    ST_REARM_WAIT = 3'd5   // re-arm sent, commit awaited
+  } state_e;
+
+  // What a replay is
+  typedef enum logic [2:0] {
+    KIND_PRIMARY = 3'd0,
+    KIND_INVAL   = 3'd1,
+    KIND_MERGED  = 3'd2,  // into the filled way
+    KIND_SERVED  = 3'd3,
+    KIND_ERROR   = 3'd4,
+    KIND_REARM   = 3'd5
+  } kind_e;
 
   // Entry state
   logic        [NUM_MSHRS-1:0] valid_q;
@@ -79,10 +114,16 @@ module hs_mshr_file
   logic        [NUM_MSHRS-1:0] err_d;
   logic        [NUM_MSHRS-1:0] fetch_pend_q;
   logic        [NUM_MSHRS-1:0] fetch_pend_d;
-  logic        [NUM_MSHRS-1:0] replay_pend_q;
-  logic        [NUM_MSHRS-1:0] replay_pend_d;
-  logic        [NUM_MSHRS-1:0] inval_wait_q;
-  logic        [NUM_MSHRS-1:0] inval_wait_d;
+  logic        [NUM_MSHRS-1:0] in_flight_q;
+  logic        [NUM_MSHRS-1:0] in_flight_d;
+  state_e      [NUM_MSHRS-1:0] state_q;
+  state_e      [NUM_MSHRS-1:0] state_d;
+  count_t      [NUM_MSHRS-1:0] fill_targets_q;
+  count_t      [NUM_MSHRS-1:0] fill_targets_d;
+  count_t      [NUM_MSHRS-1:0] serve_q;
+  count_t      [NUM_MSHRS-1:0] serve_d;
+  count_t      [NUM_MSHRS-1:0] err_left_q;
+  count_t      [NUM_MSHRS-1:0] err_left_d;
   hs_line_t    [NUM_MSHRS-1:0] line_q;
   hs_line_t    [NUM_MSHRS-1:0] line_d;
   hs_way_t     [NUM_MSHRS-1:0] way_q;
@@ -112,6 +153,46 @@ module hs_mshr_file
       .take_i (take_i),
       .valid_o(rsv_valid_o),
       .idx_o  (rsv_idx_o)
+  );
+
+  // Appends of this cycle per entry
+  logic [NUM_MSHRS-1:0] append_now;
+
+  always_comb begin
+    append_now = '0;
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (append_valid_i[b]) begin
+        append_now[append_i[b].mshr] = 1'b1;
+      end
+    end
+  end
+
+  // Target lists
+  logic         [NUM_TAG_BANKS-1:0]              ram_read;
+  hs_mshr_idx_t [NUM_TAG_BANKS-1:0]              ram_read_mshr;
+  count_t       [NUM_TAG_BANKS-1:0]              ram_read_offset;
+  hs_target_t   [NUM_TAG_BANKS-1:0]              target_data;
+  logic                                          pop;
+  hs_mshr_idx_t                                  pop_mshr;
+  hs_mshr_idx_t                                  fill_idx;
+  count_t                                        fill_lead;
+  count_t       [    NUM_MSHRS-1:0]              list_count;
+
+  hs_mshr_targets u_targets (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .append_valid_i(append_valid_i),
+      .append_i      (append_i),
+      .read_valid_i  (ram_read),
+      .read_mshr_i   (ram_read_mshr),
+      .read_offset_i (ram_read_offset),
+      .read_data_o   (target_data),
+      .pop_valid_i   (pop),
+      .pop_mshr_i    (pop_mshr),
+      .lead_mshr_i   (fill_idx),
+      .lead_reads_o  (fill_lead),
+      .count_o       (list_count),
+      .full_o        (mshr_full_o)
   );
 
   // Fetch selection
@@ -155,22 +236,24 @@ module hs_mshr_file
   assign fetch_o       = fetch_q;
 
   // Fill beat lookup
-  hs_mshr_idx_t fill_idx;
-  logic         fill_take;
-  logic         fill_err;
-  logic         fill_err_any;
-  logic         fill_last;
-  logic         fill_write_like;
-  logic         fill_atomic;
-  logic         fill_around;
-  logic         fill_returns;
-  hs_fill_op_t  fill_op_in;
-  logic         done_replay_in;
-  logic         done_free_in;
-  logic         done_bresp_in;
+  logic        fill_take;
+  logic        fill_first;
+  logic        fill_err;
+  logic        fill_err_any;
+  logic        fill_last;
+  logic        fill_write_like;
+  logic        fill_atomic;
+  logic        fill_around;
+  logic        fill_returns;
+  logic        fill_serves;
+  bank_t       fill_bank;
+  count_t      walk_total;
+  hs_fill_op_t fill_op_in;
+  hs_fill_op_t copy_op;
+  logic        done_bresp_in;
 
   assign fill_idx        = fill_i.mshr;
-  assign fill_take       = fill_valid_i && fill_ready_o;
+  assign fill_first      = (fill_i.beat == '0);
   assign fill_err        = (fill_i.resp == RESP_SLVERR) || (fill_i.resp == RESP_DECERR);
   assign fill_err_any    = err_q[fill_idx] || fill_err;
   assign fill_last       = (fill_i.beat == LAST_BEAT);
@@ -178,6 +261,13 @@ module hs_mshr_file
   assign fill_atomic     = (primary_q[fill_idx].op == OP_ATOMIC);
   assign fill_around     = fill_atomic && !alloc_q[fill_idx];
   assign fill_returns    = fill_atomic && atomic_returns(primary_q[fill_idx].atomic.kind);
+  assign fill_bank       = line_q[fill_idx][BANK_W-1:0];
+
+  // A fill without a way serves the reads at the front of its list, as long
+  // as its first beat is good. The count is fixed at the first beat and
+  // reused for the second, which copies its SLVERR to them if it fails.
+  assign fill_serves     = !alloc_q[fill_idx] && !fill_write_like && !fill_err_any;
+  assign walk_total      = fill_first ? (fill_serves ? fill_lead : '0) : serve_q[fill_idx];
 
   // Once a beat has failed, it and every later beat of the fill skip the
   // array and answer SLVERR. Earlier beats have already gone out as OKAY.
@@ -202,30 +292,104 @@ module hs_mshr_file
     fill_op_in.atomic = primary_q[fill_idx].atomic;
   end
 
-  // What the last beat finishes: a write or a failed allocating fill replays,
-  // anything else frees. A failed write also gets its SLVERR response, except
-  // an atomic written around, which the data array answers.
-  assign done_replay_in = fill_last && alloc_q[fill_idx] && (fill_err_any || fill_write_like);
-  assign done_free_in   = fill_last && !done_replay_in;
-  assign done_bresp_in  = fill_last && fill_err_any && fill_write_like && !fill_around;
+  // A failed write primary gets its SLVERR response here, except an atomic
+  // written around, which the data array answers
+  assign done_bresp_in = fill_last && fill_err_any && fill_write_like && !fill_around;
+
+  // Copies for served reads
+  logic   walk_active_q;
+  logic   walk_data_q;
+  count_t walk_next_q;
+  count_t walk_total_q;
+  logic   walk_start;
+  logic   walk_push;
+  logic   walk_stall;
+  logic   walk_consumed;
+  logic   walk_read;
+  logic   walk_finish;
+  logic   walk_port_free;
+  logic   copy_push;
+  logic   walk_holds_port;
+
+  // Replay engine stage 1, declared here for the RAM port interlock
+  logic   stage_valid_q;
+  hs_mshr_idx_t stage_mshr_q;
+  kind_e  stage_kind_q;
+  bank_t  stage_bank_q;
+  logic   stage_load;
+
+  logic   fill_fifo_full;
+
+  // A replay that waits on its RAM's read data keeps that RAM to itself
+  assign walk_port_free = !(stage_valid_q && !stage_load && (stage_bank_q == fill_bank));
+  assign walk_start     = fill_valid_i && !walk_active_q && (walk_total != '0);
+  assign walk_push      = walk_active_q && walk_data_q
+      && target_data[fill_bank].beats[fill_i.beat];
+  assign walk_stall     = walk_push && fill_fifo_full;
+  assign walk_consumed  = walk_active_q && walk_data_q && !walk_stall;
+  assign walk_read      = walk_active_q && (!walk_data_q || walk_consumed)
+      && (walk_next_q < walk_total_q) && walk_port_free;
+  assign walk_finish    = walk_active_q && !walk_data_q && (walk_next_q == walk_total_q);
+  assign copy_push      = walk_push && !walk_stall;
+
+  // The walk's read data must survive until its copy is queued
+  assign walk_holds_port = walk_active_q && (walk_read || walk_stall);
+
+  assign fill_ready_o = !fill_fifo_full
+      && (walk_active_q ? walk_finish : (!fill_valid_i || (walk_total == '0)));
+  assign fill_take = fill_valid_i && fill_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_data_q   <= 1'b0;
+      walk_next_q   <= '0;
+      walk_total_q  <= '0;
+    end else begin
+      if (fill_take) begin
+        walk_active_q <= 1'b0;
+      end else if (walk_start) begin
+        walk_active_q <= 1'b1;
+        walk_data_q   <= 1'b0;
+        walk_next_q   <= '0;
+        walk_total_q  <= walk_total;
+      end else if (walk_read) begin
+        walk_data_q <= 1'b1;
+        walk_next_q <= walk_next_q + 1'b1;
+      end else if (walk_consumed) begin
+        walk_data_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    copy_op         = '0;
+    copy_op.set     = line_q[fill_idx][SET_W-1:0];
+    copy_op.way     = way_q[fill_idx];
+    copy_op.beat    = fill_i.beat;
+    copy_op.to_rdb  = 1'b1;
+    copy_op.rdb_row = target_data[fill_bank].rdb_row[fill_i.beat];
+    copy_op.resp    = fill_err_any ? RESP_SLVERR : RESP_OKAY;
+    copy_op.data    = fill_i.data;
+  end
 
   // Fill beats to the data array
   logic         [FILL_ENTRY_W-1:0] fill_fifo_in;
   logic         [FILL_ENTRY_W-1:0] fill_fifo_out;
   logic                            fill_fifo_empty;
-  logic                            fill_fifo_full;
   logic         [  FILL_CNT_W-1:0] fill_fifo_count;
+  logic                            fill_push;
   logic                            fill_pop;
   hs_fill_op_t                     done_op;
   hs_mshr_idx_t                    done_idx;
-  logic                            done_replay;
-  logic                            done_free;
+  logic                            done_last;
   logic                            done_bresp;
   hs_wslot_t                       done_wslot;
 
-  assign fill_fifo_in = {
-    fill_op_in, fill_idx, done_replay_in, done_free_in, done_bresp_in, primary_q[fill_idx].wslot
-  };
+  assign fill_push = fill_take || copy_push;
+  assign fill_fifo_in = fill_take ?
+      {fill_op_in, fill_idx, fill_last, done_bresp_in, primary_q[fill_idx].wslot} :
+      {copy_op, fill_idx, 1'b0, 1'b0, primary_q[fill_idx].wslot};
 
   hs_fifo #(
       .T    (logic [FILL_ENTRY_W-1:0]),
@@ -233,7 +397,7 @@ module hs_mshr_file
   ) u_fill_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (fill_take),
+      .push_i (fill_push),
       .data_i (fill_fifo_in),
       .pop_i  (fill_pop),
       .data_o (fill_fifo_out),
@@ -242,45 +406,128 @@ module hs_mshr_file
       .count_o(fill_fifo_count)
   );
 
-  assign {done_op, done_idx, done_replay, done_free, done_bresp, done_wslot} = fill_fifo_out;
+  assign {done_op, done_idx, done_last, done_bresp, done_wslot} = fill_fifo_out;
 
-  assign fill_ready_o = !fill_fifo_full;
   assign fill_op_valid_o = !fill_fifo_empty;
   assign fill_op_o = done_op;
   assign fill_pop = fill_op_valid_o && fill_op_ready_i;
 
-  // Replay selection
-  logic         replay_valid_q;
-  hs_req_t      replay_q;
-  logic         replay_grant_valid;
-  hs_mshr_idx_t replay_grant_idx;
-  logic         replay_load;
-  logic         replay_fire;
-  logic         replay_is_inval;
-  hs_req_t      replay_next;
+  // Replay selection. Stage 1 reads the list head, and the request is built
+  // from the RAM's read port into the replay register.
+  logic         [NUM_MSHRS-1:0] replay_req;
+  logic                         replay_valid_q;
+  hs_req_t                      replay_q;
+  kind_e                        replay_kind_q;
+  logic                         replay_grant_valid;
+  hs_mshr_idx_t                 replay_grant_idx;
+  logic                         replay_free;
+  logic                         pick;
+  kind_e                        pick_kind;
+  bank_t                        pick_bank;
+  logic                         replay_fire;
+  hs_req_t                      replay_next;
+  hs_target_t                   stage_target;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      replay_req[m] = valid_q[m] && !in_flight_q[m]
+          && ((state_q[m] == ST_PRIMARY) || (state_q[m] == ST_INVAL)
+              || ((state_q[m] == ST_LIST) && (list_count[m] != '0)));
+    end
+  end
 
   hs_rr_arb #(
       .NUM_REQ(NUM_MSHRS)
   ) u_replay_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (replay_pend_q),
-      .take_i (replay_load),
+      .req_i  (replay_req),
+      .take_i (pick),
       .valid_o(replay_grant_valid),
       .idx_o  (replay_grant_idx)
   );
 
-  assign replay_load     = replay_grant_valid && (!replay_valid_q || replay_ready_i);
-  assign replay_fire     = replay_valid_q && replay_ready_i;
-  assign replay_is_inval = (replay_q.op == OP_FILL_INVAL);
+  assign replay_free = !replay_valid_q || replay_ready_i;
+  assign stage_load  = stage_valid_q && replay_free;
+  assign replay_fire = replay_valid_q && replay_ready_i;
+  assign pick        = replay_grant_valid && (!stage_valid_q || stage_load) && !walk_holds_port;
+  assign pick_bank   = line_q[replay_grant_idx][BANK_W-1:0];
 
-  // A failed fill replays as its own invalidate, which moves no data
+  // Order of a list: served reads, then error completions, then replays into
+  // the filled way, or else one re-arm at a time
   always_comb begin
-    replay_next        = primary_q[replay_grant_idx];
-    replay_next.line   = line_q[replay_grant_idx];
-    replay_next.replay = 1'b1;
-    replay_next.mshr   = replay_grant_idx;
-    if (err_q[replay_grant_idx]) begin
+    unique case (state_q[replay_grant_idx])
+      ST_PRIMARY: pick_kind = KIND_PRIMARY;
+      ST_INVAL:   pick_kind = KIND_INVAL;
+      default: begin
+        if (serve_q[replay_grant_idx] != '0) begin
+          pick_kind = KIND_SERVED;
+        end else if (err_left_q[replay_grant_idx] != '0) begin
+          pick_kind = KIND_ERROR;
+        end else if (alloc_q[replay_grant_idx] && !err_q[replay_grant_idx]) begin
+          pick_kind = KIND_MERGED;
+        end else begin
+          pick_kind = KIND_REARM;
+        end
+      end
+    endcase
+  end
+
+  assign pop      = pick && (state_q[replay_grant_idx] == ST_LIST);
+  assign pop_mshr = replay_grant_idx;
+
+  // RAM reads: the copy walk first, else a list head
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram_read
+    assign ram_read[b] = (walk_read && (fill_bank == bank_t'(b)))
+        || (pop && (pick_bank == bank_t'(b)));
+    assign ram_read_mshr[b] = walk_read ? fill_idx : replay_grant_idx;
+    assign ram_read_offset[b] = walk_read ? walk_next_q : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_mshr_q  <= '0;
+      stage_kind_q  <= KIND_PRIMARY;
+      stage_bank_q  <= '0;
+    end else begin
+      if (pick) begin
+        stage_valid_q <= 1'b1;
+        stage_mshr_q  <= replay_grant_idx;
+        stage_kind_q  <= pick_kind;
+        stage_bank_q  <= pick_bank;
+      end else if (stage_load) begin
+        stage_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign stage_target = target_data[stage_bank_q];
+
+  // A failed fill replays as its own invalidate, which moves no data. A
+  // list target keeps its own fields on the MSHR's line.
+  always_comb begin
+    replay_next = primary_q[stage_mshr_q];
+    if ((stage_kind_q != KIND_PRIMARY) && (stage_kind_q != KIND_INVAL)) begin
+      replay_next           = '0;
+      replay_next.op        = stage_target.op;
+      replay_next.offset    = stage_target.offset;
+      replay_next.beats     = stage_target.beats;
+      replay_next.rdb_row   = stage_target.rdb_row;
+      replay_next.wslot     = stage_target.wslot;
+      replay_next.full_line = stage_target.full_line;
+      replay_next.pc        = stage_target.pc;
+      replay_next.part      = stage_target.part;
+      replay_next.atomic    = stage_target.atomic;
+    end
+    replay_next.line       = line_q[stage_mshr_q];
+    replay_next.replay     = 1'b1;
+    replay_next.mshr       = stage_mshr_q;
+    replay_next.merged     = (stage_kind_q != KIND_PRIMARY) && (stage_kind_q != KIND_INVAL);
+    replay_next.rearm      = (stage_kind_q == KIND_REARM);
+    replay_next.from_fill  = (stage_kind_q == KIND_SERVED) || (stage_kind_q == KIND_ERROR);
+    replay_next.fill_error = (stage_kind_q == KIND_ERROR);
+    if (stage_kind_q == KIND_INVAL) begin
       replay_next.op        = OP_FILL_INVAL;
       replay_next.beats     = '0;
       replay_next.full_line = 1'b0;
@@ -291,10 +538,12 @@ module hs_mshr_file
     if (!rst_ni) begin
       replay_valid_q <= 1'b0;
       replay_q       <= '0;
+      replay_kind_q  <= KIND_PRIMARY;
     end else begin
-      if (replay_load) begin
+      if (stage_load) begin
         replay_valid_q <= 1'b1;
         replay_q       <= replay_next;
+        replay_kind_q  <= stage_kind_q;
       end else if (replay_ready_i) begin
         replay_valid_q <= 1'b0;
       end
@@ -304,22 +553,32 @@ module hs_mshr_file
   assign replay_valid_o = replay_valid_q;
   assign replay_o       = replay_q;
 
-  // Entry updates
-  always_comb begin
-    valid_d       = valid_q;
-    reserved_d    = reserved_q;
-    alloc_d       = alloc_q;
-    fwd_d         = fwd_q;
-    err_d         = err_q;
-    fetch_pend_d  = fetch_pend_q;
-    replay_pend_d = replay_pend_q;
-    inval_wait_d  = inval_wait_q;
-    line_d        = line_q;
-    way_d         = way_q;
-    fwd_idx_d     = fwd_idx_q;
-    around_idx_d  = around_idx_q;
-    primary_d     = primary_q;
+  // Entry updates. Every point at which an entry finishes a step marks it in
+  // step, and the last loop moves it on from its updated state.
+  logic [NUM_MSHRS-1:0] step;
+  logic [NUM_MSHRS-1:0] free;
 
+  always_comb begin
+    valid_d        = valid_q;
+    reserved_d     = reserved_q;
+    alloc_d        = alloc_q;
+    fwd_d          = fwd_q;
+    err_d          = err_q;
+    fetch_pend_d   = fetch_pend_q;
+    in_flight_d    = in_flight_q;
+    state_d        = state_q;
+    fill_targets_d = fill_targets_q;
+    serve_d        = serve_q;
+    err_left_d     = err_left_q;
+    line_d         = line_q;
+    way_d          = way_q;
+    fwd_idx_d      = fwd_idx_q;
+    around_idx_d   = around_idx_q;
+    primary_d      = primary_q;
+    step           = '0;
+    free           = '0;
+
+    // Reservations and new misses
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
       if (take_i[b]) begin
         reserved_d[rsv_idx_o[b]] = 1'b1;
@@ -327,20 +586,23 @@ module hs_mshr_file
       if (unrsv_valid_i[b]) begin
         reserved_d[unrsv_i[b]] = 1'b0;
       end
-      if (alloc_valid_i[b]) begin
-        reserved_d[alloc_i[b].idx]    = 1'b0;
-        valid_d[alloc_i[b].idx]       = 1'b1;
-        alloc_d[alloc_i[b].idx]       = alloc_i[b].alloc;
-        fwd_d[alloc_i[b].idx]         = alloc_i[b].fwd;
-        err_d[alloc_i[b].idx]         = 1'b0;
-        fetch_pend_d[alloc_i[b].idx]  = 1'b1;
-        replay_pend_d[alloc_i[b].idx] = 1'b0;
-        inval_wait_d[alloc_i[b].idx]  = 1'b0;
-        line_d[alloc_i[b].idx]        = alloc_i[b].line;
-        way_d[alloc_i[b].idx]         = alloc_i[b].way;
-        fwd_idx_d[alloc_i[b].idx]     = alloc_i[b].fwd_idx;
-        around_idx_d[alloc_i[b].idx]  = alloc_i[b].wbb;
-        primary_d[alloc_i[b].idx]     = alloc_i[b].primary;
+      if (alloc_valid_i[b] && !alloc_i[b].rearm) begin
+        reserved_d[alloc_i[b].idx]     = 1'b0;
+        valid_d[alloc_i[b].idx]        = 1'b1;
+        alloc_d[alloc_i[b].idx]        = alloc_i[b].alloc;
+        fwd_d[alloc_i[b].idx]          = alloc_i[b].fwd;
+        err_d[alloc_i[b].idx]          = 1'b0;
+        fetch_pend_d[alloc_i[b].idx]   = 1'b1;
+        in_flight_d[alloc_i[b].idx]    = 1'b0;
+        state_d[alloc_i[b].idx]        = ST_FILL;
+        fill_targets_d[alloc_i[b].idx] = '0;
+        serve_d[alloc_i[b].idx]        = '0;
+        err_left_d[alloc_i[b].idx]     = '0;
+        line_d[alloc_i[b].idx]         = alloc_i[b].line;
+        way_d[alloc_i[b].idx]          = alloc_i[b].way;
+        fwd_idx_d[alloc_i[b].idx]      = alloc_i[b].fwd_idx;
+        around_idx_d[alloc_i[b].idx]   = alloc_i[b].wbb;
+        primary_d[alloc_i[b].idx]      = alloc_i[b].primary;
       end
     end
 
@@ -348,65 +610,129 @@ module hs_mshr_file
       fetch_pend_d[fetch_grant_idx] = 1'b0;
     end
 
+    // Targets of the fill, counted at its first beat
+    if (fill_valid_i && fill_first && !walk_active_q) begin
+      fill_targets_d[fill_idx] = list_count[fill_idx];
+      serve_d[fill_idx]        = walk_total;
+    end
     if (fill_take && fill_err) begin
       err_d[fill_idx] = 1'b1;
     end
 
-    if (fill_pop && done_free) begin
-      valid_d[done_idx] = 1'b0;
-    end
-    if (fill_pop && done_replay) begin
-      replay_pend_d[done_idx] = 1'b1;
-    end
-
-    if (replay_load) begin
-      replay_pend_d[replay_grant_idx] = 1'b0;
-    end
-    if (replay_fire) begin
-      if (replay_is_inval) begin
-        inval_wait_d[replay_q.mshr] = 1'b1;
+    // Fill done, both beats queued to the data array
+    if (fill_pop && done_last) begin
+      if (alloc_q[done_idx] && !err_q[done_idx] && (primary_q[done_idx].op != OP_READ)) begin
+        state_d[done_idx] = ST_PRIMARY;
       end else begin
-        valid_d[replay_q.mshr] = 1'b0;
+        if (err_q[done_idx]) begin
+          err_left_d[done_idx] = fill_targets_q[done_idx] - serve_q[done_idx];
+        end
+        step[done_idx] = 1'b1;
       end
     end
 
+    // Replays picked and issued
+    if (pick) begin
+      in_flight_d[replay_grant_idx] = 1'b1;
+      unique case (pick_kind)
+        KIND_SERVED: serve_d[replay_grant_idx] = serve_q[replay_grant_idx] - 1'b1;
+        KIND_ERROR:  err_left_d[replay_grant_idx] = err_left_q[replay_grant_idx] - 1'b1;
+        KIND_INVAL:  state_d[replay_grant_idx] = ST_INVAL_WAIT;
+        KIND_REARM:  state_d[replay_grant_idx] = ST_REARM_WAIT;
+        default: ;
+      endcase
+    end
+    if (replay_fire) begin
+      in_flight_d[replay_q.mshr] = 1'b0;
+      if ((replay_kind_q != KIND_INVAL) && (replay_kind_q != KIND_REARM)) begin
+        step[replay_q.mshr] = 1'b1;
+      end
+    end
+
+    // Commits of invalidates and re-arms. A re-arm that does not allocate
+    // (written around, or an error response) has finished its target.
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-      if (commit_valid_i[b] && commit_i[b].replay && (commit_i[b].op == OP_FILL_INVAL)) begin
-        valid_d[commit_i[b].mshr]      = 1'b0;
-        inval_wait_d[commit_i[b].mshr] = 1'b0;
+      if (commit_valid_i[b] && commit_i[b].replay) begin
+        if (commit_i[b].op == OP_FILL_INVAL) begin
+          alloc_d[commit_i[b].mshr] = 1'b0;
+          step[commit_i[b].mshr]    = 1'b1;
+        end else if ((state_q[commit_i[b].mshr] == ST_REARM_WAIT) && commit_i[b].merged) begin
+          if (alloc_valid_i[b] && alloc_i[b].rearm) begin
+            alloc_d[alloc_i[b].idx]      = alloc_i[b].alloc;
+            fwd_d[alloc_i[b].idx]        = alloc_i[b].fwd;
+            err_d[alloc_i[b].idx]        = 1'b0;
+            way_d[alloc_i[b].idx]        = alloc_i[b].way;
+            fwd_idx_d[alloc_i[b].idx]    = alloc_i[b].fwd_idx;
+            around_idx_d[alloc_i[b].idx] = alloc_i[b].wbb;
+            primary_d[alloc_i[b].idx]    = alloc_i[b].primary;
+            // A full-line write has written its way at commit and needs no fill
+            if (alloc_i[b].alloc && (alloc_i[b].primary.op == OP_WRITE)
+                && alloc_i[b].primary.full_line) begin
+              step[alloc_i[b].idx] = 1'b1;
+            end else begin
+              fetch_pend_d[alloc_i[b].idx] = 1'b1;
+              state_d[alloc_i[b].idx]      = ST_FILL;
+            end
+          end else begin
+            err_d[commit_i[b].mshr] = 1'b0;
+            step[commit_i[b].mshr]  = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Next step, or free once no target is left and none arrives
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      if (step[m]) begin
+        if ((serve_d[m] != '0) || (err_left_d[m] != '0)) begin
+          state_d[m] = ST_LIST;
+        end else if (alloc_d[m] && err_d[m]) begin
+          state_d[m] = ST_INVAL;
+        end else if ((list_count[m] == '0) && !append_now[m]) begin
+          free[m]    = 1'b1;
+          valid_d[m] = 1'b0;
+        end else begin
+          state_d[m] = ST_LIST;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= '0;
-      reserved_q    <= '0;
-      alloc_q       <= '0;
-      fwd_q         <= '0;
-      err_q         <= '0;
-      fetch_pend_q  <= '0;
-      replay_pend_q <= '0;
-      inval_wait_q  <= '0;
-      line_q        <= '0;
-      way_q         <= '0;
-      fwd_idx_q     <= '0;
-      around_idx_q  <= '0;
-      primary_q     <= '0;
+      valid_q        <= '0;
+      reserved_q     <= '0;
+      alloc_q        <= '0;
+      fwd_q          <= '0;
+      err_q          <= '0;
+      fetch_pend_q   <= '0;
+      in_flight_q    <= '0;
+      state_q        <= {NUM_MSHRS{ST_FILL}};
+      fill_targets_q <= '0;
+      serve_q        <= '0;
+      err_left_q     <= '0;
+      line_q         <= '0;
+      way_q          <= '0;
+      fwd_idx_q      <= '0;
+      around_idx_q   <= '0;
+      primary_q      <= '0;
     end else begin
-      valid_q       <= valid_d;
-      reserved_q    <= reserved_d;
-      alloc_q       <= alloc_d;
-      fwd_q         <= fwd_d;
-      err_q         <= err_d;
-      fetch_pend_q  <= fetch_pend_d;
-      replay_pend_q <= replay_pend_d;
-      inval_wait_q  <= inval_wait_d;
-      line_q        <= line_d;
-      way_q         <= way_d;
-      fwd_idx_q     <= fwd_idx_d;
-      around_idx_q  <= around_idx_d;
-      primary_q     <= primary_d;
+      valid_q        <= valid_d;
+      reserved_q     <= reserved_d;
+      alloc_q        <= alloc_d;
+      fwd_q          <= fwd_d;
+      err_q          <= err_d;
+      fetch_pend_q   <= fetch_pend_d;
+      in_flight_q    <= in_flight_d;
+      state_q        <= state_d;
+      fill_targets_q <= fill_targets_d;
+      serve_q        <= serve_d;
+      err_left_q     <= err_left_d;
+      line_q         <= line_d;
+      way_q          <= way_d;
+      fwd_idx_q      <= fwd_idx_d;
+      around_idx_q   <= around_idx_d;
+      primary_q      <= primary_d;
     end
   end
 
@@ -450,22 +776,31 @@ module hs_mshr_file
   assign err_valid_o   = err_valid_q;
   assign err_o         = err_evt_q;
 
-  // Only the invalidate commits of this file are read from the record
+  // Only the invalidate and re-arm commits of this file are read
   logic unused_commit;
-  assign unused_commit = ^{commit_i, fill_fifo_count};
+  assign unused_commit = ^{commit_i, fill_fifo_count, free};
 
-  // Reservations and allocation
+  // Reservations, allocation and appends
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank_checks
-    `HS_ASSERT(alloc_reserved, alloc_valid_i[b] |-> reserved_q[alloc_i[b].idx])
+    `HS_ASSERT(alloc_reserved, (alloc_valid_i[b] && !alloc_i[b].rearm) |-> reserved_q[alloc_i[b].idx])
+    `HS_ASSERT(rearm_awaited,
+               (alloc_valid_i[b] && alloc_i[b].rearm)
+               |-> (valid_q[alloc_i[b].idx] && (state_q[alloc_i[b].idx] == ST_REARM_WAIT)
+                    && commit_valid_i[b] && commit_i[b].replay
+                    && (commit_i[b].mshr == alloc_i[b].idx)))
     `HS_ASSERT(unrsv_reserved, unrsv_valid_i[b] |-> reserved_q[unrsv_i[b]])
     `HS_ASSERT(alloc_or_unrsv, !(alloc_valid_i[b] && unrsv_valid_i[b]))
     `HS_ASSERT(write_allocates,
                (alloc_valid_i[b] && (alloc_i[b].primary.op == OP_WRITE)) |-> alloc_i[b].alloc)
     `HS_ASSERT(inval_commit_waits,
                (commit_valid_i[b] && commit_i[b].replay && (commit_i[b].op == OP_FILL_INVAL))
-               |-> inval_wait_q[commit_i[b].mshr])
+               |-> (state_q[commit_i[b].mshr] == ST_INVAL_WAIT))
+    `HS_ASSERT(append_to_live,
+               append_valid_i[b] |-> (valid_q[append_i[b].mshr]
+                                      && (line_q[append_i[b].mshr][BANK_W-1:0] == bank_t'(b))))
     `HS_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i[b])
     `HS_ASSERT_KNOWN(take_known, take_i[b])
+    `HS_ASSERT_KNOWN(append_valid_known, append_valid_i[b])
 
 `ifndef HS_NO_ASSERT
     // No two MSHRs hold one line
@@ -475,17 +810,27 @@ module hs_mshr_file
         line_held[m] = valid_q[m] && (line_q[m] == alloc_i[b].line);
       end
     end
-    `HS_ASSERT(line_unique, alloc_valid_i[b] |-> (line_held == '0))
+    `HS_ASSERT(line_unique, (alloc_valid_i[b] && !alloc_i[b].rearm) |-> (line_held == '0))
 `endif
   end
 
   `HS_ASSERT(alloc_lines_differ,
              (alloc_valid_i == '1) |-> (alloc_i[0].line != alloc_i[NUM_TAG_BANKS-1].line))
+  `HS_ASSERT(appends_differ,
+             (append_valid_i == '1) |-> (append_i[0].mshr != append_i[NUM_TAG_BANKS-1].mshr))
+
+  // An entry frees with an empty list and never in a cycle with an append
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_entry_checks
+    `HS_ASSERT(free_empty, free[m] |-> ((list_count[m] == '0) && !append_now[m]))
+    `HS_ASSERT(served_within_fill, serve_q[m] <= list_count[m])
+    `HS_ASSERT(one_replay_each, in_flight_q[m] |-> valid_q[m])
+  end
 
   // Fill beats arrive only for entries whose fetch has gone out
   `HS_ASSERT(
       fill_for_fetched,
-      fill_valid_i |-> (valid_q[fill_idx] && !fetch_pend_q[fill_idx] && !replay_pend_q[fill_idx] && !inval_wait_q[fill_idx]))
+      fill_valid_i |-> (valid_q[fill_idx] && !fetch_pend_q[fill_idx] && (state_q[fill_idx] == ST_FILL)))
+  `HS_ASSERT(walk_one_fill, walk_active_q |-> fill_valid_i)
 
   // Handshakes
   `HS_ASSERT(fetch_held, (fetch_valid_o && !fetch_ready_i) |=> (fetch_valid_o && $stable(fetch_o)))

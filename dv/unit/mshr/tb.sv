@@ -78,6 +78,9 @@ module tb;
   hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] mshr_alloc = '0;
   logic           [NUM_TAG_BANKS-1:0] mshr_unrsv_valid = '0;
   hs_mshr_idx_t   [NUM_TAG_BANKS-1:0] mshr_unrsv = '0;
+  logic           [    NUM_MSHRS-1:0] mshr_full;
+  logic           [NUM_TAG_BANKS-1:0] append_valid = '0;
+  hs_append_t     [NUM_TAG_BANKS-1:0] append = '0;
   logic           [NUM_TAG_BANKS-1:0] commit_valid = '0;
   hs_commit_t     [NUM_TAG_BANKS-1:0] commit_rec = '0;
   logic                               fetch_valid;
@@ -156,6 +159,7 @@ module tb;
       .mshr_line_o     (mshr_line),
       .mshr_holds_way_o(mshr_holds_way),
       .mshr_way_o      (mshr_way),
+      .mshr_full_o     (mshr_full),
       .rsv_valid_o     (mshr_rsv_valid),
       .rsv_idx_o       (mshr_rsv_idx),
       .take_i          (mshr_take),
@@ -163,6 +167,8 @@ module tb;
       .alloc_i         (mshr_alloc),
       .unrsv_valid_i   (mshr_unrsv_valid),
       .unrsv_i         (mshr_unrsv),
+      .append_valid_i  (append_valid),
+      .append_i        (append),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit_rec),
       .fetch_valid_o   (fetch_valid),

@@ -1,0 +1,163 @@
+// Target lists of the MSHRs
+//
+// Each MSHR keeps the head and length of a circular list of merged targets in
+// flip-flops, and the targets themselves sit in one RAM per tag bank at row
+// {mshr, slot}. Only the bank of an MSHR's line appends to it, so each RAM has
+// one writer. Each RAM has one read port, addressed relative to a list head,
+// and the read data stays on the port until the next read of that RAM.
+
+module hs_mshr_targets
+  import hs_pkg::*;
+#(
+    localparam int unsigned SLOT_W  = (MSHR_TARGETS > 1) ? $clog2(MSHR_TARGETS) : 1,
+    localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Appends from the tag banks
+    input logic       [NUM_TAG_BANKS-1:0] append_valid_i,
+    input hs_append_t [NUM_TAG_BANKS-1:0] append_i,
+
+    // One read per RAM, slot given as an offset from the list head
+    input  logic         [NUM_TAG_BANKS-1:0]              read_valid_i,
+    input  hs_mshr_idx_t [NUM_TAG_BANKS-1:0]              read_mshr_i,
+    input  logic         [NUM_TAG_BANKS-1:0][COUNT_W-1:0] read_offset_i,
+    output hs_target_t   [NUM_TAG_BANKS-1:0]              read_data_o,
+
+    // Removal of one list head
+    input logic         pop_valid_i,
+    input hs_mshr_idx_t pop_mshr_i,
+
+    // Leading reads of one list, for a fill that serves reads
+    input  hs_mshr_idx_t               lead_mshr_i,
+    output logic         [COUNT_W-1:0] lead_reads_o,
+
+    output logic [NUM_MSHRS-1:0][COUNT_W-1:0] count_o,
+    output logic [NUM_MSHRS-1:0]              full_o
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned ROWS = NUM_MSHRS * MSHR_TARGETS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned TARGET_W = $bits(hs_target_t);
+  // The primary is a target that never enters the list
+  localparam int unsigned LIST_MAX = MSHR_TARGETS - 1;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [COUNT_W-1:0] count_t;
+
+  function automatic slot_t slot_at(slot_t head, count_t offset);
+    return slot_t'(32'(head) + 32'(offset));
+  endfunction
+
+  function automatic logic [ROW_W-1:0] row_of(hs_mshr_idx_t mshr, slot_t slot);
+    return ROW_W'(32'(mshr) * MSHR_TARGETS + 32'(slot));
+  endfunction
+
+  // List state
+  slot_t  [NUM_MSHRS-1:0]                   head_q;
+  slot_t  [NUM_MSHRS-1:0]                   head_d;
+  count_t [NUM_MSHRS-1:0]                   count_q;
+  count_t [NUM_MSHRS-1:0]                   count_d;
+  logic   [NUM_MSHRS-1:0][MSHR_TARGETS-1:0] is_read_q;
+  logic   [NUM_MSHRS-1:0][MSHR_TARGETS-1:0] is_read_d;
+  logic   [NUM_MSHRS-1:0]                   full_q;
+  slot_t  [NUM_TAG_BANKS-1:0]               tail;
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_tail
+    assign tail[b] = slot_at(head_q[append_i[b].mshr], count_q[append_i[b].mshr]);
+  end
+
+  always_comb begin
+    head_d    = head_q;
+    count_d   = count_q;
+    is_read_d = is_read_q;
+
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (append_valid_i[b]) begin
+        count_d[append_i[b].mshr] = count_d[append_i[b].mshr] + 1'b1;
+        is_read_d[append_i[b].mshr][tail[b]] = (append_i[b].target.op == OP_READ);
+      end
+    end
+
+    if (pop_valid_i) begin
+      head_d[pop_mshr_i]  = slot_at(head_q[pop_mshr_i], count_t'(1));
+      count_d[pop_mshr_i] = count_d[pop_mshr_i] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q    <= '0;
+      count_q   <= '0;
+      is_read_q <= '0;
+      full_q    <= '0;
+    end else begin
+      head_q    <= head_d;
+      count_q   <= count_d;
+      is_read_q <= is_read_d;
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        full_q[m] <= (32'(count_d[m]) >= LIST_MAX);
+      end
+    end
+  end
+
+  assign count_o = count_q;
+  assign full_o  = full_q;
+
+  // Leading reads
+  always_comb begin
+    logic run;
+    run          = 1'b1;
+    lead_reads_o = '0;
+    for (int unsigned i = 0; i < LIST_MAX; i++) begin
+      run = run && (i < 32'(count_q[lead_mshr_i]))
+          && is_read_q[lead_mshr_i][slot_at(head_q[lead_mshr_i], count_t'(i))];
+      if (run) begin
+        lead_reads_o = count_t'(i + 1);
+      end
+    end
+  end
+
+  // Target RAMs
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram
+    logic [ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] write_row;
+
+    assign read_row = row_of(
+        read_mshr_i[b], slot_at(head_q[read_mshr_i[b]], read_offset_i[b])
+    );
+    assign write_row = row_of(append_i[b].mshr, tail[b]);
+
+    hs_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(TARGET_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (read_valid_i[b]),
+        .raddr_i(read_row),
+        .rdata_o(read_data_o[b]),
+        .we_i   (append_valid_i[b]),
+        .waddr_i(write_row),
+        .wdata_i(append_i[b].target)
+    );
+
+    `HS_ASSERT(append_not_full, append_valid_i[b] |-> !full_q[append_i[b].mshr])
+    `HS_ASSERT(read_in_list,
+               read_valid_i[b] |-> (read_offset_i[b] < count_q[read_mshr_i[b]]))
+    `HS_ASSERT_KNOWN(append_valid_known, append_valid_i[b])
+  end
+
+  `HS_ASSERT_INIT(targets_power_of_two, (MSHR_TARGETS & (MSHR_TARGETS - 1)) == 0)
+  `HS_ASSERT(appends_differ, (append_valid_i == '1) |-> (append_i[0].mshr != append_i[NUM_TAG_BANKS-1].mshr))
+  `HS_ASSERT(pop_nonempty, pop_valid_i |-> (count_q[pop_mshr_i] != '0))
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr_checks
+    `HS_ASSERT(count_bounded, 32'(count_q[m]) <= LIST_MAX)
+    `HS_ASSERT(full_matches, full_q[m] == (32'(count_q[m]) >= LIST_MAX))
+  end
+
+endmodule
