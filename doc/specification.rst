@@ -870,6 +870,12 @@ happens to them depends on the fill:
        completion when nothing was allocated. With no target left the MSHR
        frees at that point.
 
+A fill without a way fixes the reads that it serves at its first beat. If
+that beat is good and only the second fails, the served reads already have
+their first half. They take the second beat with SLVERR, as the primary
+does, and still commit as served reads, and only the targets after them are
+error completions.
+
 Re-arming
 ~~~~~~~~~
 
@@ -948,10 +954,22 @@ one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
 cycle. The MSHR file reads one target per cycle from the head of a list for
 its replays, served reads and error completions, so no RAM is ever searched.
-For a fill that serves reads, the file holds each fill beat while it reads
-the served targets in list order and sends the data bank one copy of the
-beat for each served read that touches that half. Fill beats behind it
-wait.
+For a fill that serves reads, the file holds each fill beat at its port
+while it reads the served targets in list order, and queues one copy of the
+beat for each served read that touches that half ahead of the beat itself.
+Fill beats behind it wait. The served reads then leave the list as replays,
+so a served target is read once for each beat and once more as it leaves.
+
+The primary counts as one of the 8 targets for as long as its MSHR is live,
+so a list holds at most 7 appended targets. The MSHR file gives each tag
+bank a registered full flag per MSHR that includes every append up to the
+cycle before. An MSHR that re-arms keeps its list, and the re-arming target
+takes the primary's place in the count.
+
+The file has one replay port and picks among the MSHRs that have a target
+to send round-robin, one target of an MSHR at a time. A re-arm that must
+wait at issue for a write-around of its line to retire (hold rule 4) holds
+the replays of other MSHRs behind it until then.
 
 Request queue depth
 ~~~~~~~~~~~~~~~~~~~
