@@ -141,13 +141,9 @@ module hs_llc
   hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] mshr_alloc;
   logic [NUM_TAG_BANKS-1:0]          mshr_unrsv_valid;
   hs_mshr_idx_t [NUM_TAG_BANKS-1:0]  mshr_unrsv;
+  logic [NUM_MSHRS-1:0]              mshr_full;
   logic [NUM_TAG_BANKS-1:0]          mshr_append_valid;
   hs_append_t [NUM_TAG_BANKS-1:0]    mshr_append;
-
-  // Every target list reads as full until the MSHR file keeps target lists,
-  // so no request is appended yet
-  logic                              unused_append;
-  assign unused_append = ^{mshr_append_valid, mshr_append};
   logic                              fetch_valid;
   hs_fetch_t                         fetch;
   logic                              fetch_ready;
@@ -293,7 +289,7 @@ module hs_llc
     .mshr_line_i         (mshr_line),
     .mshr_holds_way_i    (mshr_holds_way),
     .mshr_way_i          (mshr_way),
-    .mshr_full_i         ('1),
+    .mshr_full_i         (mshr_full),
     .mshr_rsv_valid_i    (mshr_rsv_valid),
     .mshr_rsv_idx_i      (mshr_rsv_idx),
     .mshr_take_o         (mshr_take),
@@ -353,6 +349,7 @@ module hs_llc
     .mshr_line_o         (mshr_line),
     .mshr_holds_way_o    (mshr_holds_way),
     .mshr_way_o          (mshr_way),
+    .mshr_full_o         (mshr_full),
     .rsv_valid_o         (mshr_rsv_valid),
     .rsv_idx_o           (mshr_rsv_idx),
     .take_i              (mshr_take),
@@ -360,6 +357,8 @@ module hs_llc
     .alloc_i             (mshr_alloc),
     .unrsv_valid_i       (mshr_unrsv_valid),
     .unrsv_i             (mshr_unrsv),
+    .append_valid_i      (mshr_append_valid),
+    .append_i            (mshr_append),
     .commit_valid_i      (commit_valid),
     .commit_i            (commit_rec),
     .fetch_valid_o       (fetch_valid),
