@@ -466,10 +466,6 @@ MSHR and commits after it.
        served read (``resp`` OKAY) or an error completion (``resp``
        SLVERR)
 
-The ``merged`` and ``from_fill`` fields come with MSHR merging, which the
-RTL of this release does not build yet, and are not in ``hs_commit_t``
-until then.
-
 A maintenance commit (op ``OP_MAINT``) describes the line that it acted on in
 the victim fields, so that the model can follow it without a tag lookup of
 its own:
@@ -595,9 +591,9 @@ the outcome wherever requests meet on one resource.
      - Commit order. An access that commits after the atomic sees its
        result, and one that commits before it does not.
    * - Two atomics without allocation to one line, any IDs
-     - The second waits at issue until the first one's MSHR has freed and
-       memory has answered its write-around, and then fetches the first
-       one's result.
+     - The second is appended to the first one's MSHR. It re-arms the MSHR
+       once memory has answered the first one's write-around, and then
+       fetches the first one's result.
    * - Atomic miss and its replay
      - Accesses to the line wait on the MSHR until the replay has issued,
        so the replay is the next commit to the line after the fill.

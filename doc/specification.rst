@@ -20,9 +20,8 @@ The predictor follows *Dynamic Set Stealing to Improve Cache Performance*
 (sections V and VI). Where that paper leaves a rule as prose, the rule below
 is the one we build.
 
-This release builds four policies with set stealing, the AXI5 atomics and
-the maintenance operations. MSHR merging has its rules written here and is
-marked as not yet built.
+This release builds four policies with set stealing, MSHR merging, the AXI5
+atomics and the maintenance operations.
 
 Parameters
 ----------
@@ -51,7 +50,7 @@ Parameters
      - 64
      - 4
      - ``NUM_MSHRS``
-   * - Targets per MSHR (not yet built)
+   * - Targets per MSHR
      - 8
      - 8
      - 2
@@ -208,9 +207,9 @@ cycle before issue.
 #. Initialisation is done and no configuration drain is requested.
 #. No operation on the same set is in the lookup, check, decide or commit
    stage of that bank.
-#. No MSHR holds its line. A replay is exempt only from its own MSHR. In
-   this release a request whose line has an MSHR waits here. Once merging is
-   built it is appended to that MSHR instead ("MSHR merging").
+#. No MSHR holds its line. A replay is exempt only from its own MSHR. A
+   queued request whose line has an MSHR is appended to that MSHR instead
+   (below).
 #. Its line has no write-around WBB entry and no OWT entry.
 #. The bank holds a reserved WBB index and a data queue credit for the data
    bank of its set for every read, write and atomic, replays included. Reads
@@ -234,6 +233,59 @@ arrival order.
 
 A set row is rewritten at commit whenever a tag, valid or dirty bit changes
 or a corrected tag must be scrubbed.
+
+Appends
+~~~~~~~
+
+Each queue entry carries the index of the MSHR that holds its line. It is
+found by a full search when the entry is pushed, set when this bank's commit
+allocates an MSHR for the line, and counts only while that MSHR's valid bit
+is set, so at issue it is exact for the MSHR state of that cycle without a
+line compare. An entry with a live MSHR is eligible to append when hold
+rule 2 passes, no older entry of its line is still queued, and the MSHR's
+full flag is clear. It needs no reservation, no credit and no prediction, so
+it is offered as an unpredicted candidate and competes with the other
+entries by age. An append takes the bank's issue slot, leaves the lookup
+slot empty and does not hold its set.
+
+A bank never appends to one MSHR in two cycles running. The MSHR file's full
+flag includes every append up to the cycle before, and skipping a cycle
+keeps the bank safe even if the flag lagged one append more. An MSHR that is
+live in the cycle of an append stays live for it, whatever else happens to
+it in that cycle. Maintenance operations never append, and replays come
+from the MSHR file and are never appended either.
+
+The MSHR file sends the merged targets back through the replay port. The
+tag pipeline tells them apart by the request's ``merged``, ``rearm`` and
+``from_fill`` bits and treats them as follows. Every one of them needs the
+same-set hold, hold rule 4, a WBB index and a data queue credit, and none
+takes an MSHR index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Replay
+     - Prediction slot
+     - Decision at commit
+   * - Into the filled way (``merged``, or a primary write or atomic)
+     - reads and atomics
+     - a hit in the way, as any hit. A miss can only come from an
+       uncorrectable tag and answers SLVERR (a write is written around).
+   * - Re-arm (``rearm``)
+     - reads and atomics
+     - a full decision as for a new request. It always misses, and its
+       commit always sends ``mshr_alloc`` with ``rearm`` set and the MSHR's
+       own index, fetch or not.
+   * - Served read (``from_fill``)
+     - yes
+     - ``BYPASS``, OKAY, no data operation, nothing written in the set but
+       a repaired state row or a scrubbed tag
+   * - Error completion (``from_fill`` and ``fill_error``)
+     - no
+     - ``NOALLOC``, SLVERR through a ``DACT_ERROR`` data operation for a
+       read or an atomic that returns data and through B for a write or an
+       atomic
 
 Data queue credits
 ~~~~~~~~~~~~~~~~~~
@@ -984,11 +1036,6 @@ hold about 3 entries. The rest covers bursts from the ingress and the
 cycles when the one-prediction slot goes to the other bank. Once all 64
 MSHRs are busy the queues fill whatever their depth, and the manager port
 is then the limit.
-
-The RTL of this release does not build merging yet. Until it does, a request
-to a line with a live MSHR waits at issue until the MSHR frees, the commit
-record has no ``merged`` or ``from_fill`` field, and the request queues hold
-32 requests to cover that wait.
 
 Atomics
 -------
