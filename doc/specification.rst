@@ -227,9 +227,9 @@ Maintenance operations follow these rules with the differences given in
 "Maintenance".
 
 Replays from the MSHR file go ahead of new requests. Each bank takes the
-oldest eligible request from its queue, so a held request can be passed by a
-younger one to another line, and two requests to one line always issue in
-arrival order.
+oldest eligible request from its queue, with appends after lookups as given
+in "Appends", so a held request can be passed by a younger one to another
+line, and two requests to one line always issue or append in arrival order.
 
 A set row is rewritten at commit whenever a tag, valid or dirty bit changes
 or a corrected tag must be scrubbed.
@@ -243,10 +243,19 @@ allocates an MSHR for the line, and counts only while that MSHR's valid bit
 is set, so at issue it is exact for the MSHR state of that cycle without a
 line compare. An entry with a live MSHR is eligible to append when hold
 rule 2 passes, no older entry of its line is still queued, and the MSHR's
-full flag is clear. It needs no reservation, no credit and no prediction, so
-it is offered as an unpredicted candidate and competes with the other
-entries by age. An append takes the bank's issue slot, leaves the lookup
-slot empty and does not hold its set.
+full flag is clear. It needs no reservation, no credit and no prediction,
+and it does not need the lookup slot, so it can issue in a cycle whose
+lookup slot is kept empty (hold rule 7). An append takes the bank's issue
+slot, leaves the lookup slot empty and does not hold its set.
+
+Only a lookup can use the prediction slot, so a bank offers its oldest
+eligible lookup as its best candidate and an append only when no lookup is
+eligible. Its unpredicted candidate is the oldest eligible unpredicted
+lookup or append. A bank that loses the prediction slot to the other bank
+therefore appends. An append that is passed over waits at most until its
+MSHR frees, and then issues as a lookup like any other request. In 32-byte
+streaming each line's second half is appended in a cycle whose lookup slot
+is kept empty for its own primary's tag write.
 
 A bank never appends to one MSHR in two cycles running. The MSHR file's full
 flag includes every append up to the cycle before, and skipping a cycle

@@ -179,12 +179,12 @@ module hs_tag_bank
 
   // Issue stage. The lookup slot in the commit cycle of an operation that may
   // write its tag row is left empty, because the tag SRAM has one port.
-  logic       gate;
+  logic       lookup_open;
   logic       issue;
   hs_req_t    issue_req;
   hs_tag_op_t issue_op;
 
-  assign gate = issue_en_i && !(valid_d_q && may_write_d_q);
+  assign lookup_open = !(valid_d_q && may_write_d_q);
 
   hs_tag_select #(
       .BANK(BANK)
@@ -192,7 +192,8 @@ module hs_tag_bank
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .open_i            (open_i),
-      .gate_i            (gate),
+      .issue_en_i        (issue_en_i),
+      .lookup_open_i     (lookup_open),
       .req_valid_i       (req_valid_i),
       .req_i             (req_i),
       .req_ready_o       (req_ready_o),

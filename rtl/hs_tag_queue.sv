@@ -16,6 +16,7 @@ module hs_tag_queue
     input logic clk_i,
     input logic rst_ni,
     input logic open_i,
+    input logic lookup_open_i,
 
     // Push from the ingress
     input  logic    push_valid_i,
@@ -222,17 +223,34 @@ module hs_tag_queue
   end
 
   // Oldest eligible entries. An entry waiting for a full list is held like
-  // one waiting for its MSHR to free.
+  // one waiting for its MSHR to free. An append needs no lookup slot, so it
+  // can take a cycle whose slot is kept empty for a tag write. The best
+  // candidate prefers a lookup to an append, because only a lookup can use
+  // the prediction slot, and the unpredicted candidate takes them by age. An
+  // append passed over this way waits at most until its MSHR frees, when it
+  // becomes a lookup itself.
   slot_mask_t base_ready;
+  slot_mask_t lookup_ready;
+  slot_mask_t lookup_np_ready;
+  slot_mask_t append_ready;
+  slot_mask_t any_if_pred;
+  slot_mask_t any_if_not;
   slot_mask_t any_ready;
   slot_mask_t np_ready;
   slot_mask_t any_sel;
   slot_mask_t np_sel;
 
-  assign base_ready = valid_q & ~same_wait & ~set_busy &
-      ((~mshr_live & ~owt_live & ~around & credit_ok) | append_ok);
-  assign any_ready = base_ready & (~predicted | {DEPTH{pred_credit_i}});
-  assign np_ready = base_ready & ~predicted;
+  assign base_ready = valid_q & ~same_wait & ~set_busy;
+  assign lookup_ready = base_ready & {DEPTH{lookup_open_i}} & ~mshr_live & ~owt_live & ~around &
+      credit_ok;
+  assign lookup_np_ready = lookup_ready & ~predicted;
+  assign append_ready = base_ready & append_ok;
+
+  // The engine's ready arrives late, so it only picks between the two
+  assign any_if_pred = (lookup_ready != '0) ? lookup_ready : append_ready;
+  assign any_if_not = (lookup_np_ready != '0) ? lookup_np_ready : append_ready;
+  assign any_ready = pred_credit_i ? any_if_pred : any_if_not;
+  assign np_ready = lookup_np_ready | append_ready;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin

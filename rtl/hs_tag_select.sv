@@ -16,7 +16,8 @@ module hs_tag_select
     input logic clk_i,
     input logic rst_ni,
     input logic open_i,
-    input logic gate_i,
+    input logic issue_en_i,
+    input logic lookup_open_i,
 
     // Requests from the ingress
     input  logic    req_valid_i,
@@ -113,6 +114,7 @@ module hs_tag_select
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .open_i            (open_i),
+      .lookup_open_i     (lookup_open_i),
       .push_valid_i      (req_valid_i),
       .push_i            (req_i),
       .push_ready_o      (req_ready_o),
@@ -158,7 +160,8 @@ module hs_tag_select
       .pop_np_i          (pop_np)
   );
 
-  // Replay candidate
+  // Replay candidate. Replays and maintenance need the lookup slot, and only
+  // the queue's appends can go when it is kept empty.
   logic replay_ok;
   logic replay_pred;
   logic replay_any;
@@ -175,8 +178,8 @@ module hs_tag_select
   ) || credit_ok_i[line_dq(
       replay_i.line
   )]);
-  assign replay_any = replay_ok && (!replay_pred || pred_ready_i);
-  assign replay_np = replay_ok && !replay_pred;
+  assign replay_any = replay_ok && lookup_open_i && (!replay_pred || pred_ready_i);
+  assign replay_np = replay_ok && lookup_open_i && !replay_pred;
 
   // Maintenance is never predicted. It takes turns with the queue, behind
   // the replays. The queue's eligibility of the cycle before picks between
@@ -196,15 +199,15 @@ module hs_tag_select
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
       maint_i.line
   )]));
-  assign maint_any = maint_ok && !replay_ok && (maint_turn_q || !q_any_valid_q);
-  assign maint_np = maint_ok && !replay_ok && (maint_turn_q || !q_np_valid_q);
+  assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
+  assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
 
-  assign any_valid_o = gate_i && (replay_any || maint_any || q_any_valid);
+  assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
   assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(
       q_any_req.op
   ) && !q_any_append);
   assign any_replay_o = replay_any;
-  assign np_valid_o = gate_i && (replay_np || maint_np || q_np_valid);
+  assign np_valid_o = issue_en_i && (replay_np || maint_np || q_np_valid);
 
   // Grant
   logic        grant;
@@ -307,7 +310,9 @@ module hs_tag_select
 
   // Assertions
   `HS_ASSERT(one_grant, !(grant_any_i && grant_np_i))
-  `HS_ASSERT(write_replay_first, (grant && replay_ok && !replay_pred) |-> from_replay)
+  `HS_ASSERT(write_replay_first,
+             (grant && replay_ok && lookup_open_i && !replay_pred) |-> from_replay)
+  `HS_ASSERT(lookup_slot_kept, !lookup_open_i |-> !issue_o)
   `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
   `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
   `HS_ASSERT(grant_set_free, grant |-> !set_held(line_set(grant_req.line), busy_valid_i, busy_set_i
