@@ -254,8 +254,8 @@ eligible. Its unpredicted candidate is the oldest eligible unpredicted
 lookup or append. A bank that loses the prediction slot to the other bank
 therefore appends. An append that is passed over waits at most until its
 MSHR frees, and then issues as a lookup like any other request. In 32-byte
-streaming each line's second half is appended in a cycle whose lookup slot
-is kept empty for its own primary's tag write.
+streaming the second halves are mostly appended in the cycles whose lookup
+slot is kept empty for the tag writes of misses.
 
 A bank never appends to one MSHR in two cycles running. The MSHR file's full
 flag includes every append up to the cycle before, and skipping a cycle
