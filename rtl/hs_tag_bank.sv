@@ -399,7 +399,8 @@ module hs_tag_bank
 
   // The row will be written on any miss, a first write to a clean line, an
   // invalidate that finds its line, or a scrub. A corrected way always means
-  // a scrub, so the clean compare alone decides the rest.
+  // a scrub, so the clean compare alone decides the rest. A completion from a
+  // fill only ever scrubs.
   always_comb begin
     if (op_c_q.req.op == OP_FILL_INVAL) begin
       may_write = check.hit || (tag_ce != '0);
@@ -410,6 +411,8 @@ module hs_tag_bank
       end else begin
         may_write = check.hit || (tag_ce != '0);
       end
+    end else if (op_c_q.req.from_fill) begin
+      may_write = tag_ce != '0;
     end else begin
       may_write = !check.hit || (tag_ce != '0) || ((op_c_q.req.op != OP_READ) && !clean_dirty);
     end
