@@ -168,15 +168,15 @@ module hs_mshr_file
   end
 
   // Target lists
-  logic         [NUM_TAG_BANKS-1:0]              ram_read;
-  hs_mshr_idx_t [NUM_TAG_BANKS-1:0]              ram_read_mshr;
-  count_t       [NUM_TAG_BANKS-1:0]              ram_read_offset;
-  hs_target_t   [NUM_TAG_BANKS-1:0]              target_data;
-  logic                                          pop;
-  hs_mshr_idx_t                                  pop_mshr;
-  hs_mshr_idx_t                                  fill_idx;
-  count_t                                        fill_lead;
-  count_t       [    NUM_MSHRS-1:0]              list_count;
+  logic         [NUM_TAG_BANKS-1:0] ram_read;
+  hs_mshr_idx_t [NUM_TAG_BANKS-1:0] ram_read_mshr;
+  count_t       [NUM_TAG_BANKS-1:0] ram_read_offset;
+  hs_target_t   [NUM_TAG_BANKS-1:0] target_data;
+  logic                             pop;
+  hs_mshr_idx_t                     pop_mshr;
+  hs_mshr_idx_t                     fill_idx;
+  count_t                           fill_lead;
+  count_t       [    NUM_MSHRS-1:0] list_count;
 
   hs_mshr_targets u_targets (
       .clk_i         (clk_i),
@@ -251,23 +251,25 @@ module hs_mshr_file
   hs_fill_op_t fill_op_in;
   hs_fill_op_t copy_op;
   logic        done_bresp_in;
+  logic        fill_wait_q;
 
-  assign fill_idx        = fill_i.mshr;
-  assign fill_first      = (fill_i.beat == '0);
-  assign fill_err        = (fill_i.resp == RESP_SLVERR) || (fill_i.resp == RESP_DECERR);
-  assign fill_err_any    = err_q[fill_idx] || fill_err;
-  assign fill_last       = (fill_i.beat == LAST_BEAT);
+  assign fill_idx = fill_i.mshr;
+  assign fill_first = (fill_i.beat == '0);
+  assign fill_err = (fill_i.resp == RESP_SLVERR) || (fill_i.resp == RESP_DECERR);
+  assign fill_err_any = err_q[fill_idx] || fill_err;
+  assign fill_last = (fill_i.beat == LAST_BEAT);
   assign fill_write_like = (primary_q[fill_idx].op != OP_READ);
-  assign fill_atomic     = (primary_q[fill_idx].op == OP_ATOMIC);
-  assign fill_around     = fill_atomic && !alloc_q[fill_idx];
-  assign fill_returns    = fill_atomic && atomic_returns(primary_q[fill_idx].atomic.kind);
-  assign fill_bank       = line_q[fill_idx][BANK_W-1:0];
+  assign fill_atomic = (primary_q[fill_idx].op == OP_ATOMIC);
+  assign fill_around = fill_atomic && !alloc_q[fill_idx];
+  assign fill_returns = fill_atomic && atomic_returns(primary_q[fill_idx].atomic.kind);
+  assign fill_bank = line_q[fill_idx][BANK_W-1:0];
 
   // A fill without a way serves the reads at the front of its list, as long
   // as its first beat is good. The count is fixed at the first beat and
   // reused for the second, which copies its SLVERR to them if it fails.
-  assign fill_serves     = !alloc_q[fill_idx] && !fill_write_like && !fill_err_any;
-  assign walk_total      = fill_first ? (fill_serves ? fill_lead : '0) : serve_q[fill_idx];
+  assign fill_serves = !alloc_q[fill_idx] && !fill_write_like && !fill_err_any;
+  assign walk_total      = (fill_first && !fill_wait_q) ? (fill_serves ? fill_lead : '0)
+                                                         : serve_q[fill_idx];
 
   // Once a beat has failed, it and every later beat of the fill skip the
   // array and answer SLVERR. Earlier beats have already gone out as OKAY.
@@ -297,40 +299,39 @@ module hs_mshr_file
   assign done_bresp_in = fill_last && fill_err_any && fill_write_like && !fill_around;
 
   // Copies for served reads
-  logic   walk_active_q;
-  logic   walk_data_q;
+  logic walk_active_q;
+  logic walk_data_q;
   count_t walk_next_q;
   count_t walk_total_q;
-  logic   walk_start;
-  logic   walk_push;
-  logic   walk_stall;
-  logic   walk_consumed;
-  logic   walk_read;
-  logic   walk_finish;
-  logic   walk_port_free;
-  logic   copy_push;
-  logic   walk_holds_port;
+  logic walk_start;
+  logic walk_push;
+  logic walk_stall;
+  logic walk_consumed;
+  logic walk_read;
+  logic walk_finish;
+  logic walk_port_free;
+  logic copy_push;
+  logic walk_holds_port;
 
   // Replay engine stage 1, declared here for the RAM port interlock
-  logic   stage_valid_q;
+  logic stage_valid_q;
   hs_mshr_idx_t stage_mshr_q;
-  kind_e  stage_kind_q;
-  bank_t  stage_bank_q;
-  logic   stage_load;
+  kind_e stage_kind_q;
+  bank_t stage_bank_q;
+  logic stage_load;
 
-  logic   fill_fifo_full;
+  logic fill_fifo_full;
 
   // A replay that waits on its RAM's read data keeps that RAM to itself
   assign walk_port_free = !(stage_valid_q && !stage_load && (stage_bank_q == fill_bank));
-  assign walk_start     = fill_valid_i && !walk_active_q && (walk_total != '0);
-  assign walk_push      = walk_active_q && walk_data_q
-      && target_data[fill_bank].beats[fill_i.beat];
-  assign walk_stall     = walk_push && fill_fifo_full;
-  assign walk_consumed  = walk_active_q && walk_data_q && !walk_stall;
+  assign walk_start = fill_valid_i && !walk_active_q && (walk_total != '0);
+  assign walk_push = walk_active_q && walk_data_q && target_data[fill_bank].beats[fill_i.beat];
+  assign walk_stall = walk_push && fill_fifo_full;
+  assign walk_consumed = walk_active_q && walk_data_q && !walk_stall;
   assign walk_read      = walk_active_q && (!walk_data_q || walk_consumed)
       && (walk_next_q < walk_total_q) && walk_port_free;
-  assign walk_finish    = walk_active_q && !walk_data_q && (walk_next_q == walk_total_q);
-  assign copy_push      = walk_push && !walk_stall;
+  assign walk_finish = walk_active_q && !walk_data_q && (walk_next_q == walk_total_q);
+  assign copy_push = walk_push && !walk_stall;
 
   // The walk's read data must survive until its copy is queued
   assign walk_holds_port = walk_active_q && (walk_read || walk_stall);
@@ -338,6 +339,15 @@ module hs_mshr_file
   assign fill_ready_o = !fill_fifo_full
       && (walk_active_q ? walk_finish : (!fill_valid_i || (walk_total == '0)));
   assign fill_take = fill_valid_i && fill_ready_o;
+
+  // A beat that waits keeps the count taken when it arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_wait_q <= 1'b0;
+    end else begin
+      fill_wait_q <= fill_valid_i && !fill_ready_o;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -611,7 +621,7 @@ module hs_mshr_file
     end
 
     // Targets of the fill, counted at its first beat
-    if (fill_valid_i && fill_first && !walk_active_q) begin
+    if (fill_valid_i && fill_first && !fill_wait_q) begin
       fill_targets_d[fill_idx] = list_count[fill_idx];
       serve_d[fill_idx]        = walk_total;
     end
@@ -636,9 +646,9 @@ module hs_mshr_file
       in_flight_d[replay_grant_idx] = 1'b1;
       unique case (pick_kind)
         KIND_SERVED: serve_d[replay_grant_idx] = serve_q[replay_grant_idx] - 1'b1;
-        KIND_ERROR:  err_left_d[replay_grant_idx] = err_left_q[replay_grant_idx] - 1'b1;
-        KIND_INVAL:  state_d[replay_grant_idx] = ST_INVAL_WAIT;
-        KIND_REARM:  state_d[replay_grant_idx] = ST_REARM_WAIT;
+        KIND_ERROR: err_left_d[replay_grant_idx] = err_left_q[replay_grant_idx] - 1'b1;
+        KIND_INVAL: state_d[replay_grant_idx] = ST_INVAL_WAIT;
+        KIND_REARM: state_d[replay_grant_idx] = ST_REARM_WAIT;
         default: ;
       endcase
     end
@@ -649,14 +659,18 @@ module hs_mshr_file
       end
     end
 
-    // Commits of invalidates and re-arms. A re-arm that does not allocate
-    // (written around, or an error response) has finished its target.
+    // Commits of invalidates and re-arms. Served reads and error completions
+    // can still be committing when the re-arm behind them leaves, and only a
+    // re-arm commits merged and not from the fill in that state. A re-arm
+    // that does not allocate (written around, or an error response) has
+    // finished its target.
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
       if (commit_valid_i[b] && commit_i[b].replay) begin
         if (commit_i[b].op == OP_FILL_INVAL) begin
           alloc_d[commit_i[b].mshr] = 1'b0;
           step[commit_i[b].mshr]    = 1'b1;
-        end else if ((state_q[commit_i[b].mshr] == ST_REARM_WAIT) && commit_i[b].merged) begin
+        end else if ((state_q[commit_i[b].mshr] == ST_REARM_WAIT) && commit_i[b].merged
+                     && !commit_i[b].from_fill) begin
           if (alloc_valid_i[b] && alloc_i[b].rearm) begin
             alloc_d[alloc_i[b].idx]      = alloc_i[b].alloc;
             fwd_d[alloc_i[b].idx]        = alloc_i[b].fwd;
@@ -782,7 +796,8 @@ module hs_mshr_file
 
   // Reservations, allocation and appends
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank_checks
-    `HS_ASSERT(alloc_reserved, (alloc_valid_i[b] && !alloc_i[b].rearm) |-> reserved_q[alloc_i[b].idx])
+    `HS_ASSERT(alloc_reserved,
+               (alloc_valid_i[b] && !alloc_i[b].rearm) |-> reserved_q[alloc_i[b].idx])
     `HS_ASSERT(rearm_awaited,
                (alloc_valid_i[b] && alloc_i[b].rearm)
                |-> (valid_q[alloc_i[b].idx] && (state_q[alloc_i[b].idx] == ST_REARM_WAIT)

@@ -57,14 +57,14 @@ module hs_mshr_targets
   endfunction
 
   // List state
-  slot_t  [NUM_MSHRS-1:0]                   head_q;
-  slot_t  [NUM_MSHRS-1:0]                   head_d;
-  count_t [NUM_MSHRS-1:0]                   count_q;
-  count_t [NUM_MSHRS-1:0]                   count_d;
-  logic   [NUM_MSHRS-1:0][MSHR_TARGETS-1:0] is_read_q;
-  logic   [NUM_MSHRS-1:0][MSHR_TARGETS-1:0] is_read_d;
-  logic   [NUM_MSHRS-1:0]                   full_q;
-  slot_t  [NUM_TAG_BANKS-1:0]               tail;
+  slot_t  [    NUM_MSHRS-1:0]                   head_q;
+  slot_t  [    NUM_MSHRS-1:0]                   head_d;
+  count_t [    NUM_MSHRS-1:0]                   count_q;
+  count_t [    NUM_MSHRS-1:0]                   count_d;
+  logic   [    NUM_MSHRS-1:0][MSHR_TARGETS-1:0] is_read_q;
+  logic   [    NUM_MSHRS-1:0][MSHR_TARGETS-1:0] is_read_d;
+  logic   [    NUM_MSHRS-1:0]                   full_q;
+  slot_t  [NUM_TAG_BANKS-1:0]                   tail;
 
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_tail
     assign tail[b] = slot_at(head_q[append_i[b].mshr], count_q[append_i[b].mshr]);
@@ -113,8 +113,8 @@ module hs_mshr_targets
     run          = 1'b1;
     lead_reads_o = '0;
     for (int unsigned i = 0; i < LIST_MAX; i++) begin
-      run = run && (i < 32'(count_q[lead_mshr_i]))
-          && is_read_q[lead_mshr_i][slot_at(head_q[lead_mshr_i], count_t'(i))];
+      run = run && (i < 32'(count_q[lead_mshr_i])) &&
+          is_read_q[lead_mshr_i][slot_at(head_q[lead_mshr_i], count_t'(i))];
       if (run) begin
         lead_reads_o = count_t'(i + 1);
       end
@@ -126,9 +126,7 @@ module hs_mshr_targets
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
 
-    assign read_row = row_of(
-        read_mshr_i[b], slot_at(head_q[read_mshr_i[b]], read_offset_i[b])
-    );
+    assign read_row  = row_of(read_mshr_i[b], slot_at(head_q[read_mshr_i[b]], read_offset_i[b]));
     assign write_row = row_of(append_i[b].mshr, tail[b]);
 
     hs_ram_1r1w #(
@@ -146,13 +144,13 @@ module hs_mshr_targets
     );
 
     `HS_ASSERT(append_not_full, append_valid_i[b] |-> !full_q[append_i[b].mshr])
-    `HS_ASSERT(read_in_list,
-               read_valid_i[b] |-> (read_offset_i[b] < count_q[read_mshr_i[b]]))
+    `HS_ASSERT(read_in_list, read_valid_i[b] |-> (read_offset_i[b] < count_q[read_mshr_i[b]]))
     `HS_ASSERT_KNOWN(append_valid_known, append_valid_i[b])
   end
 
   `HS_ASSERT_INIT(targets_power_of_two, (MSHR_TARGETS & (MSHR_TARGETS - 1)) == 0)
-  `HS_ASSERT(appends_differ, (append_valid_i == '1) |-> (append_i[0].mshr != append_i[NUM_TAG_BANKS-1].mshr))
+  `HS_ASSERT(appends_differ,
+             (append_valid_i == '1) |-> (append_i[0].mshr != append_i[NUM_TAG_BANKS-1].mshr))
   `HS_ASSERT(pop_nonempty, pop_valid_i |-> (count_q[pop_mshr_i] != '0))
 
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr_checks

@@ -35,7 +35,9 @@ module tb;
   typedef enum int {
     ST_FILL,
     ST_REPLAY,
-    ST_INVAL
+    ST_INVAL,
+    ST_LIST,
+    ST_REARM
   } mshr_state_e;
 
   // One operation of the tag pipeline stand-in, from issue to commit
@@ -273,6 +275,8 @@ module tb;
   bit                            bounded = 1'b0;
   bit                            probe = 1'b0;
   int                            take_all_mode = 0;
+  int                            p_append = 0;
+  int                            p_rearm_alloc = 70;
   int                            w_read_miss = 30;
   int                            w_read_bypass = 15;
   int                            w_write_partial = 15;
@@ -317,10 +321,19 @@ module tb;
   bit                            m_late                      [    NUM_MSHRS];
   bit                            m_probe                     [    NUM_MSHRS];
   int                            m_alloc_cycle               [    NUM_MSHRS];
+  // Merged targets, in list order, until their replay issues
+  hs_target_t                    m_list                      [    NUM_MSHRS] [             $];
+  int                            m_appended_now              [    NUM_MSHRS];
+  int                            m_fill_seen                 [    NUM_MSHRS];
+  int                            m_fill_targets              [    NUM_MSHRS];
+  int                            m_serve                     [    NUM_MSHRS];
+  int                            m_err_left                  [    NUM_MSHRS];
 
   // Fill beats between the two units, in arrival order
   int                            fq_mshr                     [            $];
   int                            fq_beat                     [            $];
+  bit                            fq_copy                     [            $];
+  hs_rdb_row_t                   fq_row                      [            $];
 
   // WBB model. Entries are released when the unit releases them, and the
   // model checks that the release was allowed and timely.
@@ -432,6 +445,18 @@ module tb;
   int                            cov_b_reorder = 0;
   int                            cov_pin_unpin = 0;
   int                            cov_probe = 0;
+  int                            cov_append = 0;
+  int                            cov_append_full = 0;
+  int                            cov_merged = 0;
+  int                            cov_served = 0;
+  int                            cov_served_err = 0;
+  int                            cov_copy = 0;
+  int                            cov_error_done = 0;
+  int                            cov_rearm = 0;
+  int                            cov_rearm_fetch = 0;
+  int                            cov_rearm_full = 0;
+  int                            cov_rearm_around = 0;
+  int                            cov_append_at_step = 0;
   int                            max_fwd_wait = 0;
   int                            max_r_wait = 0;
 
@@ -545,6 +570,12 @@ module tb;
       m_late[i]        = 1'b0;
       m_probe[i]       = 1'b0;
       rd_active[i]     = 1'b0;
+      m_list[i].delete();
+      m_appended_now[i] = 0;
+      m_fill_seen[i]    = 0;
+      m_fill_targets[i] = 0;
+      m_serve[i]        = 0;
+      m_err_left[i]     = 0;
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
         m_r_present[i][b] = -1;
       end
@@ -571,6 +602,8 @@ module tb;
     end
     fq_mshr.delete();
     fq_beat.delete();
+    fq_copy.delete();
+    fq_row.delete();
     pend_writes.delete();
     aw_q_uid.delete();
     aw_q_id.delete();
@@ -805,17 +838,26 @@ module tb;
       used[k]       = 1'b0;
     end
 
-    // Replays go ahead of new requests in their bank
+    // Replays go ahead of new requests in their bank. A re-arm also waits for
+    // the write-arounds of its line.
     replay_ready = 1'b0;
+    append_valid = '0;
     if (replay_valid && (take_all_mode == 0) && chance(p_replay_ready)) begin
       b = int'(replay.line[0]);
-      if (!set_busy(b, replay.line[SET_W-1:0]) && wbb_rsv_valid[b]) begin
-        op           = empty_op();
-        op.valid     = 1'b1;
-        op.kind      = K_REPLAY;
-        op.req       = replay;
-        op.take_wbb  = 1'b1;
-        op.wbb_idx   = wbb_rsv_idx[b];
+      if (!set_busy(
+              b, replay.line[SET_W-1:0]
+          ) && wbb_rsv_valid[b] && !(replay.rearm && (around_pending(
+              replay.line
+          ) || owt_has_line(
+              replay.line
+          )))) begin
+        op          = empty_op();
+        op.valid    = 1'b1;
+        op.kind     = K_REPLAY;
+        op.req      = replay;
+        op.take_wbb = 1'b1;
+        op.wbb_idx  = wbb_rsv_idx[b];
+        if (replay.rearm) plan_rearm(op);
         pipe[b][0]   = op;
         used[b]      = 1'b1;
         replay_ready = 1'b1;
@@ -824,7 +866,9 @@ module tb;
 
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
       if (!used[k] && (take_all_mode == 0)) begin
-        if (plan_directed(k, op)) begin
+        if (issue_en && (p_append != 0) && chance(p_append) && plan_append(k)) begin
+          used[k] = 1'b1;
+        end else if (plan_directed(k, op)) begin
           pipe[k][0] = op;
         end else if (issue_en && chance(p_issue)) begin
           if (stream_mode) begin
@@ -847,34 +891,37 @@ module tb;
 
     // Commit: allocations, returns, unpins and the commit record
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
-      op                    = commit_now[k];
-      mshr_alloc_valid[k]   = op.valid && op.mshr_alloc;
-      mshr_alloc[k]         = '0;
-      mshr_alloc[k].idx     = op.mshr_idx;
-      mshr_alloc[k].line    = op.req.line;
-      mshr_alloc[k].way     = op.way;
-      mshr_alloc[k].alloc   = op.alloc;
-      mshr_alloc[k].fwd     = op.fwd;
-      mshr_alloc[k].fwd_idx = op.fwd ? op.pin_idx : hs_wbb_idx_t'($urandom);
-      mshr_alloc[k].primary = op.req;
-      mshr_unrsv_valid[k]   = op.valid && op.take_mshr && !op.mshr_alloc;
-      mshr_unrsv[k]         = op.mshr_idx;
-      wbb_alloc_valid[k]    = op.valid && op.wbb_alloc;
-      wbb_alloc[k].idx      = op.wbb_idx;
-      wbb_alloc[k].line     = op.wbb_line;
-      wbb_alloc[k].around   = op.around;
-      wbb_unrsv_valid[k]    = op.valid && op.take_wbb && !op.wbb_alloc;
-      wbb_unrsv[k]          = op.wbb_idx;
-      wbb_unpin_valid[k]    = op.valid && op.pin && !op.fwd;
-      wbb_unpin[k]          = op.pin_idx;
-      commit_valid[k]       = op.valid;
-      commit_rec[k]         = random_commit();
-      commit_rec[k].op      = op.req.op;
-      commit_rec[k].replay  = (op.kind == K_REPLAY);
-      commit_rec[k].line    = op.req.line;
-      commit_rec[k].set     = op.req.line[SET_W-1:0];
-      commit_rec[k].pc      = op.req.pc;
-      commit_rec[k].part    = op.req.part;
+      op                      = commit_now[k];
+      mshr_alloc_valid[k]     = op.valid && op.mshr_alloc;
+      mshr_alloc[k]           = '0;
+      mshr_alloc[k].idx       = op.mshr_idx;
+      mshr_alloc[k].line      = op.req.line;
+      mshr_alloc[k].way       = op.way;
+      mshr_alloc[k].alloc     = op.alloc;
+      mshr_alloc[k].fwd       = op.fwd;
+      mshr_alloc[k].fwd_idx   = op.fwd ? op.pin_idx : hs_wbb_idx_t'($urandom);
+      mshr_alloc[k].primary   = op.req;
+      mshr_alloc[k].rearm     = op.req.rearm;
+      mshr_unrsv_valid[k]     = op.valid && op.take_mshr && !op.mshr_alloc;
+      mshr_unrsv[k]           = op.mshr_idx;
+      wbb_alloc_valid[k]      = op.valid && op.wbb_alloc;
+      wbb_alloc[k].idx        = op.wbb_idx;
+      wbb_alloc[k].line       = op.wbb_line;
+      wbb_alloc[k].around     = op.around;
+      wbb_unrsv_valid[k]      = op.valid && op.take_wbb && !op.wbb_alloc;
+      wbb_unrsv[k]            = op.wbb_idx;
+      wbb_unpin_valid[k]      = op.valid && op.pin && !op.fwd;
+      wbb_unpin[k]            = op.pin_idx;
+      commit_valid[k]         = op.valid;
+      commit_rec[k]           = random_commit();
+      commit_rec[k].op        = op.req.op;
+      commit_rec[k].replay    = (op.kind == K_REPLAY);
+      commit_rec[k].line      = op.req.line;
+      commit_rec[k].set       = op.req.line[SET_W-1:0];
+      commit_rec[k].pc        = op.req.pc;
+      commit_rec[k].part      = op.req.part;
+      commit_rec[k].merged    = op.req.merged;
+      commit_rec[k].from_fill = op.req.from_fill;
       if (op.kind == K_REPLAY) begin
         commit_rec[k].mshr = op.req.mshr;
       end
@@ -1011,7 +1058,113 @@ module tb;
     if ((m_fill_in[x] != BEATS_PER_LINE) || (m_fill_out[x] != BEATS_PER_LINE)) begin
       fail($sformatf("MSHR %0d freed after %0d/%0d fill beats", x, m_fill_in[x], m_fill_out[x]));
     end
+    if (m_list[x].size() != 0)
+      fail($sformatf("MSHR %0d freed with %0d targets left", x, m_list[x].size()));
     m_valid[x] = 1'b0;
+  endfunction
+
+  function automatic hs_target_t target_of(hs_req_t req);
+    hs_target_t t;
+    t.op        = req.op;
+    t.offset    = req.offset;
+    t.beats     = req.beats;
+    t.rdb_row   = req.rdb_row;
+    t.wslot     = req.wslot;
+    t.full_line = req.full_line;
+    t.pc        = req.pc;
+    t.part      = req.part;
+    t.atomic    = req.atomic;
+    return t;
+  endfunction
+
+  // After a fill, a replay or an invalidate or re-arm commit: served reads and
+  // error completions leave first, a failed allocating fill then invalidates,
+  // and an MSHR whose list is empty (appends of this cycle included) frees
+  function automatic void mshr_step(int x);
+    if ((m_appended_now[x] != 0) && (m_list[x].size() == m_appended_now[x])) cov_append_at_step++;
+    if ((m_serve[x] != 0) || (m_err_left[x] != 0)) begin
+      m_state[x] = ST_LIST;
+    end else if (m_alloc[x] && m_out_err[x]) begin
+      m_state[x]     = ST_REPLAY;
+      m_replay_op[x] = OP_FILL_INVAL;
+    end else if (m_list[x].size() == 0) begin
+      free_mshr(x);
+    end else begin
+      m_state[x] = ST_LIST;
+    end
+  endfunction
+
+  // The copies of a fill beat for the served reads, queued ahead of the beat
+  function automatic void fill_arrive(int x);
+    int       beat;
+    int       held;
+    hs_resp_e raw;
+    beat = m_fill_in[x];
+    held = m_list[x].size() - m_appended_now[x];
+    if (m_fwd[x]) raw = u_poison[m_fwd_uid[x]] ? RESP_SLVERR : RESP_OKAY;
+    else raw = m_exp_resp[x][beat];
+    if (beat == 0) begin
+      m_fill_targets[x] = held;
+      m_serve[x]        = 0;
+      if (!m_alloc[x] && (m_primary[x].op == OP_READ) && !is_err(raw)) begin
+        while ((m_serve[x] < held) && (m_list[x][m_serve[x]].op == OP_READ)) m_serve[x]++;
+      end
+    end
+    for (int i = 0; i < m_serve[x]; i++) begin
+      if (m_list[x][i].beats[beat]) begin
+        fq_mshr.push_back(x);
+        fq_beat.push_back(beat);
+        fq_copy.push_back(1'b1);
+        fq_row.push_back(m_list[x][i].rdb_row[beat]);
+      end
+    end
+  endfunction
+
+  // Re-arm outcome at issue: a read always takes an MSHR, a write allocates or
+  // is written around
+  function automatic void plan_rearm(ref op_t op);
+    int e;
+    op.mshr_idx = op.req.mshr;
+    if ((op.req.op == OP_READ) || chance(p_rearm_alloc)) begin
+      op.mshr_alloc = 1'b1;
+      op.alloc      = (op.req.op != OP_READ) || chance(50);
+      op.way        = hs_way_t'($urandom);
+      e             = newest_entry(op.req.line);
+      if (!op.req.full_line && (e >= 0)) begin
+        op.pin     = 1'b1;
+        op.pin_idx = hs_wbb_idx_t'(e);
+        op.fwd     = 1'b1;
+      end
+    end else begin
+      op.wbb_alloc = 1'b1;
+      op.wbb_line  = op.req.line;
+      op.around    = 1'b1;
+      op.strb      = around_strobes();
+    end
+  endfunction
+
+  // Append to a live MSHR of this bank whose list has room
+  function automatic bit plan_append(int b);
+    int      cand[$];
+    int      x;
+    hs_req_t req;
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      if (mshr_valid[i] && m_valid[i] && (int'(m_line[i][0]) == b)) begin
+        if (mshr_full[i]) cov_append_full++;
+        else cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return 1'b0;
+    x   = cand[$urandom_range(cand.size()-1)];
+    req = make_req(chance(60) ? OP_READ : OP_WRITE, m_line[x]);
+    if ((req.op == OP_WRITE) && chance(30)) begin
+      req.full_line = 1'b1;
+      req.beats     = '1;
+    end
+    append_valid[b]  = 1'b1;
+    append[b].mshr   = hs_mshr_idx_t'(x);
+    append[b].target = target_of(req);
+    return 1'b1;
   endfunction
 
   // W bursts that memory has taken ahead of their AW
@@ -1095,6 +1248,11 @@ module tb;
           fail($sformatf("mshr_holds_way[%0d] is %b, model %b", i, mshr_holds_way[i], m_alloc[i]));
         if (m_alloc[i] && (mshr_way[i] !== m_way[i]))
           fail($sformatf("mshr_way[%0d] %0d, model %0d", i, mshr_way[i], m_way[i]));
+        // The model keeps a target until its replay issues, the file until it is read
+        if (mshr_full[i] && (m_list[i].size() < MSHR_TARGETS - 1))
+          fail($sformatf("mshr_full[%0d] set with %0d targets listed", i, m_list[i].size()));
+        if (m_list[i].size() > MSHR_TARGETS)
+          fail($sformatf("MSHR %0d holds %0d targets", i, m_list[i].size()));
       end else if (mshr_holds_way[i] !== 1'b0) begin
         fail($sformatf("mshr_holds_way[%0d] set on a free entry", i));
       end
@@ -1205,28 +1363,71 @@ module tb;
         end
       end
 
-      if (op.mshr_alloc) begin
-        x                = int'(op.mshr_idx);
-        m_rsv[x]         = 1'b0;
-        m_valid[x]       = 1'b1;
-        m_alloc[x]       = op.alloc;
-        m_fwd[x]         = op.fwd;
-        m_fwd_idx[x]     = op.pin_idx;
-        m_fwd_uid[x]     = op.fwd ? w_uid[op.pin_idx] : -1;
-        m_line[x]        = op.req.line;
-        m_way[x]         = op.way;
-        m_primary[x]     = op.req;
-        m_state[x]       = ST_FILL;
-        m_fetched[x]     = 1'b0;
-        m_ar_count[x]    = 0;
-        m_fill_in[x]     = 0;
-        m_fill_out[x]    = 0;
-        m_in_err[x]      = 1'b0;
-        m_out_err[x]     = 1'b0;
-        m_bounded[x]     = bounded;
-        m_late[x]        = 1'b0;
-        m_probe[x]       = probe;
-        m_alloc_cycle[x] = cycle;
+      if ((op.kind == K_REPLAY) && op.req.rearm) begin
+        x = int'(op.req.mshr);
+        if (!m_valid[x] || (m_state[x] != ST_REARM)) begin
+          fail($sformatf("re-arm commit for MSHR %0d in state %0d", x, m_state[x]));
+        end else if (!op.mshr_alloc) begin
+          cov_rearm_around++;
+          mshr_step(x);
+        end else if ((op.req.op == OP_WRITE) && op.req.full_line) begin
+          cov_rearm_full++;
+          m_alloc[x]   = op.alloc;
+          m_way[x]     = op.way;
+          m_primary[x] = op.req;
+          m_out_err[x] = 1'b0;
+          mshr_step(x);
+        end else begin
+          cov_rearm_fetch++;
+          m_alloc[x]        = op.alloc;
+          m_fwd[x]          = op.fwd;
+          m_fwd_idx[x]      = op.pin_idx;
+          m_fwd_uid[x]      = op.fwd ? w_uid[op.pin_idx] : -1;
+          m_way[x]          = op.way;
+          m_primary[x]      = op.req;
+          m_state[x]        = ST_FILL;
+          m_fetched[x]      = 1'b0;
+          m_ar_count[x]     = 0;
+          m_fill_in[x]      = 0;
+          m_fill_out[x]     = 0;
+          m_fill_seen[x]    = 0;
+          m_fill_targets[x] = 0;
+          m_serve[x]        = 0;
+          m_err_left[x]     = 0;
+          m_in_err[x]       = 1'b0;
+          m_out_err[x]      = 1'b0;
+          m_bounded[x]      = bounded;
+          m_late[x]         = 1'b0;
+          m_probe[x]        = 1'b0;
+          m_alloc_cycle[x]  = cycle;
+          for (int k = 0; k < BEATS_PER_LINE; k++) m_r_present[x][k] = -1;
+        end
+      end else if (op.mshr_alloc) begin
+        x                 = int'(op.mshr_idx);
+        m_rsv[x]          = 1'b0;
+        m_valid[x]        = 1'b1;
+        m_alloc[x]        = op.alloc;
+        m_fwd[x]          = op.fwd;
+        m_fwd_idx[x]      = op.pin_idx;
+        m_fwd_uid[x]      = op.fwd ? w_uid[op.pin_idx] : -1;
+        m_line[x]         = op.req.line;
+        m_way[x]          = op.way;
+        m_primary[x]      = op.req;
+        m_state[x]        = ST_FILL;
+        m_fetched[x]      = 1'b0;
+        m_ar_count[x]     = 0;
+        m_fill_in[x]      = 0;
+        m_fill_out[x]     = 0;
+        m_in_err[x]       = 1'b0;
+        m_out_err[x]      = 1'b0;
+        m_bounded[x]      = bounded;
+        m_late[x]         = 1'b0;
+        m_probe[x]        = probe;
+        m_alloc_cycle[x]  = cycle;
+        m_fill_seen[x]    = 0;
+        m_fill_targets[x] = 0;
+        m_serve[x]        = 0;
+        m_err_left[x]     = 0;
         for (int k = 0; k < BEATS_PER_LINE; k++) m_r_present[x][k] = -1;
       end
 
@@ -1286,9 +1487,24 @@ module tb;
         if (!m_valid[x] || (m_state[x] != ST_INVAL)) begin
           fail($sformatf("test bug: invalidate commit for MSHR %0d in state %0d", x, m_state[x]));
         end else begin
-          free_mshr(x);
+          m_alloc[x] = 1'b0;
+          mshr_step(x);
         end
       end
+    end
+  endtask
+
+  task automatic mon_append();
+    int x;
+    for (int i = 0; i < NUM_MSHRS; i++) m_appended_now[i] = 0;
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (!append_valid[b]) continue;
+      x = int'(append[b].mshr);
+      if (!m_valid[x]) fail($sformatf("test bug: append to free MSHR %0d", x));
+      m_list[x].push_back(append[b].target);
+      m_appended_now[x]++;
+      cov_append++;
+      last_progress = cycle;
     end
   endtask
 
@@ -1404,9 +1620,15 @@ module tb;
     int       x;
     int       uid;
     hs_resp_e raw;
-    if (!(fill_valid && fill_ready)) return;
-    last_progress = cycle;
+    if (!fill_valid) return;
     x = int'(fill.mshr);
+    if (m_valid[x] && m_fetched[x] && (m_fill_seen[x] == m_fill_in[x])
+        && (m_fill_in[x] < BEATS_PER_LINE)) begin
+      fill_arrive(x);
+      m_fill_seen[x]++;
+    end
+    if (!fill_ready) return;
+    last_progress = cycle;
     if (!m_valid[x] || !m_fetched[x] || (m_fill_in[x] >= BEATS_PER_LINE)) begin
       fail($sformatf("fill beat for MSHR %0d, which expects none", x));
       return;
@@ -1436,16 +1658,20 @@ module tb;
     end
     fq_mshr.push_back(x);
     fq_beat.push_back(m_fill_in[x]);
+    fq_copy.push_back(1'b0);
+    fq_row.push_back('0);
     m_fill_in[x]++;
   endtask
 
   task automatic mon_fill_op();
-    int       x;
-    int       beat;
-    int       uid;
-    hs_resp_e raw;
-    hs_data_t data;
-    bit       err;
+    int          x;
+    int          beat;
+    int          uid;
+    hs_resp_e    raw;
+    hs_data_t    data;
+    bit          err;
+    bit          copy;
+    hs_rdb_row_t row;
     if (!(fill_op_valid && fill_op_ready)) return;
     last_progress = cycle;
     if (fq_mshr.size() == 0) begin
@@ -1454,6 +1680,8 @@ module tb;
     end
     x    = fq_mshr.pop_front();
     beat = fq_beat.pop_front();
+    copy = fq_copy.pop_front();
+    row  = fq_row.pop_front();
     if (m_fwd[x]) begin
       uid  = m_fwd_uid[x];
       raw  = u_poison[uid] ? RESP_SLVERR : RESP_OKAY;
@@ -1463,6 +1691,30 @@ module tb;
       data = m_exp_data[x][beat];
     end
     err = m_out_err[x] || is_err(raw);
+
+    // A copy for a served read carries the beat to that read's row only
+    if (copy) begin
+      if ((int'(fill_op.beat) != beat) || (fill_op.write !== 1'b0) || (fill_op.to_rdb !== 1'b1)
+          || (fill_op.rdb_row !== row) || (fill_op.around !== 1'b0) || (fill_op.alu !== 1'b0)) begin
+        fail($sformatf(
+             "MSHR %0d beat %0d copy: beat %0d write %b to_rdb %b row %0d, expected row %0d",
+             x,
+             beat,
+             fill_op.beat,
+             fill_op.write,
+             fill_op.to_rdb,
+             fill_op.rdb_row,
+             row
+             ));
+      end
+      if (fill_op.resp !== (err ? RESP_SLVERR : RESP_OKAY))
+        fail($sformatf("MSHR %0d beat %0d copy resp %0d", x, beat, fill_op.resp));
+      if (!err && (fill_op.data !== data))
+        fail($sformatf("MSHR %0d beat %0d copy data %h, expected %h", x, beat, fill_op.data, data));
+      cov_copy++;
+      if (err) cov_served_err++;
+      return;
+    end
 
     if (int'(fill_op.beat) != beat)
       fail($sformatf("MSHR %0d fill op beat %0d, expected %0d", x, fill_op.beat, beat));
@@ -1513,27 +1765,83 @@ module tb;
     // The last beat finishes the fill
     if (m_fill_out[x] == BEATS_PER_LINE) begin
       if (err && (m_primary[x].op == OP_WRITE)) exp_bresp.push_back(m_primary[x].wslot);
-      if (m_alloc[x] && err) begin
-        m_state[x]     = ST_REPLAY;
-        m_replay_op[x] = OP_FILL_INVAL;
-      end else if (m_alloc[x] && (m_primary[x].op == OP_WRITE)) begin
+      if (m_alloc[x] && !err && (m_primary[x].op == OP_WRITE)) begin
         m_state[x]     = ST_REPLAY;
         m_replay_op[x] = OP_WRITE;
       end else begin
-        free_mshr(x);
+        m_err_left[x] = err ? (m_fill_targets[x] - m_serve[x]) : 0;
+        mshr_step(x);
       end
     end
   endtask
 
   task automatic mon_replay();
-    int x;
+    int         x;
+    hs_target_t t;
+    bit         served;
+    bit         error;
+    bit         merged;
+    bit         rearm;
     if (!(replay_valid && replay_ready)) return;
     last_progress = cycle;
     x = int'(replay.mshr);
-    if (!m_valid[x] || (m_state[x] != ST_REPLAY)) begin
+    if (!m_valid[x] || ((m_state[x] != ST_REPLAY) && (m_state[x] != ST_LIST))) begin
       fail($sformatf("replay from MSHR %0d, which owes none", x));
       return;
     end
+
+    // Targets leave in list order: served reads, error completions, then
+    // replays into the filled way or one re-arm
+    if (m_state[x] == ST_LIST) begin
+      if (m_list[x].size() == 0) begin
+        fail($sformatf("replay from MSHR %0d with an empty list", x));
+        return;
+      end
+      t      = m_list[x].pop_front();
+      served = (m_serve[x] != 0);
+      error  = !served && (m_err_left[x] != 0);
+      merged = !served && !error && m_alloc[x] && !m_out_err[x];
+      rearm  = !served && !error && !merged;
+      if ((replay.op !== t.op) || (replay.line !== m_line[x]) || (replay.offset !== t.offset)
+          || (replay.beats !== t.beats) || (replay.rdb_row !== t.rdb_row)
+          || (replay.wslot !== t.wslot) || (replay.full_line !== t.full_line)
+          || (replay.pc !== t.pc) || (replay.part !== t.part)) begin
+        fail($sformatf("MSHR %0d replay does not carry the target at its list head", x));
+      end
+      if (!replay.replay || !replay.merged || (replay.rearm !== rearm)
+          || (replay.from_fill !== (served || error)) || (replay.fill_error !== error)) begin
+        fail($sformatf(
+             "MSHR %0d replay merged %b rearm %b from_fill %b fill_error %b, expected rearm %b served %b error %b",
+             x,
+             replay.merged,
+             replay.rearm,
+             replay.from_fill,
+             replay.fill_error,
+             rearm,
+             served,
+             error
+             ));
+      end
+      if (served) begin
+        m_serve[x]--;
+        cov_served++;
+        mshr_step(x);
+      end else if (error) begin
+        m_err_left[x]--;
+        cov_error_done++;
+        mshr_step(x);
+      end else if (merged) begin
+        cov_merged++;
+        mshr_step(x);
+      end else begin
+        cov_rearm++;
+        m_state[x] = ST_REARM;
+      end
+      return;
+    end
+
+    if (replay.merged || replay.rearm || replay.from_fill || replay.fill_error)
+      fail($sformatf("MSHR %0d primary replay or invalidate carries merge flags", x));
     if ((replay.op !== m_replay_op[x]) || !replay.replay || (replay.line !== m_line[x])) begin
       fail($sformatf(
            "MSHR %0d replay op %0d replay %b line %h, expected op %0d line %h",
@@ -1551,7 +1859,7 @@ module tb;
         fail($sformatf("MSHR %0d write replay does not carry its primary request", x));
       end
       cov_replay_write++;
-      free_mshr(x);
+      mshr_step(x);
     end else begin
       cov_inval++;
       m_state[x] = ST_INVAL;
@@ -1838,6 +2146,7 @@ module tb;
     if (rst_n) begin
       cycle++;
       check_state();
+      mon_append();
       mon_tag_pipe();
       mon_fetch();
       mon_ar();
@@ -1934,6 +2243,10 @@ module tb;
     set_count      = 8;
     tag_base       = 1;
     tag_count      = 4;
+    p_append       = 0;
+    p_rearm_alloc  = 70;
+    w_read_miss    = 30;
+    w_read_bypass  = 15;
   endtask
 
   task automatic random_phase(string name, int cycles);
@@ -2137,6 +2450,36 @@ module tb;
     p_poison = 25;
     random_phase("errors", 4000);
 
+    // Merging: appends to live MSHRs, with fills that serve reads, fail and re-arm
+    set_defaults();
+    p_append      = 40;
+    w_read_bypass = 40;
+    random_phase("merging", 6000);
+
+    set_defaults();
+    p_append      = 50;
+    w_read_bypass = 80;
+    p_rerr        = 30;
+    p_poison      = 25;
+    mem_lat_min   = 30;
+    mem_lat_max   = 90;
+    random_phase("merging with errors", 4000);
+
+    // Rare appends, so that some land in the cycle their MSHR would free
+    set_defaults();
+    p_append      = 4;
+    w_read_bypass = 40;
+    mem_lat_max   = 12;
+    random_phase("late appends", 4000);
+
+    set_defaults();
+    p_append       = 70;
+    p_replay_ready = 25;
+    p_rearm_alloc  = 40;
+    mem_lat_min    = 60;
+    mem_lat_max    = 150;
+    random_phase("full target lists", 4000);
+
     set_defaults();
     p_arready = 100;
     probe     = 1'b1;
@@ -2190,10 +2533,27 @@ module tb;
     require("B reordered across IDs", cov_b_reorder);
     require("pin returned at commit", cov_pin_unpin);
     require("idle fetch", cov_probe);
+    require("append", cov_append);
+    require("append refused by a full list", cov_append_full);
+    require("append that keeps an MSHR from freeing", cov_append_at_step);
+    require("replay into the filled way", cov_merged);
+    require("served read", cov_served);
+    require("copy of a fill beat for a served read", cov_copy);
+    require("served read whose second beat failed", cov_served_err);
+    require("error completion", cov_error_done);
+    require("re-arm", cov_rearm);
+    require("re-arm that fetches again", cov_rearm_fetch);
+    require("re-arm by a full-line write", cov_rearm_full);
+    require("re-arm written around", cov_rearm_around);
 
     $display("cycles %0d, memory fetches %0d, forwards %0d (%0d waited for readout)", cycle,
              cov_fetch_mem, cov_fwd, cov_fwd_wait);
     $display("write replays %0d, invalidates %0d", cov_replay_write, cov_inval);
+    $display(
+        "merging: %0d appends, %0d replays into the way, %0d served (%0d copies), %0d error completions",
+        cov_append, cov_merged, cov_served, cov_copy, cov_error_done);
+    $display("re-arms: %0d, %0d fetching, %0d full-line, %0d written around", cov_rearm,
+             cov_rearm_fetch, cov_rearm_full, cov_rearm_around);
     $display("writebacks: %0d victims, %0d write-arounds, %0d poisoned", cov_wb_victim,
              cov_wb_around, cov_wb_poison);
     $display("second writes of a line: %0d behind the WBB, %0d behind the OWT", cov_dep_unsent,
