@@ -144,12 +144,6 @@ module hs_llc
   logic [NUM_MSHRS-1:0]              mshr_full;
   logic [NUM_TAG_BANKS-1:0]          mshr_append_valid;
   hs_append_t [NUM_TAG_BANKS-1:0]    mshr_append;
-
-  // No bank appends until the tag pipeline searches for live MSHRs at issue
-  logic                              unused_full;
-  assign mshr_append_valid = '0;
-  assign mshr_append       = '0;
-  assign unused_full       = ^mshr_full;
   logic                              fetch_valid;
   hs_fetch_t                         fetch;
   logic                              fetch_ready;
@@ -295,6 +289,7 @@ module hs_llc
     .mshr_line_i         (mshr_line),
     .mshr_holds_way_i    (mshr_holds_way),
     .mshr_way_i          (mshr_way),
+    .mshr_full_i         (mshr_full),
     .mshr_rsv_valid_i    (mshr_rsv_valid),
     .mshr_rsv_idx_i      (mshr_rsv_idx),
     .mshr_take_o         (mshr_take),
@@ -302,6 +297,8 @@ module hs_llc
     .mshr_alloc_o        (mshr_alloc),
     .mshr_unrsv_valid_o  (mshr_unrsv_valid),
     .mshr_unrsv_o        (mshr_unrsv),
+    .mshr_append_valid_o (mshr_append_valid),
+    .mshr_append_o       (mshr_append),
     .wbb_valid_i         (wbb_valid),
     .wbb_line_i          (wbb_line),
     .wbb_around_i        (wbb_around),
