@@ -590,12 +590,13 @@ module hs_tag_bank
       ) && (op_d_q.req.op == OP_READ)) |-> (check_d_q.hit || check_d_q.fix_hit || (check_d_q.ue != '0)))
 
   // A re-arm always misses, because no other operation brings in a line that
-  // an MSHR holds, and it always tells its MSHR
+  // an MSHR holds, and it tells its MSHR whenever it allocates or fetches
   `HS_ASSERT(rearm_misses,
              (valid_d_q && op_d_q.req.rearm) |-> !(check_d_q.hit || check_d_q.fix_hit))
   `HS_ASSERT(
       rearm_tells_mshr,
-      (valid_d_q && op_d_q.req.rearm) |-> (commit_d.mshr_alloc_valid && commit_d.mshr_alloc.rearm))
+      (valid_d_q && op_d_q.req.rearm && (commit_d.rec.outcome == OUT_MISS)) |-> (commit_d.mshr_alloc_valid && commit_d.mshr_alloc.rearm))
+  `HS_ASSERT(rearm_only_replay, (valid_d_q && commit_d.mshr_alloc.rearm) |-> op_d_q.req.rearm)
   `HS_ASSERT(
       rearm_own_mshr,
       (mshr_alloc_valid_o && mshr_alloc_o.rearm) |-> (mshr_valid_i[mshr_alloc_o.idx] && (mshr_line_i[mshr_alloc_o.idx] == mshr_alloc_o.line)))

@@ -290,8 +290,9 @@ module hs_tag_decide
     commit_o.dop_valid          = dop_valid;
     commit_o.dop                = dop;
 
-    // A re-arm reports every outcome to its MSHR, fetch or not
-    commit_o.mshr_alloc_valid   = fetch || (access && req.rearm);
+    // A re-arm that allocates tells its MSHR the new way, fetch or not. One
+    // that is written around or fails is known from its commit record.
+    commit_o.mshr_alloc_valid   = fetch || (req.rearm && alloc);
     commit_o.mshr_alloc.idx     = mshr_idx;
     commit_o.mshr_alloc.line    = req.line;
     commit_o.mshr_alloc.way     = victim_way;

@@ -595,8 +595,8 @@ module tb;
     end
     if (f.rearm) begin
       n_rearm++;
-      if (!mshr_alloc_valid[b] || (mshr_alloc[b].idx != c.mshr)) begin
-        fail($sformatf("bank %0d re-arm of %h did not report to MSHR %0d", b, c.line, c.mshr));
+      if (mshr_alloc_valid[b] && (mshr_alloc[b].idx != c.mshr)) begin
+        fail($sformatf("bank %0d re-arm of %h reported to MSHR %0d", b, c.line, mshr_alloc[b].idx));
       end
     end
 
@@ -689,7 +689,7 @@ module tb;
 
     if (any_ue) begin
       n_tag_error++;
-      if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || (mshr_alloc_valid[b] != f.rearm)
+      if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || mshr_alloc_valid[b]
           || wbb_alloc_valid[b]) begin
         fail($sformatf("bank %0d miss of %h beside a bad tag did not fail", b, c.line));
       end
@@ -749,7 +749,8 @@ module tb;
     endcase
 
     fetch = !is_write || ((c.outcome == OUT_MISS) && !f.full_line);
-    if ((fetch || f.rearm) != mshr_alloc_valid[b]) begin
+    // A re-arm reports an allocation even when it does not fetch
+    if ((fetch || (f.rearm && (c.outcome == OUT_MISS))) != mshr_alloc_valid[b]) begin
       fail($sformatf("bank %0d MSHR allocation %0d, expected %0d", b, mshr_alloc_valid[b], fetch));
     end else if (fetch) begin
       if ((mshr_alloc[b].line != c.line) || (mshr_alloc[b].alloc != (c.outcome == OUT_MISS))
@@ -804,6 +805,16 @@ module tb;
           fail($sformatf("bank %0d returned MSHR %0d it did not hold", b, mshr_unrsv[b]));
         end
         m_rsv[mshr_unrsv[b]] = 1'b0;
+      end
+      // A re-arm that allocates nothing is known by its commit record
+      if (commit_valid[b] && commit[b].merged && !commit[b].from_fill
+          && (m_state[commit[b].mshr] == M_WAIT) && (m_phase[commit[b].mshr] == PH_REARM)
+          && !mshr_alloc_valid[b]) begin
+        m_alloc[commit[b].mshr] = 1'b0;
+        m_state[commit[b].mshr] = M_SEND;
+        m_phase[commit[b].mshr] = PH_REARM;
+        m_left[commit[b].mshr]  = 0;
+        mshr_go_on(commit[b].mshr);
       end
       if (mshr_alloc_valid[b] && mshr_alloc[b].rearm) begin
         int unsigned m;
@@ -932,6 +943,7 @@ module tb;
         end
         if (r.rearm) begin
           m_state[m] = M_WAIT;
+          m_phase[m] = PH_REARM;
         end
       end
       if (m_state[m] == M_SEND) begin
