@@ -283,9 +283,11 @@ takes an MSHR index.
        uncorrectable tag and answers SLVERR (a write is written around).
    * - Re-arm (``rearm``)
      - reads and atomics
-     - a full decision as for a new request. It always misses, and its
-       commit always sends ``mshr_alloc`` with ``rearm`` set and the MSHR's
-       own index, fetch or not.
+     - a full decision as for a new request. It always misses. When it
+       allocates a way or fetches, its commit sends the MSHR allocation
+       with ``rearm`` set and the MSHR's own index, and when it is written
+       around or answers SLVERR it sends none, and the MSHR file knows it
+       from its commit record.
    * - Served read (``from_fill``)
      - yes
      - ``BYPASS``, OKAY, no data operation, nothing written in the set but
