@@ -175,7 +175,7 @@ Each tag bank has five stages:
      - Work
    * - Issue
      - t
-     - hold checks, arbitration, reservations, prediction request
+     - hold checks, arbitration, appends, reservations, prediction request
    * - Lookup
      - t + 1
      - tag SRAM, replacement state and ownership map addressed

@@ -1,8 +1,8 @@
 // Issue stage of one tag bank: replay, maintenance or queued request
 //
 // An MSHR replay goes first, maintenance takes turns with the queue, and the
-// queue offers its oldest eligible entry and its oldest unpredicted one for
-// the cross-bank grant. A queued request whose line has a live MSHR is
+// queue offers its best entry (a lookup before an append) and its oldest
+// unpredicted one for the cross-bank grant. A queued request whose line has a live MSHR is
 // appended to that MSHR's target list in the issue slot and never enters
 // lookup. Everything an operation takes at issue is recorded in its pipeline
 // entry, so the commit can return what it does not use.
