@@ -134,11 +134,9 @@ module hs_mshr_file_props
       end
     end
 
-    // A re-arm reports to the MSHR that already holds its line
     `HS_ASSERT(mshr_alloc_line_free, (alloc_valid_i[b] && !alloc_i[b].rearm) |-> (held == '0))
-    `HS_ASSERT(
-        mshr_rearm_line_own,
-        (alloc_valid_i[b] && alloc_i[b].rearm) |-> (held == (NUM_MSHRS'(1) << alloc_i[b].idx)))
+    `HS_ASSERT(mshr_rearm_line_own, (alloc_valid_i[b] && alloc_i[b].rearm)
+               |-> (held == (NUM_MSHRS'(1) << alloc_i[b].idx)))
   end
 
   `HS_ASSERT(mshr_alloc_banks_differ,
