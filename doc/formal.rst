@@ -127,7 +127,9 @@ Anything not listed here is a free input, including the whole configuration
 
 ``hs_fv_tag`` (``hs_tag_pipe`` and ``hs_mshr_file`` together)
    The ingress sends only reads and writes, each to its own bank, never marked
-   as a replay. To keep the run short, request lines use at most 8 tags per
+   as a replay. The banks' appends and the MSHR file's full flags are
+   connected, so requests to a line with a live MSHR merge as in the slice.
+   To keep the run short, request lines use at most 8 tags per
    set, which is still more than the 4 ways, and the configuration is held
    constant. A data bank pops only operations that it was given. Fill beats
    arrive only for MSHRs whose fetch was accepted, in beat order, and a beat
