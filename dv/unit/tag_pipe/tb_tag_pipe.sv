@@ -12,6 +12,7 @@ module tb;
   localparam int unsigned CODE_W = TAG_CODE_W;
   localparam int signed T_BYPASS = 28;
   localparam int unsigned HOT_PERCENT = 15;
+  localparam int unsigned ATOMIC_FROM = 92;
 
   int unsigned errors;
   int unsigned cycle;
@@ -253,31 +254,32 @@ module tb;
   bit           outstanding  [int unsigned];
 
   typedef struct packed {
-    logic        replay;
-    logic        merged;
-    logic        rearm;
-    logic        from_fill;
-    logic        fill_error;
-    logic        full_line;
-    hs_op_e      op;
-    logic [15:0] id;
-    logic        pinned;
-    hs_wbb_idx_t pin;
+    logic            replay;
+    logic            merged;
+    logic            rearm;
+    logic            from_fill;
+    logic            fill_error;
+    logic            full_line;
+    hs_atomic_kind_e atomic_kind;
+    hs_op_e          op;
+    logic [15:0]     id;
+    logic            pinned;
+    hs_wbb_idx_t     pin;
   } flight_t;
 
-  flight_t     inflight      [        2] [       $];
+  flight_t     inflight        [        2] [       $];
 
   // Shadow tags
-  logic        sh_valid      [ NUM_SETS] [NUM_WAYS];
-  hs_tag_t     sh_tag        [ NUM_SETS] [NUM_WAYS];
-  logic        sh_dirty      [ NUM_SETS] [NUM_WAYS];
-  logic        sh_ue         [ NUM_SETS] [NUM_WAYS];
+  logic        sh_valid        [ NUM_SETS] [NUM_WAYS];
+  hs_tag_t     sh_tag          [ NUM_SETS] [NUM_WAYS];
+  logic        sh_dirty        [ NUM_SETS] [NUM_WAYS];
+  logic        sh_ue           [ NUM_SETS] [NUM_WAYS];
 
   // MSHR state as driven in the previous cycle, for the pending-way check
-  logic        prev_valid    [NUM_MSHRS];
-  logic        prev_holds    [NUM_MSHRS];
-  hs_line_t    prev_line     [NUM_MSHRS];
-  hs_way_t     prev_way      [NUM_MSHRS];
+  logic        prev_valid      [NUM_MSHRS];
+  logic        prev_holds      [NUM_MSHRS];
+  hs_line_t    prev_line       [NUM_MSHRS];
+  hs_way_t     prev_way        [NUM_MSHRS];
 
   // Statistics
   int unsigned n_commit;
@@ -300,6 +302,8 @@ module tb;
   int unsigned n_fill_failed;
   int unsigned n_rearm;
   int unsigned n_full_wait;
+  int unsigned n_atomic;
+  int unsigned n_atomic_around;
 
   function automatic hs_set_t pick_set();
     return hs_set_t'(($urandom_range(0, USED_SETS - 1)) * SET_SPREAD + 1);
@@ -319,11 +323,16 @@ module tb;
       set[0] = 1'(bank);
       r.line = {hs_tag_t'($urandom_range(0, 1)), set};
     end
-    kind         = $urandom_range(0, 99);
-    r.op         = (kind < 60) ? OP_READ : OP_WRITE;
-    r.full_line  = (r.op == OP_WRITE) && (kind < 80);
-    r.offset     = hs_offset_t'($urandom);
-    r.beats      = 2'b11;
+    kind        = $urandom_range(0, 99);
+    r.op        = (kind < 60) ? OP_READ : ((kind < ATOMIC_FROM) ? OP_WRITE : OP_ATOMIC);
+    r.full_line = (r.op == OP_WRITE) && (kind < 80);
+    r.offset    = hs_offset_t'($urandom);
+    r.beats     = 2'b11;
+    // An atomic touches one half of its line
+    if (r.op == OP_ATOMIC) begin
+      r.atomic.kind = hs_atomic_kind_e'($urandom_range(0, 3));
+      r.beats       = 2'b01 << $urandom_range(0, 1);
+    end
     r.rdb_row[0] = hs_rdb_row_t'($urandom);
     r.rdb_row[1] = hs_rdb_row_t'($urandom);
     r.wslot      = hs_wslot_t'($urandom);
@@ -439,7 +448,8 @@ module tb;
         fail($sformatf("bank %0d issued line %h with a write outstanding", b, r.line));
       end
     end
-    if ((r.op == OP_READ) && !r.fill_error && (!pred_valid || (pred_req.line != r.line))) begin
+    if (((r.op == OP_READ) || (r.op == OP_ATOMIC)) && !r.fill_error
+        && (!pred_valid || (pred_req.line != r.line))) begin
       fail($sformatf("bank %0d read %h issued without its prediction", b, r.line));
     end
     if (!r.replay) begin
@@ -467,6 +477,7 @@ module tb;
                           r.from_fill,
                           r.fill_error,
                           r.full_line,
+                          r.atomic.kind,
                           r.op,
                           r.pc,
                           wbb_pin_valid[b],
@@ -559,20 +570,29 @@ module tb;
     int           hit_way;
     logic         any_ue;
     logic         is_write;
+    logic         is_atomic;
+    logic         has_b;
+    logic         has_r;
     logic         fetch;
     hs_way_mask_t cand;
     hs_way_mask_t pending;
-    c        = commit[b];
-    set      = c.line[SET_W-1:0];
-    tag      = c.line[LINE_W-1:SET_W];
-    is_write = c.op == OP_WRITE;
+    c         = commit[b];
+    set       = c.line[SET_W-1:0];
+    tag       = c.line[LINE_W-1:SET_W];
+    is_write  = c.op == OP_WRITE;
+    is_atomic = c.op == OP_ATOMIC;
     n_commit++;
+    if (c.op == OP_ATOMIC) begin
+      n_atomic++;
+    end
 
     if (inflight[b].size() == 0) begin
       fail($sformatf("bank %0d committed with nothing in flight", b));
       return;
     end
     f = inflight[b].pop_front();
+    has_b = is_write || is_atomic;
+    has_r = !is_write && (!is_atomic || atomic_returns(f.atomic_kind));
     if ((f.replay != c.replay) || (f.op != c.op) || (f.id != c.pc)) begin
       fail($sformatf("bank %0d committed %0d out of issue order (expected %0d)", b, c.pc, f.id));
     end
@@ -646,11 +666,11 @@ module tb;
         if ((c.outcome != OUT_NOALLOC) || (c.resp != RESP_SLVERR) || c.predicted) begin
           fail($sformatf("bank %0d error completion of %h disagrees", b, c.line));
         end
-        if (is_write && !(bresp_valid[b] && (bresp[b].resp == RESP_SLVERR))) begin
-          fail($sformatf("bank %0d error completion of write %h got no error response", b, c.line));
+        if (has_b != (bresp_valid[b] && (bresp[b].resp == RESP_SLVERR))) begin
+          fail($sformatf("bank %0d error completion of %h has the wrong B", b, c.line));
         end
-        if (!is_write && !(dop_valid[b] && (dop[b].act == DACT_ERROR))) begin
-          fail($sformatf("bank %0d error completion of read %h got no error beats", b, c.line));
+        if (has_r != (dop_valid[b] && (dop[b].act == DACT_ERROR))) begin
+          fail($sformatf("bank %0d error completion of %h has the wrong error beats", b, c.line));
         end
       end else begin
         n_served++;
@@ -674,14 +694,16 @@ module tb;
              c.way
              ));
       end
-      if (!dop_valid[b] || (dop[b].act != (is_write ? DACT_WRITE : DACT_READ)) || dop[b].readout
+      if (!dop_valid[b]
+          || (dop[b].act != (is_write ? DACT_WRITE : (is_atomic ? DACT_ATOMIC : DACT_READ)))
+          || dop[b].readout
           || (dop[b].way != c.way)) begin
         fail($sformatf("bank %0d hit on %h sent the wrong data operation", b, c.line));
       end
       if (mshr_alloc_valid[b] || wbb_alloc_valid[b]) begin
         fail($sformatf("bank %0d hit on %h allocated", b, c.line));
       end
-      if (is_write) begin
+      if (has_b) begin
         sh_dirty[set][hit_way] = 1'b1;
       end
       return;
@@ -693,11 +715,12 @@ module tb;
           || wbb_alloc_valid[b]) begin
         fail($sformatf("bank %0d miss of %h beside a bad tag did not fail", b, c.line));
       end
-      if (is_write && !(bresp_valid[b] && (bresp[b].resp == RESP_SLVERR))) begin
-        fail($sformatf("bank %0d write to %h beside a bad tag got no error response", b, c.line));
+      if (has_b != (bresp_valid[b] && (bresp[b].resp == RESP_SLVERR))) begin
+        fail($sformatf("bank %0d access to %h beside a bad tag has the wrong B", b, c.line));
       end
-      if (!is_write && !(dop_valid[b] && (dop[b].act == DACT_ERROR))) begin
-        fail($sformatf("bank %0d read of %h beside a bad tag got no error beats", b, c.line));
+      if (has_r != (dop_valid[b] && (dop[b].act == DACT_ERROR))) begin
+        fail($sformatf("bank %0d access to %h beside a bad tag has the wrong error beats", b, c.line
+             ));
       end
       return;
     end
@@ -763,6 +786,15 @@ module tb;
       if (!(wbb_alloc_valid[b] && wbb_alloc[b].around && (wbb_alloc[b].line == c.line)
             && dop_valid[b] && (dop[b].act == DACT_AROUND))) begin
         fail($sformatf("bank %0d write-around of %h missing", b, c.line));
+      end
+    end
+    // An atomic without a way is written around from its fill
+    if (is_atomic && (c.outcome != OUT_MISS)) begin
+      n_atomic_around++;
+      if (!(wbb_alloc_valid[b] && wbb_alloc[b].around && (wbb_alloc[b].line == c.line)
+            && mshr_alloc_valid[b] && !mshr_alloc[b].alloc
+            && (mshr_alloc[b].wbb == wbb_alloc[b].idx)) || dop_valid[b]) begin
+        fail($sformatf("bank %0d atomic write-around of %h disagrees", b, c.line));
       end
     end
   endtask
@@ -975,7 +1007,9 @@ module tb;
             m_inval_due[m] = m_alloc[m];
           end else if (m_alloc[m]) begin
             m_phase[m]       = PH_WAY;
-            m_primary_due[m] = m_primary[m].op == OP_WRITE;
+            m_primary_due[m] = m_primary[m].op != OP_READ;
+          end else if (m_primary[m].op == OP_ATOMIC) begin
+            m_phase[m] = PH_REARM;
           end else begin
             m_phase[m] = PH_SERVE;
           end
@@ -1172,6 +1206,8 @@ module tb;
     n_fill_failed = 0;
     n_rearm = 0;
     n_full_wait = 0;
+    n_atomic = 0;
+    n_atomic_around = 0;
 
     for (int m = 0; m < NUM_MSHRS; m++) begin
       m_state[m] = M_FREE;
@@ -1389,7 +1425,8 @@ module tb;
              n_commit, n_hit, n_miss, n_bypass, n_noalloc, n_replay, n_inval, n_pin);
     $display("appends %0d, merged commits %0d: served %0d, error completions %0d, re-arms %0d",
              n_append, n_merged, n_served, n_fill_failed, n_rearm);
-    $display("MSHR cycles with a full target list %0d", n_full_wait);
+    $display("MSHR cycles with a full target list %0d, atomics %0d, %0d of them written around",
+             n_full_wait, n_atomic, n_atomic_around);
     $display("drains %0d, tag errors injected %0d CE %0d UE, reported %0d CE %0d UE, failed %0d",
              n_drain, n_ce_injected, n_ue_injected, n_ce_seen, n_ue_seen, n_tag_error);
     if (errors == 0) begin
