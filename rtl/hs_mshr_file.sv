@@ -176,6 +176,7 @@ module hs_mshr_file
   hs_mshr_idx_t                     pop_mshr;
   hs_mshr_idx_t                     fill_idx;
   count_t                           fill_lead;
+  logic         [    NUM_MSHRS-1:0] head_read;
   count_t       [    NUM_MSHRS-1:0] list_count;
 
   hs_mshr_targets u_targets (
@@ -191,6 +192,7 @@ module hs_mshr_file
       .pop_mshr_i    (pop_mshr),
       .lead_mshr_i   (fill_idx),
       .lead_reads_o  (fill_lead),
+      .head_read_o   (head_read),
       .count_o       (list_count),
       .full_o        (mshr_full_o)
   );
@@ -248,6 +250,7 @@ module hs_mshr_file
   logic        fill_serves;
   bank_t       fill_bank;
   count_t      walk_total;
+  logic        walk_needed;
   hs_fill_op_t fill_op_in;
   hs_fill_op_t copy_op;
   logic        done_bresp_in;
@@ -268,6 +271,8 @@ module hs_mshr_file
   // as its first beat is good. The count is fixed at the first beat and
   // reused for the second, which copies its SLVERR to them if it fails.
   assign fill_serves = !alloc_q[fill_idx] && !fill_write_like && !fill_err_any;
+  assign walk_needed     = (fill_first && !fill_wait_q) ? (fill_serves && head_read[fill_idx])
+                                                         : (serve_q[fill_idx] != '0);
   assign walk_total      = (fill_first && !fill_wait_q) ? (fill_serves ? fill_lead : '0)
                                                          : serve_q[fill_idx];
 
@@ -324,7 +329,7 @@ module hs_mshr_file
 
   // A replay that waits on its RAM's read data keeps that RAM to itself
   assign walk_port_free = !(stage_valid_q && !stage_load && (stage_bank_q == fill_bank));
-  assign walk_start = fill_valid_i && !walk_active_q && (walk_total != '0);
+  assign walk_start = fill_valid_i && !walk_active_q && walk_needed;
   assign walk_push = walk_active_q && walk_data_q && target_data[fill_bank].beats[fill_i.beat];
   assign walk_stall = walk_push && fill_fifo_full;
   assign walk_consumed = walk_active_q && walk_data_q && !walk_stall;
@@ -337,7 +342,7 @@ module hs_mshr_file
   assign walk_holds_port = walk_active_q && (walk_read || walk_stall);
 
   assign fill_ready_o = !fill_fifo_full
-      && (walk_active_q ? walk_finish : (!fill_valid_i || (walk_total == '0)));
+      && (walk_active_q ? walk_finish : (!fill_valid_i || !walk_needed));
   assign fill_take = fill_valid_i && fill_ready_o;
 
   // A beat that waits keeps the count taken when it arrived
