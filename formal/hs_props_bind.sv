@@ -134,7 +134,7 @@ module hs_mshr_file_props
       end
     end
 
-    `HS_ASSERT(mshr_alloc_line_free, alloc_valid_i[b] |-> (held == '0))
+    `HS_ASSERT(mshr_alloc_line_free, (alloc_valid_i[b] && !alloc_i[b].rearm) |-> (held == '0))
   end
 
   `HS_ASSERT(mshr_alloc_banks_differ,

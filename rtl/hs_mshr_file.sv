@@ -568,6 +568,23 @@ module hs_mshr_file
   assign replay_valid_o = replay_valid_q;
   assign replay_o       = replay_q;
 
+  // What a re-arm's commit asks of its MSHR. The commit reports every
+  // re-arm, so one that failed on a tag error or was written around has
+  // simply finished its target.
+  logic [NUM_TAG_BANKS-1:0] rearm_fetch;
+  logic [NUM_TAG_BANKS-1:0] rearm_fills_way;
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_rearm
+    logic rearm_ok;
+    logic rearm_write;
+    assign rearm_ok = (commit_i[b].resp == RESP_OKAY);
+    assign rearm_write = (alloc_i[b].primary.op == OP_WRITE);
+    assign rearm_fetch[b] = rearm_ok
+        && (!rearm_write || (alloc_i[b].alloc && !alloc_i[b].primary.full_line));
+    assign rearm_fills_way[b] = rearm_ok && rearm_write && alloc_i[b].alloc
+        && alloc_i[b].primary.full_line;
+  end
+
   // Entry updates. Every point at which an entry finishes a step marks it in
   // step, and the last loop moves it on from its updated state.
   logic [NUM_MSHRS-1:0] step;
@@ -676,7 +693,7 @@ module hs_mshr_file
           step[commit_i[b].mshr]    = 1'b1;
         end else if ((state_q[commit_i[b].mshr] == ST_REARM_WAIT) && commit_i[b].merged
                      && !commit_i[b].from_fill) begin
-          if (alloc_valid_i[b] && alloc_i[b].rearm) begin
+          if (alloc_valid_i[b] && alloc_i[b].rearm && rearm_fetch[b]) begin
             alloc_d[alloc_i[b].idx]      = alloc_i[b].alloc;
             fwd_d[alloc_i[b].idx]        = alloc_i[b].fwd;
             err_d[alloc_i[b].idx]        = 1'b0;
@@ -684,17 +701,19 @@ module hs_mshr_file
             fwd_idx_d[alloc_i[b].idx]    = alloc_i[b].fwd_idx;
             around_idx_d[alloc_i[b].idx] = alloc_i[b].wbb;
             primary_d[alloc_i[b].idx]    = alloc_i[b].primary;
+            fetch_pend_d[alloc_i[b].idx] = 1'b1;
+            state_d[alloc_i[b].idx]      = ST_FILL;
+          end else if (alloc_valid_i[b] && alloc_i[b].rearm && rearm_fills_way[b]) begin
             // A full-line write has written its way at commit and needs no fill
-            if (alloc_i[b].alloc && (alloc_i[b].primary.op == OP_WRITE)
-                && alloc_i[b].primary.full_line) begin
-              step[alloc_i[b].idx] = 1'b1;
-            end else begin
-              fetch_pend_d[alloc_i[b].idx] = 1'b1;
-              state_d[alloc_i[b].idx]      = ST_FILL;
-            end
+            alloc_d[alloc_i[b].idx]   = 1'b1;
+            err_d[alloc_i[b].idx]     = 1'b0;
+            way_d[alloc_i[b].idx]     = alloc_i[b].way;
+            primary_d[alloc_i[b].idx] = alloc_i[b].primary;
+            step[alloc_i[b].idx]      = 1'b1;
           end else begin
+            alloc_d[commit_i[b].mshr] = 1'b0;
             err_d[commit_i[b].mshr] = 1'b0;
-            step[commit_i[b].mshr]  = 1'b1;
+            step[commit_i[b].mshr] = 1'b1;
           end
         end
       end
@@ -811,7 +830,8 @@ module hs_mshr_file
     `HS_ASSERT(unrsv_reserved, unrsv_valid_i[b] |-> reserved_q[unrsv_i[b]])
     `HS_ASSERT(alloc_or_unrsv, !(alloc_valid_i[b] && unrsv_valid_i[b]))
     `HS_ASSERT(write_allocates,
-               (alloc_valid_i[b] && (alloc_i[b].primary.op == OP_WRITE)) |-> alloc_i[b].alloc)
+               (alloc_valid_i[b] && !alloc_i[b].rearm && (alloc_i[b].primary.op == OP_WRITE))
+               |-> alloc_i[b].alloc)
     `HS_ASSERT(inval_commit_waits,
                (commit_valid_i[b] && commit_i[b].replay && (commit_i[b].op == OP_FILL_INVAL))
                |-> (state_q[commit_i[b].mshr] == ST_INVAL_WAIT))

@@ -60,6 +60,7 @@ module tb;
     bit                     pin;
     hs_wbb_idx_t            pin_idx;
     bit                     fwd;
+    bit                     failed;
   } op_t;
 
   // Clock and reset
@@ -457,6 +458,7 @@ module tb;
   int                            cov_rearm_full = 0;
   int                            cov_rearm_around = 0;
   int                            cov_append_at_step = 0;
+  int                            cov_rearm_failed = 0;
   int                            max_fwd_wait = 0;
   int                            max_r_wait = 0;
 
@@ -526,6 +528,7 @@ module tb;
     op.pin           = 1'b0;
     op.pin_idx       = '0;
     op.fwd           = 1'b0;
+    op.failed        = 1'b0;
     return op;
   endfunction
 
@@ -892,7 +895,8 @@ module tb;
     // Commit: allocations, returns, unpins and the commit record
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
       op                      = commit_now[k];
-      mshr_alloc_valid[k]     = op.valid && op.mshr_alloc;
+      // A re-arm reports every outcome to its MSHR
+      mshr_alloc_valid[k]     = op.valid && (op.mshr_alloc || op.req.rearm);
       mshr_alloc[k]           = '0;
       mshr_alloc[k].idx       = op.mshr_idx;
       mshr_alloc[k].line      = op.req.line;
@@ -920,6 +924,7 @@ module tb;
       commit_rec[k].set       = op.req.line[SET_W-1:0];
       commit_rec[k].pc        = op.req.pc;
       commit_rec[k].part      = op.req.part;
+      commit_rec[k].resp      = op.failed ? RESP_SLVERR : RESP_OKAY;
       commit_rec[k].merged    = op.req.merged;
       commit_rec[k].from_fill = op.req.from_fill;
       if (op.kind == K_REPLAY) begin
@@ -1125,7 +1130,9 @@ module tb;
   function automatic void plan_rearm(ref op_t op);
     int e;
     op.mshr_idx = op.req.mshr;
-    if ((op.req.op == OP_READ) || chance(p_rearm_alloc)) begin
+    if (chance(5)) begin
+      op.failed = 1'b1;
+    end else if ((op.req.op == OP_READ) || chance(p_rearm_alloc)) begin
       op.mshr_alloc = 1'b1;
       op.alloc      = (op.req.op != OP_READ) || chance(50);
       op.way        = hs_way_t'($urandom);
@@ -1368,7 +1375,9 @@ module tb;
         if (!m_valid[x] || (m_state[x] != ST_REARM)) begin
           fail($sformatf("re-arm commit for MSHR %0d in state %0d", x, m_state[x]));
         end else if (!op.mshr_alloc) begin
-          cov_rearm_around++;
+          if (op.failed) cov_rearm_failed++;
+          else cov_rearm_around++;
+          m_alloc[x] = 1'b0;
           mshr_step(x);
         end else if ((op.req.op == OP_WRITE) && op.req.full_line) begin
           cov_rearm_full++;
@@ -2545,6 +2554,7 @@ module tb;
     require("re-arm that fetches again", cov_rearm_fetch);
     require("re-arm by a full-line write", cov_rearm_full);
     require("re-arm written around", cov_rearm_around);
+    require("re-arm that fails on a tag error", cov_rearm_failed);
 
     $display("cycles %0d, memory fetches %0d, forwards %0d (%0d waited for readout)", cycle,
              cov_fetch_mem, cov_fwd, cov_fwd_wait);
