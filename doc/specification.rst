@@ -931,12 +931,6 @@ happens to them depends on the fill:
        completion when nothing was allocated. With no target left the MSHR
        frees at that point.
 
-A fill without a way fixes the reads that it serves at its first beat. If
-that beat is good and only the second fails, the served reads already have
-their first half. They take the second beat with SLVERR, as the primary
-does, and still commit as served reads, and only the targets after them are
-error completions.
-
 Re-arming
 ~~~~~~~~~
 
@@ -1015,11 +1009,15 @@ one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
 cycle. The MSHR file reads one target per cycle from the head of a list for
 its replays, served reads and error completions, so no RAM is ever searched.
-For a fill that serves reads, the file holds each fill beat at its port
-while it reads the served targets in list order, and queues one copy of the
-beat for each served read that touches that half ahead of the beat itself.
-Fill beats behind it wait. The served reads then leave the list as replays,
-so a served target is read once for each beat and once more as it leaves.
+The reads that a fill serves are fixed when its first beat arrives. The
+file keeps that beat in a RAM with one beat per MSHR until the second beat
+has arrived, because a failing second beat turns every target of the fill
+into an error completion and no served read may have its R data by then.
+When the second beat is good, the file holds it at its port while it reads
+the served targets in list order, and queues one copy of a beat for each
+half that a served read touches, ahead of the second beat itself. Fill beats
+behind it wait. The served reads then leave the list as replays, so a
+served target is read twice from its RAM.
 
 The primary counts as one of the 8 targets for as long as its MSHR is live,
 so a list holds at most 7 appended targets. The MSHR file gives each tag

@@ -176,7 +176,6 @@ module hs_mshr_file
   hs_mshr_idx_t                     pop_mshr;
   hs_mshr_idx_t                     fill_idx;
   count_t                           fill_lead;
-  logic         [    NUM_MSHRS-1:0] head_read;
   count_t       [    NUM_MSHRS-1:0] list_count;
 
   hs_mshr_targets u_targets (
@@ -192,7 +191,6 @@ module hs_mshr_file
       .pop_mshr_i    (pop_mshr),
       .lead_mshr_i   (fill_idx),
       .lead_reads_o  (fill_lead),
-      .head_read_o   (head_read),
       .count_o       (list_count),
       .full_o        (mshr_full_o)
   );
@@ -249,7 +247,7 @@ module hs_mshr_file
   logic        fill_returns;
   logic        fill_serves;
   bank_t       fill_bank;
-  count_t      walk_total;
+  count_t      serve_count;
   logic        walk_needed;
   hs_fill_op_t fill_op_in;
   hs_fill_op_t copy_op;
@@ -267,14 +265,14 @@ module hs_mshr_file
   assign fill_returns = fill_atomic && atomic_returns(primary_q[fill_idx].atomic.kind);
   assign fill_bank = line_q[fill_idx][BANK_W-1:0];
 
-  // A fill without a way serves the reads at the front of its list, as long
-  // as its first beat is good. The count is fixed at the first beat and
-  // reused for the second, which copies its SLVERR to them if it fails.
+  // A fill without a way serves the reads at the front of its list. Their
+  // number is fixed when the first beat arrives, and that beat waits in the
+  // first-beat store until the second is known to be good. Both copies of a
+  // served read then go out behind the second beat, so a failing beat leaves
+  // every target of the fill to an error completion.
   assign fill_serves = !alloc_q[fill_idx] && !fill_write_like && !fill_err_any;
-  assign walk_needed     = (fill_first && !fill_wait_q) ? (fill_serves && head_read[fill_idx])
-                                                         : (serve_q[fill_idx] != '0);
-  assign walk_total      = (fill_first && !fill_wait_q) ? (fill_serves ? fill_lead : '0)
-                                                         : serve_q[fill_idx];
+  assign serve_count = fill_serves ? fill_lead : '0;
+  assign walk_needed = fill_last && !fill_err_any && (serve_q[fill_idx] != '0);
 
   // Once a beat has failed, it and every later beat of the fill skip the
   // array and answer SLVERR. Earlier beats have already gone out as OKAY.
@@ -317,6 +315,10 @@ module hs_mshr_file
   logic walk_port_free;
   logic copy_push;
   logic walk_holds_port;
+  logic walk_half_q;
+  logic push_first;
+  hs_target_t walk_target;
+  hs_data_t first_beat;
 
   // Replay engine stage 1, declared here for the RAM port interlock
   logic stage_valid_q;
@@ -330,16 +332,33 @@ module hs_mshr_file
   // A replay that waits on its RAM's read data keeps that RAM to itself
   assign walk_port_free = !(stage_valid_q && !stage_load && (stage_bank_q == fill_bank));
   assign walk_start = fill_valid_i && !walk_active_q && walk_needed;
-  assign walk_push = walk_active_q && walk_data_q && target_data[fill_bank].beats[fill_i.beat];
+  assign walk_target = target_data[fill_bank];
+  assign push_first = !walk_half_q && walk_target.beats[0];
+  assign walk_push = walk_active_q && walk_data_q;
   assign walk_stall = walk_push && fill_fifo_full;
-  assign walk_consumed = walk_active_q && walk_data_q && !walk_stall;
+  assign walk_consumed = walk_push && !walk_stall && !(push_first && walk_target.beats[1]);
   assign walk_read      = walk_active_q && (!walk_data_q || walk_consumed)
       && (walk_next_q < walk_total_q) && walk_port_free;
   assign walk_finish = walk_active_q && !walk_data_q && (walk_next_q == walk_total_q);
   assign copy_push = walk_push && !walk_stall;
 
-  // The walk's read data must survive until its copy is queued
-  assign walk_holds_port = walk_active_q && (walk_read || walk_stall);
+  // The walk's read data must survive until both copies are queued
+  assign walk_holds_port = walk_active_q && (walk_read || (walk_data_q && !walk_consumed));
+
+  // First beats of fills that serve reads
+  hs_ram_1r1w #(
+      .DEPTH(NUM_MSHRS),
+      .WIDTH(DATA_W)
+  ) u_first_beat (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (walk_start),
+      .raddr_i(fill_idx),
+      .rdata_o(first_beat),
+      .we_i   (fill_take && fill_first && fill_serves),
+      .waddr_i(fill_idx),
+      .wdata_i(fill_i.data)
+  );
 
   assign fill_ready_o = !fill_fifo_full
       && (walk_active_q ? walk_finish : (!fill_valid_i || !walk_needed));
@@ -358,16 +377,22 @@ module hs_mshr_file
     if (!rst_ni) begin
       walk_active_q <= 1'b0;
       walk_data_q   <= 1'b0;
+      walk_half_q   <= 1'b0;
       walk_next_q   <= '0;
       walk_total_q  <= '0;
     end else begin
+      if (walk_consumed) begin
+        walk_half_q <= 1'b0;
+      end else if (copy_push) begin
+        walk_half_q <= 1'b1;
+      end
       if (fill_take) begin
         walk_active_q <= 1'b0;
       end else if (walk_start) begin
         walk_active_q <= 1'b1;
         walk_data_q   <= 1'b0;
         walk_next_q   <= '0;
-        walk_total_q  <= walk_total;
+        walk_total_q  <= serve_q[fill_idx];
       end else if (walk_read) begin
         walk_data_q <= 1'b1;
         walk_next_q <= walk_next_q + 1'b1;
@@ -381,11 +406,11 @@ module hs_mshr_file
     copy_op         = '0;
     copy_op.set     = line_q[fill_idx][SET_W-1:0];
     copy_op.way     = way_q[fill_idx];
-    copy_op.beat    = fill_i.beat;
+    copy_op.beat    = push_first ? '0 : LAST_BEAT;
     copy_op.to_rdb  = 1'b1;
-    copy_op.rdb_row = target_data[fill_bank].rdb_row[fill_i.beat];
-    copy_op.resp    = fill_err_any ? RESP_SLVERR : RESP_OKAY;
-    copy_op.data    = fill_i.data;
+    copy_op.rdb_row = walk_target.rdb_row[copy_op.beat];
+    copy_op.resp    = RESP_OKAY;
+    copy_op.data    = push_first ? first_beat : fill_i.data;
   end
 
   // Fill beats to the data array
@@ -645,10 +670,11 @@ module hs_mshr_file
     // Targets of the fill, counted at its first beat
     if (fill_valid_i && fill_first && !fill_wait_q) begin
       fill_targets_d[fill_idx] = list_count[fill_idx];
-      serve_d[fill_idx]        = walk_total;
+      serve_d[fill_idx]        = serve_count;
     end
     if (fill_take && fill_err) begin
-      err_d[fill_idx] = 1'b1;
+      err_d[fill_idx]   = 1'b1;
+      serve_d[fill_idx] = '0;
     end
 
     // Fill done, both beats queued to the data array
@@ -816,7 +842,7 @@ module hs_mshr_file
 
   // Only the invalidate and re-arm commits of this file are read
   logic unused_commit;
-  assign unused_commit = ^{commit_i, fill_fifo_count, free};
+  assign unused_commit = ^{commit_i, fill_fifo_count, free, walk_target};
 
   // Reservations, allocation and appends
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank_checks
@@ -871,6 +897,9 @@ module hs_mshr_file
       fill_for_fetched,
       fill_valid_i |-> (valid_q[fill_idx] && !fetch_pend_q[fill_idx] && (state_q[fill_idx] == ST_FILL)))
   `HS_ASSERT(walk_one_fill, walk_active_q |-> fill_valid_i)
+  `HS_ASSERT(walk_reads_touch,
+             walk_push |-> (walk_target.op == OP_READ) && (walk_target.beats != '0))
+  `HS_ASSERT_INIT(two_beats, BEATS_PER_LINE == 2)
 
   // Handshakes
   `HS_ASSERT(fetch_held, (fetch_valid_o && !fetch_ready_i) |=> (fetch_valid_o && $stable(fetch_o)))

@@ -33,7 +33,6 @@ module hs_mshr_targets
     input  hs_mshr_idx_t               lead_mshr_i,
     output logic         [COUNT_W-1:0] lead_reads_o,
 
-    output logic [NUM_MSHRS-1:0]              head_read_o,
     output logic [NUM_MSHRS-1:0][COUNT_W-1:0] count_o,
     output logic [NUM_MSHRS-1:0]              full_o
 );
@@ -106,12 +105,7 @@ module hs_mshr_targets
   end
 
   assign count_o = count_q;
-
-  // A list that starts with a read, from registers only, for the fill port's ready
-  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_head_read
-    assign head_read_o[m] = (count_q[m] != '0) && is_read_q[m][head_q[m]];
-  end
-  assign full_o = full_q;
+  assign full_o  = full_q;
 
   // Leading reads
   always_comb begin

@@ -450,7 +450,6 @@ module tb;
   int                            cov_append_full = 0;
   int                            cov_merged = 0;
   int                            cov_served = 0;
-  int                            cov_served_err = 0;
   int                            cov_copy = 0;
   int                            cov_error_done = 0;
   int                            cov_rearm = 0;
@@ -459,6 +458,7 @@ module tb;
   int                            cov_rearm_around = 0;
   int                            cov_append_at_step = 0;
   int                            cov_rearm_failed = 0;
+  int                            cov_serve_cancel = 0;
   int                            max_fwd_wait = 0;
   int                            max_r_wait = 0;
 
@@ -1099,7 +1099,8 @@ module tb;
     end
   endfunction
 
-  // The copies of a fill beat for the served reads, queued ahead of the beat
+  // The copies of both fill beats for the served reads, queued ahead of the
+  // second beat once it is known to be good
   function automatic void fill_arrive(int x);
     int       beat;
     int       held;
@@ -1115,12 +1116,20 @@ module tb;
         while ((m_serve[x] < held) && (m_list[x][m_serve[x]].op == OP_READ)) m_serve[x]++;
       end
     end
-    for (int i = 0; i < m_serve[x]; i++) begin
-      if (m_list[x][i].beats[beat]) begin
-        fq_mshr.push_back(x);
-        fq_beat.push_back(beat);
-        fq_copy.push_back(1'b1);
-        fq_row.push_back(m_list[x][i].rdb_row[beat]);
+    if ((beat == BEATS_PER_LINE - 1) && is_err(raw)) begin
+      if (m_serve[x] != 0) cov_serve_cancel++;
+      m_serve[x] = 0;
+    end
+    if (beat == BEATS_PER_LINE - 1) begin
+      for (int i = 0; i < m_serve[x]; i++) begin
+        for (int k = 0; k < BEATS_PER_LINE; k++) begin
+          if (m_list[x][i].beats[k]) begin
+            fq_mshr.push_back(x);
+            fq_beat.push_back(k);
+            fq_copy.push_back(1'b1);
+            fq_row.push_back(m_list[x][i].rdb_row[k]);
+          end
+        end
       end
     end
   endfunction
@@ -1721,7 +1730,7 @@ module tb;
       if (!err && (fill_op.data !== data))
         fail($sformatf("MSHR %0d beat %0d copy data %h, expected %h", x, beat, fill_op.data, data));
       cov_copy++;
-      if (err) cov_served_err++;
+      if (err) fail($sformatf("MSHR %0d copied a failed beat %0d to a served read", x, beat));
       return;
     end
 
@@ -2548,7 +2557,7 @@ module tb;
     require("replay into the filled way", cov_merged);
     require("served read", cov_served);
     require("copy of a fill beat for a served read", cov_copy);
-    require("served read whose second beat failed", cov_served_err);
+    require("served reads cancelled by a failing second beat", cov_serve_cancel);
     require("error completion", cov_error_done);
     require("re-arm", cov_rearm);
     require("re-arm that fetches again", cov_rearm_fetch);
