@@ -1038,11 +1038,13 @@ Request queue depth
 The request queues hold 16 requests per bank (``REQ_QUEUE_DEPTH``). Without
 merging, the second half of every line in 32-byte streaming waited in the
 queue for the line's MSHR, about 120 cycles, so the queues needed 32 entries
-to keep feeding new lines. With merging it waits only for the same-set hold
-of its primary, at most 5 cycles after the primary issues. At 0.5 lines per
-cycle each bank receives one 32-byte request every 2 cycles, so such waits
-hold about 3 entries. The rest covers bursts from the ingress and the
-cycles when the one-prediction slot goes to the other bank. Once all 64
+to keep feeding new lines. With merging it waits for the same-set hold of
+its primary, 5 cycles after the primary issues, and then for a cycle in
+which its bank has no lookup ready or keeps the lookup slot empty
+("Appends"). In the 32-byte streaming figure a second half spends about 15
+cycles in its queue, and the two queues hold 5 and 7 requests on average.
+The rest covers bursts from the ingress and the cycles when the
+one-prediction slot goes to the other bank. Once all 64
 MSHRs are busy the queues fill whatever their depth, and the manager port
 is then the limit.
 
