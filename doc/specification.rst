@@ -20,9 +20,8 @@ The predictor follows *Dynamic Set Stealing to Improve Cache Performance*
 (sections V and VI). Where that paper leaves a rule as prose, the rule below
 is the one we build.
 
-This release builds four policies with set stealing, the AXI5 atomics and
-the maintenance operations. MSHR merging has its rules written here and is
-marked as not yet built.
+This release builds four policies with set stealing, MSHR merging, the AXI5
+atomics and the maintenance operations.
 
 Parameters
 ----------
@@ -51,7 +50,7 @@ Parameters
      - 64
      - 4
      - ``NUM_MSHRS``
-   * - Targets per MSHR (not yet built)
+   * - Targets per MSHR
      - 8
      - 8
      - 2
@@ -176,7 +175,7 @@ Each tag bank has five stages:
      - Work
    * - Issue
      - t
-     - hold checks, arbitration, reservations, prediction request
+     - hold checks, arbitration, appends, reservations, prediction request
    * - Lookup
      - t + 1
      - tag SRAM, replacement state and ownership map addressed
@@ -208,9 +207,9 @@ cycle before issue.
 #. Initialisation is done and no configuration drain is requested.
 #. No operation on the same set is in the lookup, check, decide or commit
    stage of that bank.
-#. No MSHR holds its line. A replay is exempt only from its own MSHR. In
-   this release a request whose line has an MSHR waits here. Once merging is
-   built it is appended to that MSHR instead ("MSHR merging").
+#. No MSHR holds its line. A replay is exempt only from its own MSHR. A
+   queued request whose line has an MSHR is appended to that MSHR instead
+   (below).
 #. Its line has no write-around WBB entry and no OWT entry.
 #. The bank holds a reserved WBB index and a data queue credit for the data
    bank of its set for every read, write and atomic, replays included. Reads
@@ -228,12 +227,76 @@ Maintenance operations follow these rules with the differences given in
 "Maintenance".
 
 Replays from the MSHR file go ahead of new requests. Each bank takes the
-oldest eligible request from its queue, so a held request can be passed by a
-younger one to another line, and two requests to one line always issue in
-arrival order.
+oldest eligible request from its queue, with appends after lookups as given
+in "Appends", so a held request can be passed by a younger one to another
+line, and two requests to one line always issue or append in arrival order.
 
 A set row is rewritten at commit whenever a tag, valid or dirty bit changes
 or a corrected tag must be scrubbed.
+
+Appends
+~~~~~~~
+
+Each queue entry carries the index of the MSHR that holds its line. It is
+found by a full search when the entry is pushed, set when this bank's commit
+allocates an MSHR for the line, and counts only while that MSHR's valid bit
+is set, so at issue it is exact for the MSHR state of that cycle without a
+line compare. An entry with a live MSHR is eligible to append when hold
+rule 2 passes, no older entry of its line is still queued, and the MSHR's
+full flag is clear. It needs no reservation, no credit and no prediction,
+and it does not need the lookup slot, so it can issue in a cycle whose
+lookup slot is kept empty (hold rule 7). An append takes the bank's issue
+slot, leaves the lookup slot empty and does not hold its set.
+
+Only a lookup can use the prediction slot, so a bank offers its oldest
+eligible lookup as its best candidate and an append only when no lookup is
+eligible. Its unpredicted candidate is the oldest eligible unpredicted
+lookup or append. A bank that loses the prediction slot to the other bank
+therefore appends. An append that is passed over waits at most until its
+MSHR frees, and then issues as a lookup like any other request. In 32-byte
+streaming the second halves are mostly appended in the cycles whose lookup
+slot is kept empty for the tag writes of misses.
+
+A bank never appends to one MSHR in two cycles running. The MSHR file's full
+flag includes every append up to the cycle before, and skipping a cycle
+keeps the bank safe even if the flag lagged one append more. An MSHR that is
+live in the cycle of an append stays live for it, whatever else happens to
+it in that cycle. Maintenance operations never append, and replays come
+from the MSHR file and are never appended either.
+
+The MSHR file sends the merged targets back through the replay port. The
+tag pipeline tells them apart by the request's ``merged``, ``rearm`` and
+``from_fill`` bits and treats them as follows. Every one of them needs the
+same-set hold, hold rule 4, a WBB index and a data queue credit, and none
+takes an MSHR index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Replay
+     - Prediction slot
+     - Decision at commit
+   * - Into the filled way (``merged``, or a primary write or atomic)
+     - reads and atomics
+     - a hit in the way, as any hit. A miss can only come from an
+       uncorrectable tag and answers SLVERR (a write is written around).
+   * - Re-arm (``rearm``)
+     - reads and atomics
+     - a full decision as for a new request. It always misses. When it
+       allocates a way or fetches, its commit sends the MSHR allocation
+       with ``rearm`` set and the MSHR's own index, and when it is written
+       around or answers SLVERR it sends none, and the MSHR file knows it
+       from its commit record.
+   * - Served read (``from_fill``)
+     - yes
+     - ``BYPASS``, OKAY, no data operation, nothing written in the set but
+       a repaired state row or a scrubbed tag
+   * - Error completion (``from_fill`` and ``fill_error``)
+     - no
+     - ``NOALLOC``, SLVERR through a ``DACT_ERROR`` data operation for a
+       read or an atomic that returns data and through B for a write or an
+       atomic
 
 Data queue credits
 ~~~~~~~~~~~~~~~~~~
@@ -948,10 +1011,26 @@ one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
 cycle. The MSHR file reads one target per cycle from the head of a list for
 its replays, served reads and error completions, so no RAM is ever searched.
-For a fill that serves reads, the file holds each fill beat while it reads
-the served targets in list order and sends the data bank one copy of the
-beat for each served read that touches that half. Fill beats behind it
-wait.
+The reads that a fill serves are fixed when its first beat arrives. The
+file keeps that beat in a RAM with one beat per MSHR until the second beat
+has arrived, because a failing second beat turns every target of the fill
+into an error completion and no served read may have its R data by then.
+When the second beat is good, the file holds it at its port while it reads
+the served targets in list order, and queues one copy of a beat for each
+half that a served read touches, ahead of the second beat itself. Fill beats
+behind it wait. The served reads then leave the list as replays, so a
+served target is read twice from its RAM.
+
+The primary counts as one of the 8 targets for as long as its MSHR is live,
+so a list holds at most 7 appended targets. The MSHR file gives each tag
+bank a registered full flag per MSHR that includes every append up to the
+cycle before. An MSHR that re-arms keeps its list, and the re-arming target
+takes the primary's place in the count.
+
+The file has one replay port and picks among the MSHRs that have a target
+to send round-robin, one target of an MSHR at a time. A re-arm that must
+wait at issue for a write-around of its line to retire (hold rule 4) holds
+the replays of other MSHRs behind it until then.
 
 Request queue depth
 ~~~~~~~~~~~~~~~~~~~
@@ -959,18 +1038,15 @@ Request queue depth
 The request queues hold 16 requests per bank (``REQ_QUEUE_DEPTH``). Without
 merging, the second half of every line in 32-byte streaming waited in the
 queue for the line's MSHR, about 120 cycles, so the queues needed 32 entries
-to keep feeding new lines. With merging it waits only for the same-set hold
-of its primary, at most 5 cycles after the primary issues. At 0.5 lines per
-cycle each bank receives one 32-byte request every 2 cycles, so such waits
-hold about 3 entries. The rest covers bursts from the ingress and the
-cycles when the one-prediction slot goes to the other bank. Once all 64
+to keep feeding new lines. With merging it waits for the same-set hold of
+its primary, 5 cycles after the primary issues, and then for a cycle in
+which its bank has no lookup ready or keeps the lookup slot empty
+("Appends"). In the 32-byte streaming figure a second half spends about 15
+cycles in its queue, and the two queues hold 5 and 7 requests on average.
+The rest covers bursts from the ingress and the cycles when the
+one-prediction slot goes to the other bank. Once all 64
 MSHRs are busy the queues fill whatever their depth, and the manager port
 is then the limit.
-
-The RTL of this release does not build merging yet. Until it does, a request
-to a line with a live MSHR waits at issue until the MSHR frees, the commit
-record has no ``merged`` or ``from_fill`` field, and the request queues hold
-32 requests to cover that wait.
 
 Atomics
 -------

@@ -18,12 +18,14 @@ rtl/hs_ingress.sv
 rtl/hs_tag_queue.sv
 rtl/hs_tag_array.sv
 rtl/hs_tag_decide.sv
+rtl/hs_tag_select.sv
 rtl/hs_tag_issue.sv
 rtl/hs_tag_bank.sv
 rtl/hs_tag_pipe.sv
 rtl/hs_repl_decide.sv
 rtl/hs_repl_guard.sv
 rtl/hs_repl_update.sv
+rtl/hs_mshr_targets.sv
 rtl/hs_mshr_file.sv
 rtl/hs_data_queue.sv
 rtl/hs_atomic_alu.sv

@@ -5,6 +5,7 @@ rtl/hs_fifo.sv
 rtl/hs_rr_arb.sv
 rtl/hs_prefix_or.sv
 rtl/hs_offer.sv
+rtl/hs_mshr_targets.sv
 rtl/hs_mshr_file.sv
 rtl/hs_evict_wbb.sv
 rtl/hs_evict_owt.sv
