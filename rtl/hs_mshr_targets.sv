@@ -42,6 +42,10 @@ module hs_mshr_targets
   localparam int unsigned ROWS = NUM_MSHRS * MSHR_TARGETS;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned TARGET_W = $bits(hs_target_t);
+  // A target is a read, a write or an atomic, so the top bit of its op is
+  // always clear and is not stored. That keeps a row at 64 bits in the full
+  // build, one macro wide.
+  localparam int unsigned STORED_W = TARGET_W - 1;
   // The primary is a target that never enters the list
   localparam int unsigned LIST_MAX = MSHR_TARGETS - 1;
 
@@ -123,32 +127,42 @@ module hs_mshr_targets
 
   // Target RAMs
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram
-    logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] write_row;
+    logic [   ROW_W-1:0] read_row;
+    logic [   ROW_W-1:0] write_row;
+    logic [TARGET_W-1:0] write_target;
+    logic [STORED_W-1:0] read_stored;
+    logic                unused_op_top;
 
-    assign read_row  = row_of(read_mshr_i[b], slot_at(head_q[read_mshr_i[b]], read_offset_i[b]));
+    assign write_target = append_i[b].target;
+    assign unused_op_top = write_target[TARGET_W-1];
+    assign read_data_o[b] = {1'b0, read_stored};
+
+    assign read_row = row_of(read_mshr_i[b], slot_at(head_q[read_mshr_i[b]], read_offset_i[b]));
     assign write_row = row_of(append_i[b].mshr, tail[b]);
 
     hs_ram_1r1w #(
         .DEPTH(ROWS),
-        .WIDTH(TARGET_W)
+        .WIDTH(STORED_W)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .re_i   (read_valid_i[b]),
         .raddr_i(read_row),
-        .rdata_o(read_data_o[b]),
+        .rdata_o(read_stored),
         .we_i   (append_valid_i[b]),
         .waddr_i(write_row),
-        .wdata_i(append_i[b].target)
+        .wdata_i(write_target[STORED_W-1:0])
     );
 
     `HS_ASSERT(append_not_full, append_valid_i[b] |-> !full_q[append_i[b].mshr])
+    `HS_ASSERT(append_access,
+               append_valid_i[b] |-> (append_i[b].target.op inside {OP_READ, OP_WRITE, OP_ATOMIC}))
     `HS_ASSERT(read_in_list, read_valid_i[b] |-> (read_offset_i[b] < count_q[read_mshr_i[b]]))
     `HS_ASSERT_KNOWN(append_valid_known, append_valid_i[b])
   end
 
   `HS_ASSERT_INIT(targets_power_of_two, (MSHR_TARGETS & (MSHR_TARGETS - 1)) == 0)
+  `HS_ASSERT_INIT(op_top_clear, (OP_READ < 4) && (OP_WRITE < 4) && (OP_ATOMIC < 4))
   `HS_ASSERT(appends_differ,
              (append_valid_i == '1) |-> (append_i[0].mshr != append_i[NUM_TAG_BANKS-1].mshr))
   `HS_ASSERT(pop_nonempty, pop_valid_i |-> (count_q[pop_mshr_i] != '0))
