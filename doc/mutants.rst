@@ -134,11 +134,10 @@ parity and the timing work. Their catching tests were named before the first
 run where the unit's default test cannot reach the line: the data unit test
 drives no atomics (m42) and the tag pipeline unit test no maintenance (m48,
 m49). Row m26 left when the maintenance source changed its line, and m50
-was drawn in its place. Row m15's line now has a twin of the same text in
-its file, so ``run.sh`` could no longer follow it by text, and its line number
-was moved to the line it was drawn on (277 then, 295 now). Line numbers are
-otherwise those of the draw;
-``run.sh`` follows a row's text when lines above it move.
+was drawn in its place. Row m15 left when the MSHR file's replay selection
+was rebuilt around the target lists, which removed its line. Line numbers
+are those of the draw, and ``run.sh`` follows a row's text when lines above
+it move.
 
 ====  ===========================  ====  =======  ==============  ========
 id    file                         line  kind     test            result
@@ -154,7 +153,6 @@ m10   rtl/hs_ingress_rd.sv         264   data     random          killed
 m12   rtl/hs_ingress_rd.sv         387   control  random          killed
 m13   rtl/hs_ingress_wr.sv         355   control  random          killed
 m14   rtl/hs_mshr_file.sv          182   data     unit_mshr       killed
-m15   rtl/hs_mshr_file.sv          295   control  unit_mshr       killed
 m16   rtl/hs_offer.sv              93    control  unit_mshr       killed
 m17   rtl/hs_regs.sv               211   data     unit_regs       killed
 m18   rtl/hs_regs.sv               281   control  unit_regs       killed
