@@ -459,6 +459,8 @@ module tb;
   int                            cov_append_at_step = 0;
   int                            cov_rearm_failed = 0;
   int                            cov_serve_cancel = 0;
+  int                            cov_atomic_target = 0;
+  int                            cov_replay_atomic = 0;
   int                            max_fwd_wait = 0;
   int                            max_r_wait = 0;
 
@@ -1141,11 +1143,12 @@ module tb;
     op.mshr_idx = op.req.mshr;
     if (chance(5)) begin
       op.failed = 1'b1;
-    end else if ((op.req.op == OP_READ) || chance(p_rearm_alloc)) begin
+    end else if ((op.req.op != OP_WRITE) || chance(p_rearm_alloc)) begin
       op.mshr_alloc = 1'b1;
       op.alloc      = (op.req.op != OP_READ) || chance(50);
-      op.way        = hs_way_t'($urandom);
-      e             = newest_entry(op.req.line);
+      if (op.req.op == OP_ATOMIC) op.alloc = 1'b1;
+      op.way = hs_way_t'($urandom);
+      e      = newest_entry(op.req.line);
       if (!op.req.full_line && (e >= 0)) begin
         op.pin     = 1'b1;
         op.pin_idx = hs_wbb_idx_t'(e);
@@ -1176,6 +1179,13 @@ module tb;
     if ((req.op == OP_WRITE) && chance(30)) begin
       req.full_line = 1'b1;
       req.beats     = '1;
+    end else if ((req.op == OP_WRITE) && chance(25)) begin
+      // An atomic touches one half of its line
+      req.op          = OP_ATOMIC;
+      req.beats       = chance(50) ? 2'b01 : 2'b10;
+      req.atomic.kind = hs_atomic_kind_e'($urandom_range(3));
+      req.atomic.fn   = hs_atomic_fn_e'($urandom_range(7));
+      req.atomic.size = 3'($urandom_range(3));
     end
     append_valid[b]  = 1'b1;
     append[b].mshr   = hs_mshr_idx_t'(x);
@@ -1749,7 +1759,11 @@ module tb;
            fill_op.write,
            m_alloc[x] && !err
            ));
-    if (fill_op.to_rdb !== ((m_primary[x].op == OP_READ) && m_primary[x].beats[beat])) begin
+    // An atomic that allocated gets its SLVERR R beat with the last fill beat
+    if (fill_op.to_rdb !== (((m_primary[x].op == OP_READ) && m_primary[x].beats[beat])
+        || ((m_primary[x].op == OP_ATOMIC) && atomic_returns(
+            m_primary[x].atomic.kind
+        ) && (beat == BEATS_PER_LINE - 1) && err))) begin
       fail($sformatf("MSHR %0d beat %0d fill op to_rdb %b", x, beat, fill_op.to_rdb));
     end
     if (fill_op.to_rdb && (fill_op.rdb_row !== m_primary[x].rdb_row[beat]))
@@ -1782,10 +1796,11 @@ module tb;
 
     // The last beat finishes the fill
     if (m_fill_out[x] == BEATS_PER_LINE) begin
-      if (err && (m_primary[x].op == OP_WRITE)) exp_bresp.push_back(m_primary[x].wslot);
-      if (m_alloc[x] && !err && (m_primary[x].op == OP_WRITE)) begin
+      if (err && (m_primary[x].op != OP_READ)) exp_bresp.push_back(m_primary[x].wslot);
+      if (m_alloc[x] && !err && (m_primary[x].op != OP_READ)) begin
+        if (m_primary[x].op == OP_ATOMIC) cov_replay_atomic++;
         m_state[x]     = ST_REPLAY;
-        m_replay_op[x] = OP_WRITE;
+        m_replay_op[x] = m_primary[x].op;
       end else begin
         m_err_left[x] = err ? (m_fill_targets[x] - m_serve[x]) : 0;
         mshr_step(x);
@@ -1820,7 +1835,8 @@ module tb;
       error  = !served && (m_err_left[x] != 0);
       merged = !served && !error && m_alloc[x] && !m_out_err[x];
       rearm  = !served && !error && !merged;
-      if ((replay.op !== t.op) || (replay.line !== m_line[x]) || (replay.offset !== t.offset)
+      if (t.op == OP_ATOMIC) cov_atomic_target++;
+      if ((replay.atomic !== t.atomic) || (replay.op !== t.op) || (replay.line !== m_line[x]) || (replay.offset !== t.offset)
           || (replay.beats !== t.beats) || (replay.rdb_row !== t.rdb_row)
           || (replay.wslot !== t.wslot) || (replay.full_line !== t.full_line)
           || (replay.pc !== t.pc) || (replay.part !== t.part)) begin
@@ -1871,9 +1887,10 @@ module tb;
            m_line[x]
            ));
     end
-    if (m_replay_op[x] == OP_WRITE) begin
+    if (m_replay_op[x] != OP_FILL_INVAL) begin
       if ((replay.wslot !== m_primary[x].wslot) || (replay.beats !== m_primary[x].beats)
-          || (replay.pc !== m_primary[x].pc) || (replay.part !== m_primary[x].part)) begin
+          || (replay.pc !== m_primary[x].pc) || (replay.part !== m_primary[x].part)
+          || (replay.atomic !== m_primary[x].atomic)) begin
         fail($sformatf("MSHR %0d write replay does not carry its primary request", x));
       end
       cov_replay_write++;
@@ -2564,6 +2581,8 @@ module tb;
     require("re-arm by a full-line write", cov_rearm_full);
     require("re-arm written around", cov_rearm_around);
     require("re-arm that fails on a tag error", cov_rearm_failed);
+    require("atomic target", cov_atomic_target);
+    require("atomic replay after its re-arm's fill", cov_replay_atomic);
 
     $display("cycles %0d, memory fetches %0d, forwards %0d (%0d waited for readout)", cycle,
              cov_fetch_mem, cov_fwd, cov_fwd_wait);
