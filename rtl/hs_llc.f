@@ -24,7 +24,9 @@ rtl/hs_tag_pipe.sv
 rtl/hs_repl_decide.sv
 rtl/hs_repl_guard.sv
 rtl/hs_repl_update.sv
+rtl/hs_mshr_pkg.sv
 rtl/hs_mshr_targets.sv
+rtl/hs_mshr_replay.sv
 rtl/hs_mshr_file.sv
 rtl/hs_data_queue.sv
 rtl/hs_atomic_alu.sv

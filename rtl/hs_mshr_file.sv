@@ -14,6 +14,7 @@
 
 module hs_mshr_file
   import hs_pkg::*;
+  import hs_mshr_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -81,65 +82,45 @@ module hs_mshr_file
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BANK_W-1:0] bank_t;
 
-  // What a live entry waits for
-  typedef enum logic [2:0] {
-    ST_FILL       = 3'd0,  // fetch and fill
-    ST_PRIMARY    = 3'd1,  // replay of a write or atomic primary after its fill
-    ST_LIST       = 3'd2,  // targets leave from the list head
-    ST_INVAL      = 3'd3,  // invalidate of a failed fill to send
-    ST_INVAL_WAIT = 3'd4,  // invalidate sent, commit awaited
-    ST_REARM_WAIT = 3'd5   // re-arm sent, commit awaited
-  } state_e;
-
-  // What a replay is
-  typedef enum logic [2:0] {
-    KIND_PRIMARY = 3'd0,
-    KIND_INVAL   = 3'd1,
-    KIND_MERGED  = 3'd2,  // into the filled way
-    KIND_SERVED  = 3'd3,
-    KIND_ERROR   = 3'd4,
-    KIND_REARM   = 3'd5
-  } kind_e;
-
   // Entry state
-  logic        [NUM_MSHRS-1:0] valid_q;
-  logic        [NUM_MSHRS-1:0] valid_d;
-  logic        [NUM_MSHRS-1:0] reserved_q;
-  logic        [NUM_MSHRS-1:0] reserved_d;
-  logic        [NUM_MSHRS-1:0] alloc_q;
-  logic        [NUM_MSHRS-1:0] alloc_d;
-  logic        [NUM_MSHRS-1:0] fwd_q;
-  logic        [NUM_MSHRS-1:0] fwd_d;
-  logic        [NUM_MSHRS-1:0] err_q;
-  logic        [NUM_MSHRS-1:0] err_d;
-  logic        [NUM_MSHRS-1:0] fetch_pend_q;
-  logic        [NUM_MSHRS-1:0] fetch_pend_d;
-  logic        [NUM_MSHRS-1:0] in_flight_q;
-  logic        [NUM_MSHRS-1:0] in_flight_d;
-  state_e      [NUM_MSHRS-1:0] state_q;
-  state_e      [NUM_MSHRS-1:0] state_d;
-  count_t      [NUM_MSHRS-1:0] fill_targets_q;
-  count_t      [NUM_MSHRS-1:0] fill_targets_d;
-  count_t      [NUM_MSHRS-1:0] serve_q;
-  count_t      [NUM_MSHRS-1:0] serve_d;
-  count_t      [NUM_MSHRS-1:0] err_left_q;
-  count_t      [NUM_MSHRS-1:0] err_left_d;
-  hs_line_t    [NUM_MSHRS-1:0] line_q;
-  hs_line_t    [NUM_MSHRS-1:0] line_d;
-  hs_way_t     [NUM_MSHRS-1:0] way_q;
-  hs_way_t     [NUM_MSHRS-1:0] way_d;
-  hs_wbb_idx_t [NUM_MSHRS-1:0] fwd_idx_q;
-  hs_wbb_idx_t [NUM_MSHRS-1:0] fwd_idx_d;
-  hs_wbb_idx_t [NUM_MSHRS-1:0] around_idx_q;
-  hs_wbb_idx_t [NUM_MSHRS-1:0] around_idx_d;
+  logic           [NUM_MSHRS-1:0] valid_q;
+  logic           [NUM_MSHRS-1:0] valid_d;
+  logic           [NUM_MSHRS-1:0] reserved_q;
+  logic           [NUM_MSHRS-1:0] reserved_d;
+  logic           [NUM_MSHRS-1:0] alloc_q;
+  logic           [NUM_MSHRS-1:0] alloc_d;
+  logic           [NUM_MSHRS-1:0] fwd_q;
+  logic           [NUM_MSHRS-1:0] fwd_d;
+  logic           [NUM_MSHRS-1:0] err_q;
+  logic           [NUM_MSHRS-1:0] err_d;
+  logic           [NUM_MSHRS-1:0] fetch_pend_q;
+  logic           [NUM_MSHRS-1:0] fetch_pend_d;
+  logic           [NUM_MSHRS-1:0] in_flight_q;
+  logic           [NUM_MSHRS-1:0] in_flight_d;
+  hs_mshr_state_e [NUM_MSHRS-1:0] state_q;
+  hs_mshr_state_e [NUM_MSHRS-1:0] state_d;
+  count_t         [NUM_MSHRS-1:0] fill_targets_q;
+  count_t         [NUM_MSHRS-1:0] fill_targets_d;
+  count_t         [NUM_MSHRS-1:0] serve_q;
+  count_t         [NUM_MSHRS-1:0] serve_d;
+  count_t         [NUM_MSHRS-1:0] err_left_q;
+  count_t         [NUM_MSHRS-1:0] err_left_d;
+  hs_line_t       [NUM_MSHRS-1:0] line_q;
+  hs_line_t       [NUM_MSHRS-1:0] line_d;
+  hs_way_t        [NUM_MSHRS-1:0] way_q;
+  hs_way_t        [NUM_MSHRS-1:0] way_d;
+  hs_wbb_idx_t    [NUM_MSHRS-1:0] fwd_idx_q;
+  hs_wbb_idx_t    [NUM_MSHRS-1:0] fwd_idx_d;
+  hs_wbb_idx_t    [NUM_MSHRS-1:0] around_idx_q;
+  hs_wbb_idx_t    [NUM_MSHRS-1:0] around_idx_d;
   // Both tag banks can allocate in one cycle while the fill and replay paths
   // read, so the primary requests stay in flip-flops although they pass the
   // 4,096 bits at which arrays go on macros.
-  hs_req_t     [NUM_MSHRS-1:0] primary_q;
-  hs_req_t     [NUM_MSHRS-1:0] primary_d;
+  hs_req_t        [NUM_MSHRS-1:0] primary_q;
+  hs_req_t        [NUM_MSHRS-1:0] primary_d;
 
   // Reservations
-  logic        [NUM_MSHRS-1:0] busy;
+  logic           [NUM_MSHRS-1:0] busy;
 
   assign busy = valid_q | reserved_q;
 
@@ -320,17 +301,13 @@ module hs_mshr_file
   hs_target_t walk_target;
   hs_data_t first_beat;
 
-  // Replay engine stage 1, declared here for the RAM port interlock
-  logic stage_valid_q;
-  hs_mshr_idx_t stage_mshr_q;
-  kind_e stage_kind_q;
-  bank_t stage_bank_q;
-  logic stage_load;
+  // Replay port state for the RAM port interlock
+  logic [NUM_TAG_BANKS-1:0] port_held;
 
   logic fill_fifo_full;
 
   // A replay that waits on its RAM's read data keeps that RAM to itself
-  assign walk_port_free = !(stage_valid_q && !stage_load && (stage_bank_q == fill_bank));
+  assign walk_port_free = !port_held[fill_bank];
   assign walk_start = fill_valid_i && !walk_active_q && walk_needed;
   assign walk_target = target_data[fill_bank];
   assign push_first = !walk_half_q && walk_target.beats[0];
@@ -452,146 +429,72 @@ module hs_mshr_file
   assign fill_op_o = done_op;
   assign fill_pop = fill_op_valid_o && fill_op_ready_i;
 
-  // Replay selection. Stage 1 reads the list head, and the request is built
-  // from the RAM's read port into the replay register.
-  logic         [NUM_MSHRS-1:0] replay_req;
-  logic                         replay_valid_q;
-  hs_req_t                      replay_q;
-  kind_e                        replay_kind_q;
-  logic                         replay_grant_valid;
-  hs_mshr_idx_t                 replay_grant_idx;
-  logic                         replay_free;
-  logic                         pick;
-  kind_e                        pick_kind;
-  bank_t                        pick_bank;
-  logic                         replay_fire;
-  hs_req_t                      replay_next;
-  hs_target_t                   stage_target;
+  // Replay selection. Each MSHR offers the next target of its list, in the
+  // order served reads, error completions, replays into the filled way, or
+  // else one re-arm at a time.
+  logic            [NUM_MSHRS-1:0] replay_req;
+  hs_replay_kind_e [NUM_MSHRS-1:0] replay_kind;
+  logic                            pick;
+  hs_mshr_idx_t                    pick_mshr;
+  hs_replay_kind_e                 pick_kind;
+  bank_t                           pick_bank;
+  logic                            replay_fire;
+  hs_mshr_idx_t                    fire_mshr;
+  hs_replay_kind_e                 fire_kind;
 
   always_comb begin
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       replay_req[m] = valid_q[m] && !in_flight_q[m]
           && ((state_q[m] == ST_PRIMARY) || (state_q[m] == ST_INVAL)
               || ((state_q[m] == ST_LIST) && (list_count[m] != '0)));
+      if (state_q[m] == ST_PRIMARY) begin
+        replay_kind[m] = KIND_PRIMARY;
+      end else if (state_q[m] == ST_INVAL) begin
+        replay_kind[m] = KIND_INVAL;
+      end else if (serve_q[m] != '0) begin
+        replay_kind[m] = KIND_SERVED;
+      end else if (err_left_q[m] != '0) begin
+        replay_kind[m] = KIND_ERROR;
+      end else if (alloc_q[m] && !err_q[m]) begin
+        replay_kind[m] = KIND_MERGED;
+      end else begin
+        replay_kind[m] = KIND_REARM;
+      end
     end
   end
 
-  hs_rr_arb #(
-      .NUM_REQ(NUM_MSHRS)
-  ) u_replay_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (replay_req),
-      .take_i (pick),
-      .valid_o(replay_grant_valid),
-      .idx_o  (replay_grant_idx)
+  hs_mshr_replay u_replay (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (replay_req),
+      .kind_i        (replay_kind),
+      .line_i        (line_q),
+      .primary_i     (primary_q),
+      .hold_i        (walk_holds_port),
+      .pick_o        (pick),
+      .pick_mshr_o   (pick_mshr),
+      .pick_kind_o   (pick_kind),
+      .pick_bank_o   (pick_bank),
+      .target_i      (target_data),
+      .port_held_o   (port_held),
+      .replay_valid_o(replay_valid_o),
+      .replay_o      (replay_o),
+      .replay_ready_i(replay_ready_i),
+      .fire_o        (replay_fire),
+      .fire_mshr_o   (fire_mshr),
+      .fire_kind_o   (fire_kind)
   );
 
-  assign replay_free = !replay_valid_q || replay_ready_i;
-  assign stage_load  = stage_valid_q && replay_free;
-  assign replay_fire = replay_valid_q && replay_ready_i;
-  assign pick        = replay_grant_valid && (!stage_valid_q || stage_load) && !walk_holds_port;
-  assign pick_bank   = line_q[replay_grant_idx][BANK_W-1:0];
-
-  // Order of a list: served reads, then error completions, then replays into
-  // the filled way, or else one re-arm at a time
-  always_comb begin
-    unique case (state_q[replay_grant_idx])
-      ST_PRIMARY: pick_kind = KIND_PRIMARY;
-      ST_INVAL:   pick_kind = KIND_INVAL;
-      default: begin
-        if (serve_q[replay_grant_idx] != '0) begin
-          pick_kind = KIND_SERVED;
-        end else if (err_left_q[replay_grant_idx] != '0) begin
-          pick_kind = KIND_ERROR;
-        end else if (alloc_q[replay_grant_idx] && !err_q[replay_grant_idx]) begin
-          pick_kind = KIND_MERGED;
-        end else begin
-          pick_kind = KIND_REARM;
-        end
-      end
-    endcase
-  end
-
-  assign pop      = pick && (state_q[replay_grant_idx] == ST_LIST);
-  assign pop_mshr = replay_grant_idx;
+  assign pop      = pick && (state_q[pick_mshr] == ST_LIST);
+  assign pop_mshr = pick_mshr;
 
   // RAM reads: the copy walk first, else a list head
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram_read
     assign ram_read[b] = (walk_read && (fill_bank == bank_t'(b)))
         || (pop && (pick_bank == bank_t'(b)));
-    assign ram_read_mshr[b] = walk_read ? fill_idx : replay_grant_idx;
+    assign ram_read_mshr[b] = walk_read ? fill_idx : pick_mshr;
     assign ram_read_offset[b] = walk_read ? walk_next_q : '0;
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_mshr_q  <= '0;
-      stage_kind_q  <= KIND_PRIMARY;
-      stage_bank_q  <= '0;
-    end else begin
-      if (pick) begin
-        stage_valid_q <= 1'b1;
-        stage_mshr_q  <= replay_grant_idx;
-        stage_kind_q  <= pick_kind;
-        stage_bank_q  <= pick_bank;
-      end else if (stage_load) begin
-        stage_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign stage_target = target_data[stage_bank_q];
-
-  // A failed fill replays as its own invalidate, which moves no data. A
-  // list target keeps its own fields on the MSHR's line.
-  always_comb begin
-    replay_next = primary_q[stage_mshr_q];
-    if ((stage_kind_q != KIND_PRIMARY) && (stage_kind_q != KIND_INVAL)) begin
-      replay_next           = '0;
-      replay_next.op        = stage_target.op;
-      replay_next.offset    = stage_target.offset;
-      replay_next.beats     = stage_target.beats;
-      replay_next.rdb_row   = stage_target.rdb_row;
-      replay_next.wslot     = stage_target.wslot;
-      replay_next.full_line = stage_target.full_line;
-      replay_next.pc        = stage_target.pc;
-      replay_next.part      = stage_target.part;
-      replay_next.atomic    = stage_target.atomic;
-    end
-    replay_next.line       = line_q[stage_mshr_q];
-    replay_next.replay     = 1'b1;
-    replay_next.mshr       = stage_mshr_q;
-    replay_next.merged     = (stage_kind_q != KIND_PRIMARY) && (stage_kind_q != KIND_INVAL);
-    replay_next.rearm      = (stage_kind_q == KIND_REARM);
-    replay_next.from_fill  = (stage_kind_q == KIND_SERVED) || (stage_kind_q == KIND_ERROR);
-    replay_next.fill_error = (stage_kind_q == KIND_ERROR);
-    if (stage_kind_q == KIND_INVAL) begin
-      replay_next.op        = OP_FILL_INVAL;
-      replay_next.beats     = '0;
-      replay_next.full_line = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replay_valid_q <= 1'b0;
-      replay_q       <= '0;
-      replay_kind_q  <= KIND_PRIMARY;
-    end else begin
-      if (stage_load) begin
-        replay_valid_q <= 1'b1;
-        replay_q       <= replay_next;
-        replay_kind_q  <= stage_kind_q;
-      end else if (replay_ready_i) begin
-        replay_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign replay_valid_o = replay_valid_q;
-  assign replay_o       = replay_q;
 
   // What a re-arm's commit asks of its MSHR. The commit reports every
   // re-arm, so one that failed on a tag error or was written around has
@@ -691,19 +594,19 @@ module hs_mshr_file
 
     // Replays picked and issued
     if (pick) begin
-      in_flight_d[replay_grant_idx] = 1'b1;
+      in_flight_d[pick_mshr] = 1'b1;
       unique case (pick_kind)
-        KIND_SERVED: serve_d[replay_grant_idx] = serve_q[replay_grant_idx] - 1'b1;
-        KIND_ERROR: err_left_d[replay_grant_idx] = err_left_q[replay_grant_idx] - 1'b1;
-        KIND_INVAL: state_d[replay_grant_idx] = ST_INVAL_WAIT;
-        KIND_REARM: state_d[replay_grant_idx] = ST_REARM_WAIT;
+        KIND_SERVED: serve_d[pick_mshr] = serve_q[pick_mshr] - 1'b1;
+        KIND_ERROR: err_left_d[pick_mshr] = err_left_q[pick_mshr] - 1'b1;
+        KIND_INVAL: state_d[pick_mshr] = ST_INVAL_WAIT;
+        KIND_REARM: state_d[pick_mshr] = ST_REARM_WAIT;
         default: ;
       endcase
     end
     if (replay_fire) begin
-      in_flight_d[replay_q.mshr] = 1'b0;
-      if ((replay_kind_q != KIND_INVAL) && (replay_kind_q != KIND_REARM)) begin
-        step[replay_q.mshr] = 1'b1;
+      in_flight_d[fire_mshr] = 1'b0;
+      if ((fire_kind != KIND_INVAL) && (fire_kind != KIND_REARM)) begin
+        step[fire_mshr] = 1'b1;
       end
     end
 
@@ -906,11 +809,8 @@ module hs_mshr_file
   `HS_ASSERT(fill_held, (fill_valid_i && !fill_ready_o) |=> (fill_valid_i && $stable(fill_i)))
   `HS_ASSERT(fill_op_held, (fill_op_valid_o && !fill_op_ready_i) |=> (fill_op_valid_o && $stable
                            (fill_op_o)))
-  `HS_ASSERT(replay_held, (replay_valid_o && !replay_ready_i) |=> (replay_valid_o && $stable
-                          (replay_o)))
   `HS_ASSERT_KNOWN(fetch_ready_known, fetch_ready_i)
   `HS_ASSERT_KNOWN(fill_valid_known, fill_valid_i)
   `HS_ASSERT_KNOWN(fill_op_ready_known, fill_op_ready_i)
-  `HS_ASSERT_KNOWN(replay_ready_known, replay_ready_i)
 
 endmodule
