@@ -2,11 +2,12 @@
 //
 // An entry is allocated at a miss commit and holds the line, the way it fills
 // and the primary request, and every later request to the line is appended
-// to its target list. Fill beats stream through to the data array, held only
-// while copies go to the reads that a fill without a way serves. After the
-// fill the entry replays, serves or fails its targets one at a time from the
-// list head, re-arms itself when a target needs another fetch, and frees once
-// no target is left.
+// to its target list. Fill beats stream through to the data array. A fill
+// without a way that serves reads keeps its first beat until the second is
+// good, then holds the second while both go to the served reads' rows. After
+// the fill the entry replays, serves or fails its targets one at a time from
+// the list head, re-arms itself when a target needs another fetch, and frees
+// once no target is left.
 //
 // mshr_full_o[m] is registered and counts the primary as one of the
 // MSHR_TARGETS targets for as long as m is live, so the list holds at most
