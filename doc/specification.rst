@@ -1007,8 +1007,10 @@ targets themselves, 64 x 8 of them with the request fields that a replay
 needs, are too many for flip-flops and sit in two 1R1W RAMs of 512 rows,
 one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
-cycle. The MSHR file reads one target per cycle from the head of a list for
-its replays, served reads and error completions, so no RAM is ever searched.
+cycle. Each RAM gives one target per cycle, at a known offset from the head
+of a list, for replays, served reads and error completions, so no RAM is
+ever searched.
+
 The reads that a fill serves are fixed when its first beat arrives. The
 file keeps that beat in a RAM with one beat per MSHR until the second beat
 has arrived, because a failing second beat turns every target of the fill
