@@ -174,6 +174,7 @@ task automatic finish_test();
       "summary: %0d commits (hit %0d, miss %0d, bypass %0d, noalloc %0d), %0d R beats checked, %0d writebacks checked",
       stat_commits, stat_outcome[OUT_HIT], stat_outcome[OUT_MISS], stat_outcome[OUT_BYPASS],
       stat_outcome[OUT_NOALLOC], sb.beats_checked, sb.writebacks_checked);
+  merge_report();
   if (failures == 0) $display("TEST PASSED %s", test_name);
   else begin
     $display(
@@ -733,6 +734,7 @@ endtask
 `include "hs_tb_maint.svh"
 `include "hs_tb_atomics.svh"
 `include "hs_tb_atomic_traffic.svh"
+`include "hs_tb_merge_traffic.svh"
 
 // Test selection
 initial begin
@@ -833,6 +835,12 @@ initial begin
     "random_atomics":     test_random(2000, 0, 0, 25);
     "random_atomics_errors": test_random(2000, 5, 0, 25);
     "random_atomics_faults": test_random(2000, 0, 1, 25);
+    "merge_nine":         test_merge_nine();
+    "merge_values":       test_merge_values();
+    "merge_error_race":   test_merge_error_race();
+    "merge_free_write":   test_merge_free_write();
+    "merge_rearm_race":   test_merge_rearm_race();
+    "merge_bypass_once":  test_merge_bypass_once();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
