@@ -309,6 +309,7 @@ task automatic test_fig_stream(int unsigned variant, int unsigned count = 2000);
   int unsigned beats0;
   longint start;
   longint stop;
+  longint first_cycle = cycle;
   real bandwidth;
   string name;
   u_mem.read_latency = 100;
@@ -349,6 +350,21 @@ task automatic test_fig_stream(int unsigned variant, int unsigned count = 2000);
            bandwidth);
   wait_idle();
   check(bandwidth >= 0.9, "streaming miss bandwidth");
+
+  // Both halves of a line come from one read at the manager port
+  if (variant == 1) begin
+    int unsigned reads[hs_line_t];
+    int unsigned twice = 0;
+    foreach (u_mem.read_log[i])
+    if (u_mem.read_log[i].ar_cycle >= first_cycle) begin
+      hs_line_t line = u_mem.read_log[i].line;
+      if (reads.exists(line)) twice++;
+      reads[line] = reads.exists(line) ? reads[line] + 1 : 1;
+    end
+    $display("fig_stream32: %0d lines read at the manager port, %0d of them more than once",
+             reads.size(), twice);
+    check(reads.size() == count && twice == 0, "every line of the stream is read once");
+  end
   if (variant == 2)
     check(model.counters[CNT_DIRTY_VICTIM] >= count, $sformatf(
           "%0d dirty victims", model.counters[CNT_DIRTY_VICTIM]));
