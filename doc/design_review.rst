@@ -56,9 +56,10 @@ First review
        pending way waits at issue.
      - both protocol models (``model/hs_line_msg.m``,
        ``model/hs_line_pipe.m``: bypassed and failed fills with merged
-       targets, re-arms, one MSHR per line, no deadlock); planned:
-       ``merge_bypass``, fill-error tests with merged targets, formal MSHR
-       uniqueness with targets (merging is not built in the RTL)
+       targets, re-arms, one MSHR per line, no deadlock);
+       ``merge_bypass_once``, ``merge_error_race``, ``merge_rearm_race``;
+       planned: ``merge_bypass``, formal MSHR uniqueness with targets
+       (merging is not built in the RTL)
    * - 3
      - Dirty V goes to WBB entry 3 (AWID 3), is forwarded back, dirtied and
        evicted again to entry 7 (AWID 7). Memory completes 7 before 3 and
@@ -202,7 +203,7 @@ Second review
        replayed as after a fill that allocated nothing, and the MSHR frees
        only if there are none.
      - rule set, merging not built
-     - planned: ``merge_fill_error``
+     - ``merge_error_race``; planned: ``merge_fill_error``
    * - S4
      - A clean or flush reports completion while an earlier eviction of a
        covered line is still in the WBB or OWT, so software sees the
@@ -232,4 +233,4 @@ Second review
        first write or atomic are served from that fill's data and committed
        in order. Only the remaining targets re-arm the MSHR.
      - rule set, merging not built
-     - planned: ``merge_bypass``
+     - ``merge_bypass_once``; planned: ``merge_bypass``
