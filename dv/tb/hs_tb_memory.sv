@@ -41,6 +41,7 @@ module hs_tb_memory
   int unsigned                      read_latency = 20;
   int unsigned                      write_latency = 10;
   int unsigned                      jitter = 0;
+  int unsigned                      beat_gap = 0;
   bit                               reorder = 0;
   int unsigned                      arready_pct = 100;
   int unsigned                      awready_pct = 100;
@@ -234,7 +235,7 @@ module hs_tb_memory
         if (reads[r_sel].beat == BEATS_PER_LINE) begin
           read_log[read_log_index[reads[r_sel].id]].r_cycle = cycle;
           reads.delete(r_sel);
-        end
+        end else if (beat_gap > 0) reads[r_sel].due = cycle + beat_gap;
         rvalid_o <= 1'b0;
         r_sel = -1;
       end

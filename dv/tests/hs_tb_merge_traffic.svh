@@ -346,11 +346,13 @@ task automatic test_merge_values(int unsigned rounds = 24);
 endtask
 
 // A request to the line of a failing fill, sent from 6 cycles before the
-// fill's first beat to 21 after it, with an earlier read merged in half of
-// the cases. Sent well before the first beat it completes with SLVERR from
-// the fill. Sent after the first beat it re-arms the MSHR, after the
-// invalidate when the fill allocated, or finds the MSHR freed and misses as
-// a new request.
+// fill's first beat to 33 after it, with an earlier read merged in half of
+// the cases. Memory leaves 20 cycles between the two beats, so that a
+// request can be appended between them. Sent well before the first beat it
+// completes with SLVERR from the fill. Sent after the first beat it re-arms
+// the MSHR, after the invalidate when the fill allocated, or finds the MSHR
+// freed and misses as a new request. The boundaries get a few cycles of
+// slack, because the time from the manager port to the MSHR is the design's.
 typedef enum int {
   LATE_ERROR,
   LATE_REARM,
@@ -376,11 +378,12 @@ task automatic test_merge_error_race();
   longint ar_to_last;
   u_mem.read_latency = 100;
   u_mem.jitter = 0;
+  u_mem.beat_gap = 20;
   measure_fill(fresh_line(499, 1299), to_first, to_last, ar_to_last);
-  for (int k = 0; k < 112; k++) begin
-    int offset = (k % 28) - 6;
-    int failing_beat = (k / 28) % 2;
-    bit bypassed = k >= 56;
+  for (int k = 0; k < 160; k++) begin
+    int offset = (k % 40) - 6;
+    int failing_beat = (k / 40) % 2;
+    bit bypassed = k >= 80;
     int kind = k % 4;
     bit early_target = (k / 4) % 2;
     hs_addr_t l = fresh_line(500 + k, 1300 + k);
@@ -391,23 +394,24 @@ task automatic test_merge_error_race();
     int inval;
     int fetch;
     int unsigned fetches;
-    int late = -1;
-    longint beat;
+    int late;
+    longint first_beat;
+    longint last_beat;
     late_class_e cls;
     hs_txn a;
-    hs_txn b;
     hs_txn d;
     string what;
-    if (k == 0 || k == 56) bypass_every_miss(bypassed);
+    if (k == 0 || k == 80) bypass_every_miss(bypassed);
     u_mem.fail_resp = (k % 3 == 0) ? RESP_DECERR : RESP_SLVERR;
     u_mem.fail_next_read[line] = BEATS_PER_LINE'(1 << failing_beat);
     a = read_line(l, 12'hb00, make_user(16'hb000));
     while (a.t_addr == 0) @(posedge clk);
-    if (early_target) b = read_half(l + 32, 12'hb01, make_user(16'hb001));
+    if (early_target) void'(read_half(l + 32, 12'hb01, make_user(16'hb001)));
     while (cycle + 2 < a.t_addr + to_first + offset) @(posedge clk);
     d = kind_request(kind, l, 12'hb02, make_user(16'hb002));
     wait_idle();
     fetches = reads_of(line, t0);
+
     // A read of the line afterwards must see no half-written fill
     void'(read_line(l, 12'hb03, make_user(16'hb003)));
     wait_idle();
@@ -424,7 +428,8 @@ task automatic test_merge_error_race();
                                             what));
     if (fetch < 0 || first.size() < 3) continue;
     late = first[first.size()-2];
-    beat = port_reads[fetch].first_beat;
+    first_beat = port_reads[fetch].first_beat;
+    last_beat = port_reads[fetch].last_beat;
     cls = late_class(late);
     if (early_target)
       check(late_class(first[1]) == LATE_ERROR, $sformatf(
@@ -432,22 +437,26 @@ task automatic test_merge_error_race();
             describe_commit(first[1])));
     check(cls != LATE_OTHER, $sformatf("%s: the late request commits as %s", what, describe_commit(
           late)));
-    if (d.t_addr + 6 <= beat)
+
+    // Appended before the first beat, or after it
+    if (d.t_addr + 6 <= first_beat)
       check(cls == LATE_ERROR, $sformatf(
             "%s: sent %0d cycles before the first beat, it completes with SLVERR, %s", what,
-            beat - d.t_addr, describe_commit(late)));
-    if (d.t_addr >= beat + 3)
+            first_beat - d.t_addr, describe_commit(late)));
+    if (d.t_addr >= first_beat + 3)
       check(cls != LATE_ERROR, $sformatf(
             "%s: sent %0d cycles after the first beat, it is not a target of the fill, %s", what,
-            d.t_addr - beat, describe_commit(late)));
+            d.t_addr - first_beat, describe_commit(late)));
+
+    // With the second beat failing, nothing of the fill can issue before it,
+    // so a request in between is appended and re-arms
+    if (failing_beat == 1 && d.t_addr >= first_beat + 3 && d.t_addr + 4 <= last_beat)
+      check(cls == LATE_REARM, $sformatf(
+            "%s: sent between the beats, it re-arms the MSHR, %s", what, describe_commit(late)));
     if (inval >= 0) begin
       if (cls == LATE_ERROR)
         check(late < inval, $sformatf("%s: the error completion precedes the invalidate", what));
       else check(late > inval, $sformatf("%s: the late request follows the invalidate", what));
-      if (d.t_addr >= beat + 3 && d.t_addr + 9 <= commit_cycle[inval])
-        check(cls == LATE_REARM, $sformatf(
-              "%s: sent %0d cycles before the invalidate commits, it re-arms the MSHR, %s", what,
-              commit_cycle[inval] - d.t_addr, describe_commit(late)));
       if (d.t_addr >= commit_cycle[inval] - 2)
         check(cls == LATE_NEW, $sformatf(
               "%s: sent after the invalidate issued, it is a new request, %s", what,
@@ -457,6 +466,7 @@ task automatic test_merge_error_race();
           "%s: %0d reads of the line at the manager port", what, fetches));
     if (cls != LATE_OTHER) seen[bypassed][cls]++;
   end
+  u_mem.beat_gap = 0;
   bypass_every_miss(0);
   $display("merge_error_race: allocating %0d error completions, %0d re-arms, %0d new requests",
            seen[0][LATE_ERROR], seen[0][LATE_REARM], seen[0][LATE_NEW]);
@@ -464,7 +474,7 @@ task automatic test_merge_error_race();
            seen[1][LATE_ERROR], seen[1][LATE_REARM], seen[1][LATE_NEW]);
   check(seen[0][LATE_ERROR] > 0 && seen[0][LATE_REARM] > 0 && seen[0][LATE_NEW] > 0,
         "the sweep meets every case after an allocating fill");
-  check(seen[1][LATE_ERROR] > 0 && seen[1][LATE_REARM] + seen[1][LATE_NEW] > 0,
+  check(seen[1][LATE_ERROR] > 0 && seen[1][LATE_REARM] > 0 && seen[1][LATE_NEW] > 0,
         "the sweep meets every case after a bypassed fill");
   check_counters();
 endtask
