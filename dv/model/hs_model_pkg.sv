@@ -3,8 +3,8 @@
 // The model is fed the commit record in commit order and keeps its own tags,
 // dirty bits, recency positions, reuse and lastmiss bits, ownership map,
 // pair scores, history, predictor tables and samplers. From each record it
-// takes only the order, the request fields, the pending-way mask and the
-// configuration epoch, computes the outcome, victim, set policy, every
+// takes only the order, the request and merge fields, the pending-way mask
+// and the configuration epoch, computes the outcome, victim, set policy, every
 // policy's y_out and the new position itself, and reports every field that
 // differs.
 package hs_model_pkg;
@@ -643,6 +643,7 @@ package hs_model_pkg;
       hs_lookup_bits_t bits;
       hs_way_mask_t candidates;
       hs_resp_e resp = RESP_OKAY;
+      bit served;
 
       // New configuration epoch. A drain that the model was not told about
       // copies the whole shadow.
@@ -672,6 +673,7 @@ package hs_model_pkg;
         commit_number++;
         count(CNT_FILL_INVAL);
         if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
+        if (rec.merged || rec.from_fill) report(rec, "invalidate has merge fields set");
         if (valid[set][w] && !tag_ue[set][w] && line_of[set][w] == rec.line) begin
           valid[set][w] = 0;
           dirty[set][w] = 0;
@@ -684,7 +686,20 @@ package hs_model_pkg;
         return;
       end
 
+      // Merge fields
+      if (rec.merged && !rec.replay) report(rec, "merged without replay");
+      if (rec.from_fill && !rec.merged) report(rec, "from_fill without merged");
+      served = rec.from_fill && rec.op == OP_READ && rec.resp == RESP_OKAY;
+      if (rec.from_fill && !served) begin
+        error_completion(rec);
+        return;
+      end
+
       hit_way = find_way(rec.line);
+      if (served && hit_way >= 0) begin
+        report(rec, $sformatf("served read of a line that way %0d holds", hit_way));
+        hit_way = -1;
+      end
 
       if (rec.policy != hs_policy_t'(p))
         report(rec, $sformatf("policy %0d, model %0d", rec.policy, p));
@@ -728,7 +743,12 @@ package hs_model_pkg;
       // Outcome, victim and placement
       candidates = cfg.part_mask[rec.part] & ~rec.pending;
       for (int w = 0; w < NUM_WAYS; w++) if (tag_ue[set][w]) candidates[w] = 1'b0;
-      if (hit_way < 0 && set_has_tag_ue(set)) begin
+      if (served) begin
+        // A read served from its MSHR's fill is bypassed whatever its y_out,
+        // and an uncorrectable tag in the set does not touch it
+        res.outcome = OUT_BYPASS;
+        count(CNT_PRED_BYPASS);
+      end else if (hit_way < 0 && set_has_tag_ue(set)) begin
         // An uncorrectable tag in the set and no hit elsewhere: the operation
         // is answered SLVERR and allocates nothing, ahead of any bypass.
         res.outcome = OUT_NOALLOC;
@@ -814,6 +834,19 @@ package hs_model_pkg;
       compare(rec, res);
     endfunction
 
+    // Merged target of a failed fill, answered SLVERR. It is never
+    // predicted, changes nothing, trains and scores nothing and executes no
+    // steal, but takes a commit number.
+    function void error_completion(hs_commit_t rec);
+      commit_number++;
+      count(CNT_ERROR_RESP);
+      if (rec.resp == RESP_OKAY)
+        report(rec, $sformatf("%s from the fill answered OKAY", rec.op.name()));
+      if (rec.predicted) report(rec, "error completion is predicted");
+      if (rec.outcome != OUT_NOALLOC)
+        report(rec, $sformatf("error completion outcome %s", rec.outcome.name()));
+    endfunction
+
     // Way and line state that a maintenance commit acts on. By address the
     // line is looked up like an access, so a way with an uncorrectable tag
     // never matches; by set and way the way is taken as it is. For a way with
@@ -879,7 +912,8 @@ package hs_model_pkg;
         report(rec, $sformatf("maintenance by address names way %0d", rec.maint.way));
       if (rec.maint.by_way && rec.pending[rec.maint.way])
         report(rec, $sformatf("way %0d acted on with a fill pending", rec.maint.way));
-      if (rec.predicted || rec.replay || rec.mshr != '0 || rec.yout != '0)
+      if (rec.predicted || rec.replay || rec.merged || rec.from_fill || rec.mshr != '0 ||
+          rec.yout != '0)
         report(rec, "maintenance commit has prediction, replay or MSHR fields set");
       if (rec.pc != '0 || rec.part != '0 || rec.offset != '0)
         report(rec, "maintenance commit has request fields set");
