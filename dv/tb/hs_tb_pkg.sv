@@ -190,6 +190,10 @@ package hs_tb_pkg;
     int                              beats_seen;
     int                              number;
 
+    // R beats of a served read that left before its commit
+    beat_data_t                      early_data   [$];
+    hs_resp_e                        early_resp   [$];
+
     // Cycle stamps
     longint                          t_create;
     longint                          t_addr;
@@ -348,6 +352,7 @@ package hs_tb_pkg;
     longint                           wb_failed_cycle    [hs_line_t]               [$];
 
     int unsigned                      errors;
+    int unsigned                      answered_early;
     int unsigned                      max_reports                                       = 20;
     int unsigned                      reads_done;
     longint                           read_done_cycle;
@@ -380,6 +385,7 @@ package hs_tb_pkg;
       around_pushed.delete();
       fetch_owner.delete();
       fetch_line.delete();
+      answered_early = 0;
       wb_q.delete();
       poison.delete();
       wb_pushed.delete();
@@ -616,7 +622,10 @@ package hs_tb_pkg;
 
       case (rec.op)
         OP_READ: begin
-          if (rec.replay) return;
+          if (rec.replay && !rec.merged) begin
+            fail($sformatf("read replay of line %h that is not a merged target", rec.line));
+            return;
+          end
           if (!read_line_q.exists(rec.line) || read_line_q[rec.line].size() == 0) begin
             fail($sformatf("read commit of line %h with no read waiting", rec.line));
             return;
@@ -628,7 +637,7 @@ package hs_tb_pkg;
           check_offset(rec, t);
           if (rec.resp != RESP_OKAY) t.expect_error = 1;
           if (rec.outcome == OUT_HIT && poison.exists(rec.line)) t.error_half |= poison[rec.line];
-          if (rec.outcome != OUT_HIT) begin
+          if (rec.outcome != OUT_HIT && rec.resp == RESP_OKAY && !rec.from_fill) begin
             fetch_owner[rec.mshr] = t;
             fetch_line[rec.mshr]  = rec.line;
             // The newest writeback of the line has not reached memory, so the
@@ -639,9 +648,12 @@ package hs_tb_pkg;
                     rec.resp == RESP_OKAY)
               t.error_half = '1;
           end
+          check_early(rec, t);
         end
         OP_WRITE: begin
-          if (rec.replay) begin
+          // A partial write that allocated replays after its own fill. A
+          // merged write's first commit takes it from the line's queue.
+          if (rec.replay && !rec.merged) begin
             if (!held_write.exists(rec.mshr)) begin
               fail($sformatf(
                    "write replay of line %h from MSHR %0d with no write held", rec.line, rec.mshr));
@@ -698,7 +710,7 @@ package hs_tb_pkg;
       hs_txn t;
       bit poisoned_forward = wb_q.exists(rec.line) && wb_q[rec.line].size() > 0 &&
           wb_q[rec.line][$].poisoned;
-      if (rec.replay) begin
+      if (rec.replay && !rec.merged) begin
         if (!held_atomic.exists(rec.mshr)) begin
           fail($sformatf(
                "atomic replay of line %h from MSHR %0d with no atomic held", rec.line, rec.mshr));
@@ -743,6 +755,23 @@ package hs_tb_pkg;
       endcase
     endfunction
 
+    // A read served from its MSHR's fill can send its R beats before its
+    // commit, so they are checked here against the snapshot taken now
+    function void check_early(hs_commit_t rec, hs_txn t);
+      if (t.early_data.size() == 0) return;
+      if (t.beats_seen > t.len) answered_early--;
+      if (!rec.from_fill || rec.resp != RESP_OKAY)
+        fail($sformatf("R beat before commit: %s", t.describe()));
+      foreach (t.early_data[k]) check_beat(t, k, t.early_data[k], t.early_resp[k]);
+      t.early_data.delete();
+      t.early_resp.delete();
+    endfunction
+
+    // Reads that sent every beat and have not committed yet
+    function int unsigned reads_uncommitted();
+      return answered_early;
+    endfunction
+
     // The record carries the request's first byte for the offset feature
     function void check_offset(hs_commit_t rec, hs_txn t);
       if (rec.offset != t.addr[OFFSET_W-1:0])
@@ -779,7 +808,7 @@ package hs_tb_pkg;
     // R beat at the subordinate port
     function void read_beat(longint cycle, sid_t id, beat_data_t data, hs_resp_e resp, bit last);
       hs_txn t;
-      hs_resp_e want;
+      int beat;
       if (!read_id_q.exists(id) || read_id_q[id].size() == 0) begin
         fail($sformatf("R beat for id %h with no read outstanding", id));
         return;
@@ -792,22 +821,34 @@ package hs_tb_pkg;
         atomic_beat(cycle, t, data, resp, last);
         return;
       end
-      if (t.beats_seen == 0) t.t_first = cycle;
-      if (t.legal && !t.committed) fail($sformatf("R beat before commit: %s", t.describe()));
-      want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
-      if (t.error_half[beat_addr(t.addr, t.len, t.size, t.burst, t.beats_seen) [OFFSET_W-1]])
+      beat = t.beats_seen;
+      if (beat == 0) t.t_first = cycle;
+      if (t.legal && !t.committed) begin
+        t.early_data.push_back(data);
+        t.early_resp.push_back(resp);
+      end else check_beat(t, beat, data, resp);
+      if (last != (beat == t.len))
+        fail($sformatf("RLAST %0d at beat %0d: %s", last, beat, t.describe()));
+      t.beats_seen++;
+      if (last || t.beats_seen > t.len) begin
+        t.t_last = cycle;
+        if (t.legal && !t.committed) answered_early++;
+        remove_read(t);
+        reads_done++;
+        read_done_cycle = cycle;
+      end
+    endfunction
+
+    function void check_beat(hs_txn t, int beat, beat_data_t data, hs_resp_e resp);
+      hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
+      if (t.error_half[beat_addr(t.addr, t.len, t.size, t.burst, beat) [OFFSET_W-1]])
         want = RESP_SLVERR;
       if (resp != want)
         fail($sformatf(
-             "RRESP %s, expected %s: %s beat %0d",
-             resp.name(),
-             want.name(),
-             t.describe(),
-             t.beats_seen
-             ));
+             "RRESP %s, expected %s: %s beat %0d", resp.name(), want.name(), t.describe(), beat));
       else if (want == RESP_OKAY && !t.unknown) begin
-        hs_addr_t a = beat_addr(t.addr, t.len, t.size, t.burst, t.beats_seen);
-        beat_strb_t lanes = beat_lanes(t.addr, t.len, t.size, t.burst, t.beats_seen);
+        hs_addr_t a = beat_addr(t.addr, t.len, t.size, t.burst, beat);
+        beat_strb_t lanes = beat_lanes(t.addr, t.len, t.size, t.burst, beat);
         int base = a[OFFSET_W-1] * BEAT_BYTES;
         for (int j = 0; j < BEAT_BYTES; j++)
         if (lanes[j] && data[j*8+:8] != t.snapshot[(base+j)*8+:8]) begin
@@ -817,20 +858,11 @@ package hs_tb_pkg;
                data[j*8+:8],
                t.snapshot[(base+j)*8+:8],
                t.describe(),
-               t.beats_seen
+               beat
                ));
           break;
         end
         beats_checked++;
-      end
-      if (last != (t.beats_seen == t.len))
-        fail($sformatf("RLAST %0d at beat %0d: %s", last, t.beats_seen, t.describe()));
-      t.beats_seen++;
-      if (last || t.beats_seen > t.len) begin
-        t.t_last = cycle;
-        remove_read(t);
-        reads_done++;
-        read_done_cycle = cycle;
       end
     endfunction
 

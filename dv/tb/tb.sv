@@ -379,11 +379,13 @@ module tb;
           end
           if (verbose)
             $display(
-                "%0d commit bank %0d op %s replay %0d line %h outcome %s way %0d mshr %0d resp %s",
+                "%0d commit bank %0d op %s replay %0d merged %0d from_fill %0d line %h outcome %s way %0d mshr %0d resp %s",
                 cycle,
                 b,
                 rec.op.name(),
                 rec.replay,
+                rec.merged,
+                rec.from_fill,
                 rec.line,
                 rec.outcome.name(),
                 rec.way,

@@ -168,13 +168,14 @@ task automatic check_no_error(string what, int unsigned count_before);
         ));
 endtask
 
-// Position of the first commit at or after start that matches. Requests
-// match only themselves, while an invalidate matches whatever its replay bit.
+// Position of the first commit at or after start that matches. A request
+// matches at its own first commit, which for a request appended to an MSHR is
+// a merged replay, and an invalidate matches whatever its replay bit.
 function automatic int find_commit(int start, hs_op_e op, hs_line_t line);
   if (start < 0) return -1;
   for (int i = start; i < commit_log.size(); i++)
   if (commit_log[i].op == op && commit_log[i].line == line &&
-      (op == OP_FILL_INVAL || !commit_log[i].replay))
+      (op == OP_FILL_INVAL || !commit_log[i].replay || commit_log[i].merged))
     return i;
   return -1;
 endfunction

@@ -62,7 +62,7 @@ endtask
 task automatic wait_idle(int limit = 100000);
   int waited = 0;
   while ((u_req.queued() > 0 || sb.outstanding() > 0 || !u_mem.idle() ||
-            sb.writebacks_pending() > 0) && waited < limit) begin
+            sb.writebacks_pending() > 0 || sb.reads_uncommitted() > 0) && waited < limit) begin
     @(posedge clk);
     waited++;
   end
@@ -169,7 +169,10 @@ task automatic check_counters();
 endtask
 
 task automatic finish_test();
-  int unsigned failures = checks_failed + model.mismatches + sb.errors + protocol_errors;
+  int unsigned failures;
+  check(sb.reads_uncommitted() == 0, $sformatf(
+        "%0d reads answered and never committed", sb.reads_uncommitted()));
+  failures = checks_failed + model.mismatches + sb.errors + protocol_errors;
   $display(
       "summary: %0d commits (hit %0d, miss %0d, bypass %0d, noalloc %0d), %0d R beats checked, %0d writebacks checked",
       stat_commits, stat_outcome[OUT_HIT], stat_outcome[OUT_MISS], stat_outcome[OUT_BYPASS],
@@ -733,6 +736,7 @@ endtask
 `include "hs_tb_maint.svh"
 `include "hs_tb_atomics.svh"
 `include "hs_tb_atomic_traffic.svh"
+`include "hs_tb_merge.svh"
 
 // Test selection
 initial begin
@@ -833,6 +837,15 @@ initial begin
     "random_atomics":     test_random(2000, 0, 0, 25);
     "random_atomics_errors": test_random(2000, 5, 0, 25);
     "random_atomics_faults": test_random(2000, 0, 1, 25);
+    "merge_bypass":       test_merge_bypass();
+    "merge_full":         test_merge_full();
+    "merge_ids":          test_merge_ids();
+    "merge_fill_error":   test_merge_fill_error();
+    "merge_free_race":    test_merge_free_race();
+    "merge_rearm":        test_merge_rearm();
+    "merge_around":       test_merge_around();
+    "merge_id_order":     test_merge_id_order();
+    "merge_stream32":     test_merge_stream32();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
