@@ -61,6 +61,13 @@ task automatic wait_write_data();
   cycles(4);
 endtask
 
+// Waits until a request's address is taken and it can have entered its bank
+// queue
+task automatic wait_accepted(hs_txn t);
+  while (t.t_addr == 0) @(posedge clk);
+  cycles(4);
+endtask
+
 task automatic bypass_all(bit on);
   for (int p = 0; p < NUM_POLICIES; p++)
   reg_write(reg_pol(p, POL_T_BYPASS), on ? 32'hffff_f000 : 32'd96);
@@ -96,6 +103,7 @@ task automatic test_merge_bypass();
     b  = read_line(l, 12'h700, make_user(16'h7001));
     cr = read_half(l + 32, 12'h701, make_user(16'h7002));
     if (round >= 2) begin
+      wait_accepted(cr);
       void'(write_line(l, 12'h702, make_user(16'h7003)));
       wait_write_data();
       void'(read_line(l, 12'h703, make_user(16'h7004)));
@@ -482,4 +490,71 @@ task automatic test_merge_stream32();
   end
   $display("merge_stream32: %0d lines fetched, %0d second fetches", seen.size(), twice);
   check(twice == 0, $sformatf("%0d lines fetched more than once", twice));
+endtask
+
+// An atomic merges and orders like a write. Round 0: it replays into the
+// filled way. Round 1: it stops the serving behind a bypassed read and
+// re-arms the MSHR. Round 2: it is a bypassed primary. A read C behind it
+// must see its result, so after a fill without a way C re-arms once the
+// atomic's write-around is answered.
+task automatic test_merge_atomic();
+  bit [5:0] load_add = atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD);
+  u_mem.read_latency = 100;
+  for (int round = 0; round < 3; round++) begin
+    hs_addr_t l = merge_addr(240 + round, 950 + round);
+    hs_line_t line = line_at(l);
+    int start = commit_log.size();
+    longint t0 = cycle;
+    int c[$];
+    int x_at;
+    int w;
+    hs_txn a;
+    hs_txn b;
+    hs_txn x;
+    hs_txn cr;
+    bypass_all(round > 0);
+    if (round < 2) begin
+      a = read_line(l, 12'h780, make_user(16'h7900));
+      cycles(2);
+    end
+    if (round == 1) begin
+      b = read_line(l, 12'h781, make_user(16'h7901));
+      wait_accepted(b);
+    end
+    x = u_req.atomic(12'h782, l + 8, 3, load_add, make_user(16'h7902), random_bytes());
+    wait_write_data();
+    cr = read_line(l, 12'h783, make_user(16'h7903));
+    wait_idle();
+    line_commits(start, line, c);
+    x_at = round == 0 ? 1 : round == 1 ? 2 : 0;
+    check(c.size() == x_at + 2, $sformatf("round %0d: %0d commits of L", round, c.size()));
+    check(line_fetches(line, t0) == (round == 0 ? 1 : round == 1 ? 3 : 2), $sformatf(
+          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+    if (c.size() != x_at + 2) continue;
+    case (round)
+      0: begin
+        expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_MISS, "round 0 A");
+        expect_commit(c[1], OP_ATOMIC, COMMIT_MERGED, OUT_HIT, "round 0 atomic replays");
+        expect_commit(c[2], OP_READ, COMMIT_MERGED, OUT_HIT, "round 0 C replays");
+      end
+      1: begin
+        expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, "round 1 A");
+        expect_commit(c[1], OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, "round 1 B served");
+        expect_commit(c[2], OP_ATOMIC, COMMIT_MERGED, OUT_BYPASS, "round 1 atomic re-arms");
+        expect_commit(c[3], OP_READ, COMMIT_MERGED, OUT_BYPASS, "round 1 C re-arms");
+      end
+      default: begin
+        expect_commit(c[0], OP_ATOMIC, COMMIT_NEW, OUT_BYPASS, "round 2 atomic");
+        expect_commit(c[1], OP_READ, COMMIT_MERGED, OUT_BYPASS, "round 2 C re-arms");
+      end
+    endcase
+    if (round > 0) begin
+      w = write_event(line, t0);
+      check(w >= 0 && fetch_start(line, t0, line_fetches(line, t0) - 1) >
+            u_mem.write_log[w].b_cycle, $sformatf(
+            "round %0d: C's fetch follows the atomic's write-around", round));
+    end
+  end
+  bypass_all(0);
+  check_counters();
 endtask

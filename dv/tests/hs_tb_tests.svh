@@ -846,6 +846,7 @@ initial begin
     "merge_around":       test_merge_around();
     "merge_id_order":     test_merge_id_order();
     "merge_stream32":     test_merge_stream32();
+    "merge_atomic":       test_merge_atomic();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
