@@ -558,3 +558,103 @@ task automatic test_merge_atomic();
   bypass_all(0);
   check_counters();
 endtask
+
+function automatic void save_scores(ref longint saved[NUM_POLICIES*NUM_POLICIES]);
+  for (int p = 0; p < NUM_POLICIES; p++)
+  for (int q = 0; q < NUM_POLICIES; q++) saved[p*NUM_POLICIES+q] = model.score[p][q];
+endfunction
+
+function automatic bit same_scores(ref longint saved[NUM_POLICIES*NUM_POLICIES]);
+  for (int p = 0; p < NUM_POLICIES; p++)
+  for (int q = 0; q < NUM_POLICIES; q++) if (saved[p*NUM_POLICIES+q] != model.score[p][q]) return 0;
+  return 1;
+endfunction
+
+// The model alone, fed the records of merged targets in a leader set. With
+// cleared tables every y_out is 0, so each record can be written exactly.
+task automatic test_model_merge();
+  int unsigned sets[$];
+  int unsigned set;
+  int unsigned p;
+  int unsigned mismatches;
+  longint score_before[NUM_POLICIES*NUM_POLICIES];
+  hs_commit_t rec;
+  hs_line_t line;
+  model.reset();
+  model.max_reports = 100;
+  for (int q = 0; q < NUM_POLICIES; q++) model.reg_write(reg_pol(q, POL_T_BYPASS), 32'hffff_f000);
+  model.leaders_of(0, sets);
+  set  = sets[0];
+  p    = model.set_policy(set);
+  line = hs_line_t'({32'd77, SET_W'(set)});
+
+  // Primary read, bypassed
+  rec           = '0;
+  rec.op        = OP_READ;
+  rec.line      = line;
+  rec.set       = SET_W'(set);
+  rec.pc        = PC_W'(16'h1234);
+  rec.policy    = hs_policy_t'(p);
+  rec.predicted = 1;
+  rec.outcome   = OUT_BYPASS;
+  rec.mshr      = MSHR_IDX_W'(3);
+  rec.epoch     = hs_epoch_t'(NUM_POLICIES);
+  model.commit(rec);
+  check(model.mismatches == 0, "primary read agrees");
+
+  // Served read: predicted, pushes the history, scores a miss
+  save_scores(score_before);
+  rec.replay    = 1;
+  rec.merged    = 1;
+  rec.from_fill = 1;
+  rec.pc        = PC_W'(16'h4321);
+  model.commit(rec);
+  check(model.mismatches == 0, $sformatf("served read agrees (%0d reports)", model.mismatches));
+  check(model.counters[CNT_PRED_BYPASS] == 2, "served read counts as a bypass");
+  check(model.predicted_commits == 2, "served read is a predicted commit");
+  check(model.hist_pc[1] == 16'h4321, "served read pushes the history");
+  check(!same_scores(score_before), "served read in a leader set scores a miss");
+  check(model.find_way(line) < 0, "served read allocates nothing");
+
+  // An uncorrectable tag in the set does not make a served read SLVERR
+  model.inject_tag_ue(set, 5);
+  model.commit(rec);
+  check(model.mismatches == 0, "served read beside an uncorrectable tag stays OKAY");
+
+  // Error completions of a write and a read: a commit number and the error
+  // counter, nothing else
+  save_scores(score_before);
+  rec.predicted = 0;
+  rec.outcome   = OUT_NOALLOC;
+  rec.resp      = RESP_SLVERR;
+  rec.pc        = PC_W'(16'h5555);
+  for (int k = 0; k < 2; k++) begin
+    rec.op = k == 0 ? OP_WRITE : OP_READ;
+    model.commit(rec);
+  end
+  check(model.mismatches == 0, "error completions agree");
+  check(model.counters[CNT_ERROR_RESP] == 2, "error completions count as error responses");
+  check(model.predicted_commits == 3, "error completions are not predicted commits");
+  check(model.hist_pc[1] == 16'h4321, "error completions leave the history");
+  check(same_scores(score_before), "error completions do not score");
+  check(model.commit_number == 5, "every commit takes a number");
+
+  // Records that break the rules are reported, here only counted
+  model.max_reports = 0;
+  mismatches = model.mismatches;
+  rec.predicted = 1;
+  model.commit(rec);
+  check(model.mismatches == mismatches + 1, "a predicted error completion is reported");
+  mismatches = model.mismatches;
+  rec.predicted = 0;
+  rec.merged    = 0;
+  model.commit(rec);
+  check(model.mismatches > mismatches, "from_fill without merged is reported");
+  mismatches = model.mismatches;
+  rec.merged    = 1;
+  rec.op        = OP_WRITE;
+  rec.resp      = RESP_OKAY;
+  model.commit(rec);
+  check(model.mismatches > mismatches, "a write served from the fill is reported");
+  model.mismatches = 0;
+endtask

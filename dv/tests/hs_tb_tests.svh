@@ -746,10 +746,11 @@ initial begin
   if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
   void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
   #1;
-  if (test_name == "model_scan" || test_name == "model_random" || test_name == "model_atomics")
-  begin
+  if (test_name == "model_scan" || test_name == "model_random" || test_name == "model_atomics" ||
+      test_name == "model_merge") begin
     if (test_name == "model_scan") test_model_scan();
     else if (test_name == "model_atomics") test_model_atomics();
+    else if (test_name == "model_merge") test_model_merge();
     else test_model_random();
     finish_test();
   end
