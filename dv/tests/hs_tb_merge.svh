@@ -61,6 +61,13 @@ task automatic wait_write_data();
   cycles(4);
 endtask
 
+// Waits until a request's address is taken and it can have entered its bank
+// queue
+task automatic wait_accepted(hs_txn t);
+  while (t.t_addr == 0) @(posedge clk);
+  cycles(4);
+endtask
+
 task automatic bypass_all(bit on);
   for (int p = 0; p < NUM_POLICIES; p++)
   reg_write(reg_pol(p, POL_T_BYPASS), on ? 32'hffff_f000 : 32'd96);
@@ -96,6 +103,7 @@ task automatic test_merge_bypass();
     b  = read_line(l, 12'h700, make_user(16'h7001));
     cr = read_half(l + 32, 12'h701, make_user(16'h7002));
     if (round >= 2) begin
+      wait_accepted(cr);
       void'(write_line(l, 12'h702, make_user(16'h7003)));
       wait_write_data();
       void'(read_line(l, 12'h703, make_user(16'h7004)));
@@ -482,4 +490,171 @@ task automatic test_merge_stream32();
   end
   $display("merge_stream32: %0d lines fetched, %0d second fetches", seen.size(), twice);
   check(twice == 0, $sformatf("%0d lines fetched more than once", twice));
+endtask
+
+// An atomic merges and orders like a write. Round 0: it replays into the
+// filled way. Round 1: it stops the serving behind a bypassed read and
+// re-arms the MSHR. Round 2: it is a bypassed primary. A read C behind it
+// must see its result, so after a fill without a way C re-arms once the
+// atomic's write-around is answered.
+task automatic test_merge_atomic();
+  bit [5:0] load_add = atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD);
+  u_mem.read_latency = 100;
+  for (int round = 0; round < 3; round++) begin
+    hs_addr_t l = merge_addr(240 + round, 950 + round);
+    hs_line_t line = line_at(l);
+    int start = commit_log.size();
+    longint t0 = cycle;
+    int c[$];
+    int x_at;
+    int w;
+    hs_txn a;
+    hs_txn b;
+    hs_txn x;
+    hs_txn cr;
+    bypass_all(round > 0);
+    if (round < 2) begin
+      a = read_line(l, 12'h780, make_user(16'h7900));
+      cycles(2);
+    end
+    if (round == 1) begin
+      b = read_line(l, 12'h781, make_user(16'h7901));
+      wait_accepted(b);
+    end
+    x = u_req.atomic(12'h782, l + 8, 3, load_add, make_user(16'h7902), random_bytes());
+    wait_write_data();
+    cr = read_line(l, 12'h783, make_user(16'h7903));
+    wait_idle();
+    line_commits(start, line, c);
+    x_at = round == 0 ? 1 : round == 1 ? 2 : 0;
+    check(c.size() == x_at + 2, $sformatf("round %0d: %0d commits of L", round, c.size()));
+    check(line_fetches(line, t0) == (round == 0 ? 1 : round == 1 ? 3 : 2), $sformatf(
+          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+    if (c.size() != x_at + 2) continue;
+    case (round)
+      0: begin
+        expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_MISS, "round 0 A");
+        expect_commit(c[1], OP_ATOMIC, COMMIT_MERGED, OUT_HIT, "round 0 atomic replays");
+        expect_commit(c[2], OP_READ, COMMIT_MERGED, OUT_HIT, "round 0 C replays");
+      end
+      1: begin
+        expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, "round 1 A");
+        expect_commit(c[1], OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, "round 1 B served");
+        expect_commit(c[2], OP_ATOMIC, COMMIT_MERGED, OUT_BYPASS, "round 1 atomic re-arms");
+        expect_commit(c[3], OP_READ, COMMIT_MERGED, OUT_BYPASS, "round 1 C re-arms");
+      end
+      default: begin
+        expect_commit(c[0], OP_ATOMIC, COMMIT_NEW, OUT_BYPASS, "round 2 atomic");
+        expect_commit(c[1], OP_READ, COMMIT_MERGED, OUT_BYPASS, "round 2 C re-arms");
+      end
+    endcase
+    if (round > 0) begin
+      w = write_event(line, t0);
+      check(w >= 0 && fetch_start(line, t0, line_fetches(line, t0) - 1) >
+            u_mem.write_log[w].b_cycle, $sformatf(
+            "round %0d: C's fetch follows the atomic's write-around", round));
+    end
+  end
+  bypass_all(0);
+  check_counters();
+endtask
+
+function automatic void save_scores(ref longint saved[NUM_POLICIES*NUM_POLICIES]);
+  for (int p = 0; p < NUM_POLICIES; p++)
+  for (int q = 0; q < NUM_POLICIES; q++) saved[p*NUM_POLICIES+q] = model.score[p][q];
+endfunction
+
+function automatic bit same_scores(ref longint saved[NUM_POLICIES*NUM_POLICIES]);
+  for (int p = 0; p < NUM_POLICIES; p++)
+  for (int q = 0; q < NUM_POLICIES; q++) if (saved[p*NUM_POLICIES+q] != model.score[p][q]) return 0;
+  return 1;
+endfunction
+
+// The model alone, fed the records of merged targets in a leader set. With
+// cleared tables every y_out is 0, so each record can be written exactly.
+task automatic test_model_merge();
+  int unsigned sets[$];
+  int unsigned set;
+  int unsigned p;
+  int unsigned mismatches;
+  longint score_before[NUM_POLICIES*NUM_POLICIES];
+  hs_commit_t rec;
+  hs_line_t line;
+  model.reset();
+  model.max_reports = 100;
+  for (int q = 0; q < NUM_POLICIES; q++) model.reg_write(reg_pol(q, POL_T_BYPASS), 32'hffff_f000);
+  model.leaders_of(0, sets);
+  set  = sets[0];
+  p    = model.set_policy(set);
+  line = hs_line_t'({32'd77, SET_W'(set)});
+
+  // Primary read, bypassed
+  rec           = '0;
+  rec.op        = OP_READ;
+  rec.line      = line;
+  rec.set       = SET_W'(set);
+  rec.pc        = PC_W'(16'h1234);
+  rec.policy    = hs_policy_t'(p);
+  rec.predicted = 1;
+  rec.outcome   = OUT_BYPASS;
+  rec.mshr      = MSHR_IDX_W'(3);
+  rec.epoch     = hs_epoch_t'(NUM_POLICIES);
+  model.commit(rec);
+  check(model.mismatches == 0, "primary read agrees");
+
+  // Served read: predicted, pushes the history, scores a miss
+  save_scores(score_before);
+  rec.replay    = 1;
+  rec.merged    = 1;
+  rec.from_fill = 1;
+  rec.pc        = PC_W'(16'h4321);
+  model.commit(rec);
+  check(model.mismatches == 0, $sformatf("served read agrees (%0d reports)", model.mismatches));
+  check(model.counters[CNT_PRED_BYPASS] == 2, "served read counts as a bypass");
+  check(model.predicted_commits == 2, "served read is a predicted commit");
+  check(model.hist_pc[1] == 16'h4321, "served read pushes the history");
+  check(!same_scores(score_before), "served read in a leader set scores a miss");
+  check(model.find_way(line) < 0, "served read allocates nothing");
+
+  // An uncorrectable tag in the set does not make a served read SLVERR
+  model.inject_tag_ue(set, 5);
+  model.commit(rec);
+  check(model.mismatches == 0, "served read beside an uncorrectable tag stays OKAY");
+
+  // Error completions of a write and a read: a commit number and the error
+  // counter, nothing else
+  save_scores(score_before);
+  rec.predicted = 0;
+  rec.outcome   = OUT_NOALLOC;
+  rec.resp      = RESP_SLVERR;
+  rec.pc        = PC_W'(16'h5555);
+  for (int k = 0; k < 2; k++) begin
+    rec.op = k == 0 ? OP_WRITE : OP_READ;
+    model.commit(rec);
+  end
+  check(model.mismatches == 0, "error completions agree");
+  check(model.counters[CNT_ERROR_RESP] == 2, "error completions count as error responses");
+  check(model.predicted_commits == 3, "error completions are not predicted commits");
+  check(model.hist_pc[1] == 16'h4321, "error completions leave the history");
+  check(same_scores(score_before), "error completions do not score");
+  check(model.commit_number == 5, "every commit takes a number");
+
+  // Records that break the rules are reported, here only counted
+  model.max_reports = 0;
+  mismatches = model.mismatches;
+  rec.predicted = 1;
+  model.commit(rec);
+  check(model.mismatches == mismatches + 1, "a predicted error completion is reported");
+  mismatches = model.mismatches;
+  rec.predicted = 0;
+  rec.merged    = 0;
+  model.commit(rec);
+  check(model.mismatches > mismatches, "from_fill without merged is reported");
+  mismatches = model.mismatches;
+  rec.merged    = 1;
+  rec.op        = OP_WRITE;
+  rec.resp      = RESP_OKAY;
+  model.commit(rec);
+  check(model.mismatches > mismatches, "a write served from the fill is reported");
+  model.mismatches = 0;
 endtask

@@ -764,10 +764,11 @@ initial begin
   if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
   void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
   #1;
-  if (test_name == "model_scan" || test_name == "model_random" || test_name == "model_atomics")
-  begin
+  if (test_name == "model_scan" || test_name == "model_random" || test_name == "model_atomics" ||
+      test_name == "model_merge") begin
     if (test_name == "model_scan") test_model_scan();
     else if (test_name == "model_atomics") test_model_atomics();
+    else if (test_name == "model_merge") test_model_merge();
     else test_model_random();
     finish_test();
   end
@@ -855,6 +856,12 @@ initial begin
     "random_atomics":     test_random(2000, 0, 0, 25);
     "random_atomics_errors": test_random(2000, 5, 0, 25);
     "random_atomics_faults": test_random(2000, 0, 1, 25);
+    "merge_nine":         test_merge_nine();
+    "merge_values":       test_merge_values();
+    "merge_error_race":   test_merge_error_race();
+    "merge_free_write":   test_merge_free_write();
+    "merge_rearm_race":   test_merge_rearm_race();
+    "merge_bypass_once":  test_merge_bypass_once();
     "merge_bypass":       test_merge_bypass();
     "merge_full":         test_merge_full();
     "merge_ids":          test_merge_ids();
@@ -864,12 +871,7 @@ initial begin
     "merge_around":       test_merge_around();
     "merge_id_order":     test_merge_id_order();
     "merge_stream32":     test_merge_stream32();
-    "merge_nine":         test_merge_nine();
-    "merge_values":       test_merge_values();
-    "merge_error_race":   test_merge_error_race();
-    "merge_free_write":   test_merge_free_write();
-    "merge_rearm_race":   test_merge_rearm_race();
-    "merge_bypass_once":  test_merge_bypass_once();
+    "merge_atomic":       test_merge_atomic();
     default:              check(0, $sformatf("unknown test %s", test_name));
   endcase
   finish_test();
