@@ -710,3 +710,26 @@ task automatic test_model_atomics();
   check(atop_returns(6'h20) && !atop_returns(6'h1f) && atop_returns(ATOP_SWAP) &&
             !atop_returns(6'h33), "classes that return data");
 endtask
+
+// Dispatch
+task automatic run_atomic_traffic_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "atomic_storm":      test_atomic_storm();
+    "atomic_order":      test_atomic_order();
+    "atomic_then_write": test_atomic_then_write();
+    "atomic_then_read":  test_atomic_then_read();
+    "atomic_then_evict": test_atomic_then_evict();
+    "atomic_forward":    test_atomic_forward();
+    "atomic_strobes":    test_atomic_strobes();
+    "atomic_pressure":   test_atomic_pressure();
+    "atomic_counter":    test_atomic_counter();
+    "atomic_scrub_race": test_atomic_scrub_race();
+    "atomic_ecc":        test_atomic_ecc();
+    "atomic_fill_error": test_atomic_fill_error();
+    "atomic_steal":      test_atomic_steal();
+    "atomic_drain":      test_atomic_drain();
+    "atomic_reset":      test_atomic_reset();
+    default:             found = 0;
+  endcase
+endtask

@@ -409,3 +409,18 @@ task automatic test_atomic_refused();
   check(!refused[i].legal, $sformatf("%s is a refused form", refused[i].describe()));
   check_counters();
 endtask
+
+// Dispatch
+task automatic run_atomic_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "atomic_ops_hit":      test_atomic_ops(AT_HIT);
+    "atomic_ops_miss":     test_atomic_ops(AT_MISS);
+    "atomic_ops_bypass":   test_atomic_ops(AT_BYPASS);
+    "atomic_ops_uncached": test_atomic_ops(AT_UNCACHED);
+    "atomic_ops_excluded": test_atomic_ops(AT_EXCLUDED);
+    "atomic_compare":      test_atomic_compare();
+    "atomic_refused":      test_atomic_refused();
+    default:               found = 0;
+  endcase
+endtask

@@ -897,3 +897,23 @@ task automatic test_random_pressure(int unsigned count = 2400, int unsigned phas
   check_counters();
   model.check_permutations();
 endtask
+
+// Dispatch
+task automatic run_fault_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "random_pressure":    test_random_pressure();
+    "reprogram_inflight": test_reprogram_inflight();
+    "reset_first_access": test_reset_first_access();
+    "ecc_data_ce":        test_ecc_data_ce();
+    "ecc_data_log":       test_ecc_data_log();
+    "ecc_ce_write":       test_ecc_ce_write();
+    "ecc_data_ue":        test_ecc_data_ue();
+    "ecc_poison_victim":  test_ecc_poison_victim();
+    "ecc_tag_ce":         test_ecc_tag_ce();
+    "ecc_tag_ue":         test_ecc_tag_ue();
+    "fill_error":         test_fill_error();
+    "writearound_order":  test_writearound_order();
+    default:              found = 0;
+  endcase
+endtask

@@ -1388,3 +1388,23 @@ task automatic test_maint_poison();
   end
   check_counters();
 endtask
+
+// Dispatch
+task automatic run_maint_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "maint_lines":        test_maint_lines();
+    "maint_backpressure": test_maint_backpressure();
+    "maint_flush_random": test_maint_flush_random();
+    "maint_flush_steal":  test_maint_flush_steal();
+    "maint_flush_drain":  test_maint_flush_drain();
+    "maint_flush_error":  test_maint_flush_error();
+    "maint_reset":        test_maint_reset();
+    "maint_regs":         test_maint_regs();
+    "maint_random":       test_maint_random();
+    "maint_errors":       test_maint_errors();
+    "maint_poison":       test_maint_poison();
+    "fig_flush":          test_fig_flush();
+    default:              found = 0;
+  endcase
+endtask

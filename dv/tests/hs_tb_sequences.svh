@@ -232,3 +232,16 @@ endtask
 task automatic test_seq_wb_w();
   writeback_sequence(1);
 endtask
+
+// Dispatch
+task automatic run_sequence_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "seq_fill_write":   test_seq_fill_write();
+    "seq_bypass_write": test_seq_bypass_write();
+    "seq_around_read":  test_seq_around_read();
+    "seq_wb_aw":        test_seq_wb_aw();
+    "seq_wb_w":         test_seq_wb_w();
+    default:            found = 0;
+  endcase
+endtask

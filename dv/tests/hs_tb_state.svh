@@ -190,3 +190,12 @@ task automatic finish_state_faults(int unsigned sets[8]);
                                          (status & ERR_STATUS_OVERFLOW) != 0), $sformatf(
         "ERR_COUNT %0d for %0d repairs", count, model.state_repairs));
 endtask
+
+// Dispatch
+task automatic run_state_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "state_parity": test_state_parity();
+    default:        found = 0;
+  endcase
+endtask

@@ -532,3 +532,17 @@ task automatic test_desc_lookup();
   check_counters();
   model.check_permutations();
 endtask
+
+// Dispatch
+task automatic run_steal_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "steal_random":   test_steal_random();
+    "steal_reseed":   test_steal_reseed();
+    "steal_inflight": test_steal_inflight();
+    "steal_sampled":  test_steal_sampled();
+    "desc_extremes":  test_desc_extremes();
+    "desc_lookup":    test_desc_lookup();
+    default:          found = 0;
+  endcase
+endtask

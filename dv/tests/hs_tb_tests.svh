@@ -726,6 +726,36 @@ task automatic test_reprogram();
   check_counters();
 endtask
 
+// Dispatch
+task automatic run_basic_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "smoke":                 test_smoke();
+    "random":                test_random();
+    "random_errors":         test_random(2000, 5);
+    "random_faults":         test_random(2000, 0, 1);
+    "random_state":          test_random(2000, 0, 0, 0, 1);
+    "fig_hit_latency":       test_fig_hit_latency();
+    "fig_hit_rate":          test_fig_hit_rate();
+    "fig_stream":            test_fig_stream(0);
+    "fig_stream32":          test_fig_stream(1);
+    "fig_stream_dirty":      test_fig_stream(2);
+    "fig_scan":              test_fig_scan();
+    "same_line":             test_same_line();
+    "writeback_race":        test_writeback_race();
+    "partial_writes":        test_partial_writes();
+    "forward_race":          test_forward_race();
+    "no_candidate":          test_no_candidate();
+    "train_collide":         test_train_collide();
+    "reset_traffic":         test_reset_traffic();
+    "reprogram":             test_reprogram();
+    "random_atomics":        test_random(2000, 0, 0, 25);
+    "random_atomics_errors": test_random(2000, 5, 0, 25);
+    "random_atomics_faults": test_random(2000, 0, 1, 25);
+    default:                 found = 0;
+  endcase
+endtask
+
 `include "hs_tb_faults.svh"
 `include "hs_tb_state.svh"
 `include "hs_tb_steal.svh"
@@ -734,7 +764,19 @@ endtask
 `include "hs_tb_atomics.svh"
 `include "hs_tb_atomic_traffic.svh"
 
-// Test selection
+// Test selection. Each file of tests has its own dispatch task, and the test
+// runs from the one that knows its name. Verilator inlines every task into its
+// caller, so there each dispatch runs in a forked branch, which it compiles as
+// a function of its own. Other simulators call it directly, so that the test
+// keeps the random stream of the initial block.
+`ifdef VERILATOR
+`define HS_RUN_TESTS(dispatch) if (!found) fork dispatch(test_name, found); join
+`else
+`define HS_RUN_TESTS(dispatch) if (!found) dispatch(test_name, found);
+`endif
+
+bit found;
+
 initial begin
   rst_n = 1'b0;
   checks_failed = 0;
@@ -752,88 +794,15 @@ initial begin
   $display("build: %0d sets, %0d ways, test %s", NUM_SETS, NUM_WAYS, test_name);
   apply_reset();
   wait_init();
-  case (test_name)
-    "smoke":              test_smoke();
-    "random":             test_random();
-    "random_errors":      test_random(2000, 5);
-    "random_faults":      test_random(2000, 0, 1);
-    "random_pressure":    test_random_pressure();
-    "random_state":       test_random(2000, 0, 0, 0, 1);
-    "fig_hit_latency":    test_fig_hit_latency();
-    "fig_hit_rate":       test_fig_hit_rate();
-    "fig_stream":         test_fig_stream(0);
-    "fig_stream32":       test_fig_stream(1);
-    "fig_stream_dirty":   test_fig_stream(2);
-    "fig_scan":           test_fig_scan();
-    "same_line":          test_same_line();
-    "writeback_race":     test_writeback_race();
-    "partial_writes":     test_partial_writes();
-    "forward_race":       test_forward_race();
-    "no_candidate":       test_no_candidate();
-    "train_collide":      test_train_collide();
-    "reset_traffic":      test_reset_traffic();
-    "reprogram":          test_reprogram();
-    "reprogram_inflight": test_reprogram_inflight();
-    "reset_first_access": test_reset_first_access();
-    "ecc_data_ce":        test_ecc_data_ce();
-    "ecc_data_log":       test_ecc_data_log();
-    "ecc_ce_write":       test_ecc_ce_write();
-    "ecc_data_ue":        test_ecc_data_ue();
-    "ecc_poison_victim":  test_ecc_poison_victim();
-    "ecc_tag_ce":         test_ecc_tag_ce();
-    "ecc_tag_ue":         test_ecc_tag_ue();
-    "state_parity":       test_state_parity();
-    "fill_error":         test_fill_error();
-    "writearound_order":  test_writearound_order();
-    "steal_random":       test_steal_random();
-    "steal_reseed":       test_steal_reseed();
-    "steal_inflight":     test_steal_inflight();
-    "steal_sampled":      test_steal_sampled();
-    "desc_extremes":      test_desc_extremes();
-    "desc_lookup":        test_desc_lookup();
-    "seq_fill_write":     test_seq_fill_write();
-    "seq_bypass_write":   test_seq_bypass_write();
-    "seq_around_read":    test_seq_around_read();
-    "seq_wb_aw":          test_seq_wb_aw();
-    "seq_wb_w":           test_seq_wb_w();
-    "maint_lines":        test_maint_lines();
-    "maint_backpressure": test_maint_backpressure();
-    "maint_flush_random": test_maint_flush_random();
-    "maint_flush_steal":  test_maint_flush_steal();
-    "maint_flush_drain":  test_maint_flush_drain();
-    "maint_flush_error":  test_maint_flush_error();
-    "maint_reset":        test_maint_reset();
-    "maint_regs":         test_maint_regs();
-    "maint_random":       test_maint_random();
-    "maint_errors":       test_maint_errors();
-    "maint_poison":       test_maint_poison();
-    "fig_flush":          test_fig_flush();
-    "atomic_ops_hit":     test_atomic_ops(AT_HIT);
-    "atomic_ops_miss":    test_atomic_ops(AT_MISS);
-    "atomic_ops_bypass":  test_atomic_ops(AT_BYPASS);
-    "atomic_ops_uncached": test_atomic_ops(AT_UNCACHED);
-    "atomic_ops_excluded": test_atomic_ops(AT_EXCLUDED);
-    "atomic_compare":     test_atomic_compare();
-    "atomic_refused":     test_atomic_refused();
-    "atomic_storm":       test_atomic_storm();
-    "atomic_order":       test_atomic_order();
-    "atomic_then_write":  test_atomic_then_write();
-    "atomic_then_read":   test_atomic_then_read();
-    "atomic_then_evict":  test_atomic_then_evict();
-    "atomic_forward":     test_atomic_forward();
-    "atomic_strobes":     test_atomic_strobes();
-    "atomic_pressure":    test_atomic_pressure();
-    "atomic_counter":     test_atomic_counter();
-    "atomic_scrub_race":  test_atomic_scrub_race();
-    "atomic_ecc":         test_atomic_ecc();
-    "atomic_fill_error":  test_atomic_fill_error();
-    "atomic_steal":       test_atomic_steal();
-    "atomic_drain":       test_atomic_drain();
-    "atomic_reset":       test_atomic_reset();
-    "random_atomics":     test_random(2000, 0, 0, 25);
-    "random_atomics_errors": test_random(2000, 5, 0, 25);
-    "random_atomics_faults": test_random(2000, 0, 1, 25);
-    default:              check(0, $sformatf("unknown test %s", test_name));
-  endcase
+  found = 0;
+  `HS_RUN_TESTS(run_basic_test)
+  `HS_RUN_TESTS(run_fault_test)
+  `HS_RUN_TESTS(run_state_test)
+  `HS_RUN_TESTS(run_steal_test)
+  `HS_RUN_TESTS(run_sequence_test)
+  `HS_RUN_TESTS(run_maint_test)
+  `HS_RUN_TESTS(run_atomic_test)
+  `HS_RUN_TESTS(run_atomic_traffic_test)
+  if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end
