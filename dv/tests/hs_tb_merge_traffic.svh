@@ -675,3 +675,17 @@ task automatic test_merge_bypass_once();
   bypass_every_miss(0);
   check_counters();
 endtask
+
+// Dispatch
+task automatic run_merge_traffic_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "merge_nine":        test_merge_nine();
+    "merge_values":      test_merge_values();
+    "merge_error_race":  test_merge_error_race();
+    "merge_free_write":  test_merge_free_write();
+    "merge_rearm_race":  test_merge_rearm_race();
+    "merge_bypass_once": test_merge_bypass_once();
+    default:             found = 0;
+  endcase
+endtask
