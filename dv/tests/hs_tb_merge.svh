@@ -35,6 +35,15 @@ function automatic int unsigned line_fetches(hs_line_t line, longint after);
   return n;
 endfunction
 
+// Read address cycles of a line's fetches at or after a cycle, for messages
+function automatic string fetch_cycles(hs_line_t line, longint after);
+  string text = "";
+  foreach (u_mem.read_log[i])
+  if (u_mem.read_log[i].line == line && u_mem.read_log[i].ar_cycle >= after)
+    text = {text, (text == "") ? "" : " ", $sformatf("%0d", u_mem.read_log[i].ar_cycle)};
+  return (text == "") ? "none" : text;
+endfunction
+
 // Read address cycle of the k-th fetch of a line at or after a cycle
 function automatic longint fetch_start(hs_line_t line, longint after, int k = 0);
   foreach (u_mem.read_log[i])
@@ -46,9 +55,9 @@ function automatic longint fetch_start(hs_line_t line, longint after, int k = 0)
 endfunction
 
 function automatic string commit_text(int i);
-  return $sformatf("%s %s %s predicted %0d %s", commit_log[i].op.name(), commit_kind(i).name(),
-                   commit_log[i].outcome.name(), commit_log[i].predicted,
-                   commit_log[i].resp.name());
+  return $sformatf("%s %s %s predicted %0d %s at %0d", commit_log[i].op.name(),
+                   commit_kind(i).name(), commit_log[i].outcome.name(), commit_log[i].predicted,
+                   commit_log[i].resp.name(), commit_cycle[i]);
 endfunction
 
 // A read and a write that reach the bank together may enter its queue in
@@ -113,7 +122,8 @@ task automatic test_merge_bypass();
     check(c.size() == (round >= 2 ? 5 : 3), $sformatf(
           "round %0d: %0d commits of L", round, c.size()));
     check(line_fetches(line, t0) == 1, $sformatf(
-          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     if (c.size() < 3) continue;
     expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, $sformatf("round %0d A", round));
     expect_commit(c[1], OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, $sformatf(
@@ -158,7 +168,8 @@ task automatic test_merge_full();
     check(others_before == 8, $sformatf(
           "round %0d: %0d reads of other lines commit before the ninth", round, others_before));
     check(line_fetches(line, t0) == (round == 0 ? 1 : 2), $sformatf(
-          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     if (c.size() != 9) continue;
     for (int i = 1; i < 8; i++)
     expect_commit(c[i], OP_READ, round == 0 ? COMMIT_MERGED : COMMIT_FROM_FILL,
@@ -197,7 +208,8 @@ task automatic test_merge_ids();
     check(c.size() == n, $sformatf(
           "round %0d: %0d commits of L for %0d requests", round, c.size(), n));
     check(line_fetches(line, t0) == 1, $sformatf(
-          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     if (c.size() > 0)
       expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_MISS, $sformatf("round %0d primary", round));
     for (int i = 1; i < c.size(); i++)
@@ -246,7 +258,8 @@ task automatic test_merge_fill_error();
     check(cw.expect_error, $sformatf("case %0d: C gets SLVERR", k));
     check(!d.expect_error && d.error_half == '0, $sformatf("case %0d: D gets OKAY", k));
     check(line_fetches(line, t0) == 2, $sformatf(
-          "case %0d: L fetched %0d times", k, line_fetches(line, t0)));
+          "case %0d: L fetched %0d times, AR at %s", k, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     inval = find_commit(start, OP_FILL_INVAL, line);
     line_commits(start, line, c);
     for (int i = c.size() - 1; i >= 0; i--) if (c[i] == inval) c.delete(i);
@@ -334,8 +347,8 @@ task automatic test_merge_free_race();
       // A served read takes no fetch of its own, and a re-arm or a new miss
       // fetches again
       check(line_fetches(line, t0) == (commit_kind(c[1]) == COMMIT_FROM_FILL ? 1 : 2), $sformatf(
-            "offset %0d: L fetched %0d times for %s", offset, line_fetches(line, t0),
-            commit_text(c[1])));
+            "offset %0d: L fetched %0d times for %s, AR at %s", offset, line_fetches(line, t0),
+            commit_text(c[1]), fetch_cycles(line, t0)));
     end
   end
   bypass_all(0);
@@ -373,7 +386,8 @@ task automatic test_merge_rearm();
     wait_idle();
     line_commits(start, line, c);
     check(line_fetches(line, t0) == (partial ? 2 : 1), $sformatf(
-          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     check(c.size() == (partial ? 5 : 3), $sformatf("round %0d: %0d commits of L", round, c.size()));
     if (c.size() < 3) continue;
     expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, $sformatf("round %0d A", round));
@@ -416,7 +430,8 @@ task automatic test_merge_around();
     line_commits(start, line, c);
     w = write_event(line, t0);
     check(line_fetches(line, t0) == 2, $sformatf(
-          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     check(w >= 0 && fetch_start(line, t0, 1) > u_mem.write_log[w].b_cycle, $sformatf(
           "round %0d: the second fetch follows the write's B", round));
     check(c.size() == 3, $sformatf("round %0d: %0d commits of L", round, c.size()));
@@ -529,7 +544,8 @@ task automatic test_merge_atomic();
     x_at = round == 0 ? 1 : round == 1 ? 2 : 0;
     check(c.size() == x_at + 2, $sformatf("round %0d: %0d commits of L", round, c.size()));
     check(line_fetches(line, t0) == (round == 0 ? 1 : round == 1 ? 3 : 2), $sformatf(
-          "round %0d: L fetched %0d times", round, line_fetches(line, t0)));
+          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
+          fetch_cycles(line, t0)));
     if (c.size() != x_at + 2) continue;
     case (round)
       0: begin
