@@ -674,3 +674,21 @@ task automatic test_model_merge();
   check(model.mismatches > mismatches, "a write served from the fill is reported");
   model.mismatches = 0;
 endtask
+
+// Dispatch
+task automatic run_merge_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "merge_bypass":     test_merge_bypass();
+    "merge_full":       test_merge_full();
+    "merge_ids":        test_merge_ids();
+    "merge_fill_error": test_merge_fill_error();
+    "merge_free_race":  test_merge_free_race();
+    "merge_rearm":      test_merge_rearm();
+    "merge_around":     test_merge_around();
+    "merge_id_order":   test_merge_id_order();
+    "merge_stream32":   test_merge_stream32();
+    "merge_atomic":     test_merge_atomic();
+    default:            found = 0;
+  endcase
+endtask
