@@ -127,9 +127,6 @@ package hs_model_pkg;
     hs_epoch_t queued_epoch;
     hs_cfg_step_t cfg_steps[$];
 
-    // MSHR ways, for an MSHR's own invalidate
-    int unsigned mshr_way[NUM_MSHRS];
-
     // Event counters, indexed as the register map's counter numbers
     longint unsigned counters[CNT_COUNT];
 
@@ -188,7 +185,6 @@ package hs_model_pkg;
       end
       pending_updates.delete();
       predicted_commits = 0;
-      for (int m = 0; m < NUM_MSHRS; m++) mshr_way[m] = 0;
       for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
       commits = 0;
       maint_commits = 0;
@@ -668,13 +664,16 @@ package hs_model_pkg;
       check_state_row(set);
 
       // An MSHR's own invalidate after a fill error
+      // The invalidate is tag checked. The way is found by the line, because
+      // the record of a full-line write miss, which allocates no MSHR, may
+      // carry the index of a live one.
       if (rec.op == OP_FILL_INVAL) begin
-        int unsigned w = mshr_way[rec.mshr];
+        int w = find_way(rec.line);
         commit_number++;
         count(CNT_FILL_INVAL);
         if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
         if (rec.merged || rec.from_fill) report(rec, "invalidate has merge fields set");
-        if (valid[set][w] && !tag_ue[set][w] && line_of[set][w] == rec.line) begin
+        if (w >= 0) begin
           valid[set][w] = 0;
           dirty[set][w] = 0;
         end
@@ -796,7 +795,6 @@ package hs_model_pkg;
         valid[set][v]    = 1;
         line_of[set][v]  = rec.line;
         lastmiss[set][v] = 1;
-        mshr_way[rec.mshr] = v;
         if (predicted) begin
           hs_policy_cfg_t pcfg = cfg.policy[p];
           int unsigned target;
