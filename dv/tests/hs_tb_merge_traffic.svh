@@ -676,6 +676,22 @@ task automatic test_merge_bypass_once();
   check_counters();
 endtask
 
+// Random traffic in which policies 0 and 1 bypass every predicted miss and
+// memory answers late, so that reads are served from fills and writes and
+// atomics re-arm MSHRs far more often than in the other random tests. A few
+// fills fail.
+task automatic test_merge_random();
+  int unsigned merged_before = merged_commits;
+  int unsigned fill_before = fill_commits;
+  u_mem.read_latency = 80;
+  for (int p = 0; p < 2; p++) reg_write(reg_pol(p, POL_T_BYPASS), 32'hffff_f000);
+  test_random(2000, 2, 0, 10);
+  $display("merge_random: %0d merged commits, %0d of them from a fill",
+           merged_commits - merged_before, fill_commits - fill_before);
+  check(merged_commits - merged_before >= 100, "at least 100 merged commits");
+  check(fill_commits - fill_before >= 20, "at least 20 served reads or error completions");
+endtask
+
 // Dispatch
 task automatic run_merge_traffic_test(string name, output bit found);
   found = 1;
@@ -686,6 +702,7 @@ task automatic run_merge_traffic_test(string name, output bit found);
     "merge_free_write":  test_merge_free_write();
     "merge_rearm_race":  test_merge_rearm_race();
     "merge_bypass_once": test_merge_bypass_once();
+    "merge_random":      test_merge_random();
     default:             found = 0;
   endcase
 endtask
