@@ -98,6 +98,7 @@ package hs_model_pkg;
     int unsigned steals_by_write;
     int unsigned steals_by_maint;
     int unsigned steals_by_bypass;
+    int unsigned steals_by_served;
     int unsigned dominant_changes;
     int unsigned reseeds;
     int unsigned last_steal_set;
@@ -200,6 +201,7 @@ package hs_model_pkg;
       steals_by_write = 0;
       steals_by_maint = 0;
       steals_by_bypass = 0;
+      steals_by_served = 0;
       dominant_changes = 0;
       reseeds = 0;
       dominant = 0;
@@ -311,6 +313,7 @@ package hs_model_pkg;
           if (rec.op == OP_WRITE) steals_by_write++;
           if (rec.op == OP_MAINT) steals_by_maint++;
           if (outcome == OUT_BYPASS) steals_by_bypass++;
+          if (rec.from_fill) steals_by_served++;
           last_steal_set = set;
           if (verbose)
             $display(

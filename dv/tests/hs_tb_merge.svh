@@ -675,6 +675,35 @@ task automatic test_model_merge();
   model.mismatches = 0;
 endtask
 
+// Served reads in leader sets score misses and execute pending steals, so
+// the owners that later commits report follow them. Every read misses in a
+// leader set of policy 0, and a threshold of 1 schedules a steal at each
+// crossing.
+task automatic test_merge_steal();
+  int unsigned sets[$];
+  bypass_all(1);
+  reg_write(REG_STEAL_THRESHOLD, 32'd1);
+  u_mem.read_latency = 100;
+  for (int round = 0; round < 30; round++) begin
+    hs_addr_t l;
+    model.leaders_of(0, sets);
+    if (sets.size() == 0) break;
+    l = make_addr(300 + round, sets[round % sets.size()]);
+    void'(read_line(l, 12'h790, make_user(16'h7a00 + round)));
+    cycles(2);
+    void'(read_line(l, 12'h791, make_user(16'h7a40 + round)));
+    void'(read_half(l + 32, 12'h792, make_user(16'h7a80 + round)));
+    wait_idle();
+  end
+  $display("merge_steal: %0d steals, %0d of them executed by a served read", model.steals,
+           model.steals_by_served);
+  check(model.steals > 0, "steals executed");
+  check(model.steals_by_served > 0, "a served read executed a steal");
+  reg_write(REG_STEAL_THRESHOLD, 32'd0);
+  bypass_all(0);
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_merge_test(string name, output bit found);
   found = 1;
@@ -689,6 +718,7 @@ task automatic run_merge_test(string name, output bit found);
     "merge_id_order":   test_merge_id_order();
     "merge_stream32":   test_merge_stream32();
     "merge_atomic":     test_merge_atomic();
+    "merge_steal":      test_merge_steal();
     default:            found = 0;
   endcase
 endtask
