@@ -533,7 +533,9 @@ endtask
 
 // Fill errors on the first beat and on the second beat only, for a read that
 // allocates, a bypassed read, half-line reads and a partial write, each
-// followed a few cycles later by a read of the same line
+// followed a few cycles later by a read of the same line. That read waits for
+// the MSHR and misses after the invalidate, or is merged and shares the
+// error.
 task automatic test_fill_error();
   typedef enum int {
     FILL_READ,
@@ -579,6 +581,17 @@ task automatic test_fill_error();
       check(primary >= 0 && commit_log[primary].outcome == OUT_BYPASS, $sformatf(
             "case %0d: the read was bypassed", k));
       check(inval < 0, $sformatf("case %0d: no invalidate after a bypassed fill", k));
+    end else if (follow >= 0 && commit_log[follow].from_fill) begin
+      // Appended to the MSHR before the fill, the second read is one of the
+      // fill's targets and completes with SLVERR ahead of the invalidate
+      check(commit_log[follow].resp == RESP_SLVERR && commit_log[follow].outcome == OUT_NOALLOC &&
+            inval > follow, $sformatf(
+            "case %0d: the second read is an error completion before the invalidate (%0d, %0d, %0d)",
+            k,
+            primary,
+            follow,
+            inval
+            ));
     end else begin
       check(inval > primary && follow > inval, $sformatf(
             "case %0d: the second read commits after the invalidate (%0d, %0d, %0d)",
