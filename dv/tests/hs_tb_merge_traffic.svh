@@ -38,12 +38,13 @@ always @(posedge clk) begin
   end
 end
 
+// One line in every test's log
 function automatic void merge_report();
   $display("merging: %0d commits of merged requests, %0d of them completed from a fill",
            merged_commits, fill_commits);
 endfunction
 
-// Sets past the layout build's last wrap around
+// Set numbers wrap around on the 256-set build
 function automatic hs_addr_t fresh_line(longint unsigned tag, int unsigned set);
   return make_addr(tag, set % NUM_SETS);
 endfunction
