@@ -3,8 +3,8 @@
 // The model is fed the commit record in commit order and keeps its own tags,
 // dirty bits, recency positions, reuse and lastmiss bits, ownership map,
 // pair scores, history, predictor tables and samplers. From each record it
-// takes only the order, the request fields, the pending-way mask and the
-// configuration epoch, computes the outcome, victim, set policy, every
+// takes only the order, the request and merge fields, the pending-way mask
+// and the configuration epoch, computes the outcome, victim, set policy, every
 // policy's y_out and the new position itself, and reports every field that
 // differs.
 package hs_model_pkg;
@@ -98,6 +98,7 @@ package hs_model_pkg;
     int unsigned steals_by_write;
     int unsigned steals_by_maint;
     int unsigned steals_by_bypass;
+    int unsigned steals_by_served;
     int unsigned dominant_changes;
     int unsigned reseeds;
     int unsigned last_steal_set;
@@ -126,9 +127,6 @@ package hs_model_pkg;
     hs_epoch_t epoch;
     hs_epoch_t queued_epoch;
     hs_cfg_step_t cfg_steps[$];
-
-    // MSHR ways, for an MSHR's own invalidate
-    int unsigned mshr_way[NUM_MSHRS];
 
     // Event counters, indexed as the register map's counter numbers
     longint unsigned counters[CNT_COUNT];
@@ -188,7 +186,6 @@ package hs_model_pkg;
       end
       pending_updates.delete();
       predicted_commits = 0;
-      for (int m = 0; m < NUM_MSHRS; m++) mshr_way[m] = 0;
       for (int c = 0; c < CNT_COUNT; c++) counters[c] = 0;
       commits = 0;
       maint_commits = 0;
@@ -200,6 +197,7 @@ package hs_model_pkg;
       steals_by_write = 0;
       steals_by_maint = 0;
       steals_by_bypass = 0;
+      steals_by_served = 0;
       dominant_changes = 0;
       reseeds = 0;
       dominant = 0;
@@ -311,6 +309,7 @@ package hs_model_pkg;
           if (rec.op == OP_WRITE) steals_by_write++;
           if (rec.op == OP_MAINT) steals_by_maint++;
           if (outcome == OUT_BYPASS) steals_by_bypass++;
+          if (rec.from_fill) steals_by_served++;
           last_steal_set = set;
           if (verbose)
             $display(
@@ -643,6 +642,7 @@ package hs_model_pkg;
       hs_lookup_bits_t bits;
       hs_way_mask_t candidates;
       hs_resp_e resp = RESP_OKAY;
+      bit served;
 
       // New configuration epoch. A drain that the model was not told about
       // copies the whole shadow.
@@ -667,12 +667,16 @@ package hs_model_pkg;
       check_state_row(set);
 
       // An MSHR's own invalidate after a fill error
+      // The invalidate is tag checked. The way is found by the line, because
+      // the record of a full-line write miss, which allocates no MSHR, may
+      // carry the index of a live one.
       if (rec.op == OP_FILL_INVAL) begin
-        int unsigned w = mshr_way[rec.mshr];
+        int w = find_way(rec.line);
         commit_number++;
         count(CNT_FILL_INVAL);
         if (rec.resp != RESP_OKAY) report(rec, $sformatf("resp %s", rec.resp.name()));
-        if (valid[set][w] && !tag_ue[set][w] && line_of[set][w] == rec.line) begin
+        if (rec.merged || rec.from_fill) report(rec, "invalidate has merge fields set");
+        if (w >= 0) begin
           valid[set][w] = 0;
           dirty[set][w] = 0;
         end
@@ -684,7 +688,20 @@ package hs_model_pkg;
         return;
       end
 
+      // Merge fields
+      if (rec.merged && !rec.replay) report(rec, "merged without replay");
+      if (rec.from_fill && !rec.merged) report(rec, "from_fill without merged");
+      served = rec.from_fill && rec.op == OP_READ && rec.resp == RESP_OKAY;
+      if (rec.from_fill && !served) begin
+        error_completion(rec);
+        return;
+      end
+
       hit_way = find_way(rec.line);
+      if (served && hit_way >= 0) begin
+        report(rec, $sformatf("served read of a line that way %0d holds", hit_way));
+        hit_way = -1;
+      end
 
       if (rec.policy != hs_policy_t'(p))
         report(rec, $sformatf("policy %0d, model %0d", rec.policy, p));
@@ -728,7 +745,12 @@ package hs_model_pkg;
       // Outcome, victim and placement
       candidates = cfg.part_mask[rec.part] & ~rec.pending;
       for (int w = 0; w < NUM_WAYS; w++) if (tag_ue[set][w]) candidates[w] = 1'b0;
-      if (hit_way < 0 && set_has_tag_ue(set)) begin
+      if (served) begin
+        // A read served from its MSHR's fill is bypassed whatever its y_out,
+        // and an uncorrectable tag in the set does not touch it
+        res.outcome = OUT_BYPASS;
+        count(CNT_PRED_BYPASS);
+      end else if (hit_way < 0 && set_has_tag_ue(set)) begin
         // An uncorrectable tag in the set and no hit elsewhere: the operation
         // is answered SLVERR and allocates nothing, ahead of any bypass.
         res.outcome = OUT_NOALLOC;
@@ -776,7 +798,6 @@ package hs_model_pkg;
         valid[set][v]    = 1;
         line_of[set][v]  = rec.line;
         lastmiss[set][v] = 1;
-        mshr_way[rec.mshr] = v;
         if (predicted) begin
           hs_policy_cfg_t pcfg = cfg.policy[p];
           int unsigned target;
@@ -812,6 +833,19 @@ package hs_model_pkg;
       if (rec.resp != resp)
         report(rec, $sformatf("resp %s, model %s", rec.resp.name(), resp.name()));
       compare(rec, res);
+    endfunction
+
+    // Merged target of a failed fill, answered SLVERR. It is never
+    // predicted, changes nothing, trains and scores nothing and executes no
+    // steal, but takes a commit number.
+    function void error_completion(hs_commit_t rec);
+      commit_number++;
+      count(CNT_ERROR_RESP);
+      if (rec.resp == RESP_OKAY)
+        report(rec, $sformatf("%s from the fill answered OKAY", rec.op.name()));
+      if (rec.predicted) report(rec, "error completion is predicted");
+      if (rec.outcome != OUT_NOALLOC)
+        report(rec, $sformatf("error completion outcome %s", rec.outcome.name()));
     endfunction
 
     // Way and line state that a maintenance commit acts on. By address the
@@ -879,7 +913,8 @@ package hs_model_pkg;
         report(rec, $sformatf("maintenance by address names way %0d", rec.maint.way));
       if (rec.maint.by_way && rec.pending[rec.maint.way])
         report(rec, $sformatf("way %0d acted on with a fill pending", rec.maint.way));
-      if (rec.predicted || rec.replay || rec.mshr != '0 || rec.yout != '0)
+      if (rec.predicted || rec.replay || rec.merged || rec.from_fill || rec.mshr != '0 ||
+          rec.yout != '0)
         report(rec, "maintenance commit has prediction, replay or MSHR fields set");
       if (rec.pc != '0 || rec.part != '0 || rec.offset != '0)
         report(rec, "maintenance commit has request fields set");

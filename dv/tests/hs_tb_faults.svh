@@ -168,13 +168,14 @@ task automatic check_no_error(string what, int unsigned count_before);
         ));
 endtask
 
-// Position of the first commit at or after start that matches. Requests
-// match only themselves, while an invalidate matches whatever its replay bit.
+// Position of the first commit at or after start that matches. A request
+// matches at its own first commit, which for a request appended to an MSHR is
+// a merged replay, and an invalidate matches whatever its replay bit.
 function automatic int find_commit(int start, hs_op_e op, hs_line_t line);
   if (start < 0) return -1;
   for (int i = start; i < commit_log.size(); i++)
   if (commit_log[i].op == op && commit_log[i].line == line &&
-      (op == OP_FILL_INVAL || !commit_log[i].replay))
+      (op == OP_FILL_INVAL || !commit_log[i].replay || commit_log[i].merged))
     return i;
   return -1;
 endfunction
@@ -532,7 +533,9 @@ endtask
 
 // Fill errors on the first beat and on the second beat only, for a read that
 // allocates, a bypassed read, half-line reads and a partial write, each
-// followed a few cycles later by a read of the same line
+// followed a few cycles later by a read of the same line. That read waits for
+// the MSHR and misses after the invalidate, or is merged and shares the
+// error.
 task automatic test_fill_error();
   typedef enum int {
     FILL_READ,
@@ -578,6 +581,17 @@ task automatic test_fill_error();
       check(primary >= 0 && commit_log[primary].outcome == OUT_BYPASS, $sformatf(
             "case %0d: the read was bypassed", k));
       check(inval < 0, $sformatf("case %0d: no invalidate after a bypassed fill", k));
+    end else if (follow >= 0 && commit_log[follow].from_fill) begin
+      // Appended to the MSHR before the fill, the second read is one of the
+      // fill's targets and completes with SLVERR ahead of the invalidate
+      check(commit_log[follow].resp == RESP_SLVERR && commit_log[follow].outcome == OUT_NOALLOC &&
+            inval > follow, $sformatf(
+            "case %0d: the second read is an error completion before the invalidate (%0d, %0d, %0d)",
+            k,
+            primary,
+            follow,
+            inval
+            ));
     end else begin
       check(inval > primary && follow > inval, $sformatf(
             "case %0d: the second read commits after the invalidate (%0d, %0d, %0d)",
@@ -896,4 +910,24 @@ task automatic test_random_pressure(int unsigned count = 2400, int unsigned phas
   check(invals > 0, "failed fills invalidated their ways");
   check_counters();
   model.check_permutations();
+endtask
+
+// Dispatch
+task automatic run_fault_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "random_pressure":    test_random_pressure();
+    "reprogram_inflight": test_reprogram_inflight();
+    "reset_first_access": test_reset_first_access();
+    "ecc_data_ce":        test_ecc_data_ce();
+    "ecc_data_log":       test_ecc_data_log();
+    "ecc_ce_write":       test_ecc_ce_write();
+    "ecc_data_ue":        test_ecc_data_ue();
+    "ecc_poison_victim":  test_ecc_poison_victim();
+    "ecc_tag_ce":         test_ecc_tag_ce();
+    "ecc_tag_ue":         test_ecc_tag_ue();
+    "fill_error":         test_fill_error();
+    "writearound_order":  test_writearound_order();
+    default:              found = 0;
+  endcase
 endtask
