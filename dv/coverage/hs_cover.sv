@@ -345,9 +345,20 @@ module hs_cover
   always_comb begin
     merge_on_bypass = 1'b0;
     for (int b = 0; b < NUM_TAG_BANKS; b++) begin
-      if (commit_valid_i[b] && commit_i[b].replay && commit_i[b].op != OP_FILL_INVAL &&
-          bypass_mshr_q[commit_i[b].mshr]) begin
+      if (commit_valid_i[b] && commit_i[b].merged && bypass_mshr_q[commit_i[b].mshr]) begin
         merge_on_bypass = 1'b1;
+      end
+    end
+  end
+
+  // Error completions of merged targets
+  logic fill_error_merged;
+
+  always_comb begin
+    fill_error_merged = 1'b0;
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (commit_valid_i[b] && commit_i[b].from_fill && commit_i[b].resp != RESP_OKAY) begin
+        fill_error_merged = 1'b1;
       end
     end
   end
@@ -589,6 +600,7 @@ module hs_cover
   // Design review cases
   `HS_COVER(cov_same_line_close, same_line_close)
   `HS_COVER(cov_after_mshr_free, after_mshr_free)
+  `HS_COVER(cov_fill_error_merged, fill_error_merged)
   `HS_COVER(cov_rewrite_victim, rewrite_victim)
   `HS_COVER(cov_rewrite_around, rewrite_around)
   `HS_COVER(cov_write_hits_close, write_hits_close)
