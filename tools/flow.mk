@@ -7,11 +7,11 @@ LAYPNR   ?= laypnr
 EQCHECK  ?= eqcheck
 
 # Simulation: $(call sim_run,FILELIST,TOP,SEED,PLUSARGS,LOG)
-sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 2 \
+sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 1 \
   --two-state=random:$(3) --two-state-module hs_llc $(4) > $(5) 2>&1
 
 # Unit testbenches start from random register contents too
-unit_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 2 \
+unit_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 1 \
   -initreg random:$(3) $(4) > $(5) 2>&1
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
