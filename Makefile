@@ -11,6 +11,9 @@ TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 TEST_LIST_PNR := dv/tests_pnr.list
 
+# Jobs at once in test, mutants, coverage and formal; each job runs on one core
+JOBS ?= $(shell nproc)
+
 .PHONY: all ci lint test elab mutants coverage formal formal-runs formal-force model gen synth synth-unit clean
 
 all: ci
@@ -35,12 +38,12 @@ elab:
 # Mutants: every row of dv/mutants/mutants.tsv, each planted in a copy of the
 # RTL and run against its catching test
 mutants:
-	@dv/mutants/run.sh
+	@MUTANT_JOBS=$(JOBS) dv/mutants/run.sh
 
 # Coverage: line and branch figures of rtl/ over every test, and the test
 # plan's cover points
 coverage: gen
-	@dv/coverage/run.sh $(BUILD)/coverage $(GEN)
+	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN)
 
 # Formal proofs on the proof build: every task must end in PASS
 FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \
@@ -78,7 +81,6 @@ $(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
 # run in parallel, and each leaves one result line. A unit testbench runs on
 # seed 1 as unit.NAME, and on each further seed of its own list
 # (dv/unit/NAME/seeds, one a line) as unit.NAME.SEED.
-JOBS        ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 RESULTS     := $(BUILD)/test/results
 UNIT_TESTS  := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 UNIT_SEEDS   = $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null | awk 'NF && $$1 != 1 { print $$1 }')

@@ -8,6 +8,7 @@ GEN=${2:?generated include folder}
 JOBS=${JOBS:-2}
 VERILATOR=${VERILATOR:-verilator}
 VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
+
 # The generated C++ is compiled at -O1: -Os took a quarter longer to build
 # and ran no faster, and -O0 made the runs five times slower.
 VFLAGS=(--binary --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
@@ -18,24 +19,32 @@ start=$(date +%s)
 rm -rf "$OUT/data" "$OUT/logs"
 mkdir -p "$OUT/data" "$OUT/logs"
 
-# Builds: the top level with the cover points bound in, then each unit
+# Builds: the top level with the cover points bound in, then each unit. The
+# top level takes longest, so it compiles on every core while the units are
+# built beside it two compiles at a time.
 build() {
-  local name=$1 list=$2
-  echo "build $name"
-  if ! "$VERILATOR" "${VFLAGS[@]}" -Mdir "$OUT/obj_$name" -f "$list" > "$OUT/logs/build_$name.log" 2>&1; then
+  local name=$1 jobs=$2
+  shift 2
+  if ! "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$jobs" -Mdir "$OUT/obj_$name" "$@" \
+    > "$OUT/logs/build_$name.log" 2>&1; then
     tail -20 "$OUT/logs/build_$name.log"
     echo "coverage: build of $name failed ($OUT/logs/build_$name.log)"
-    exit 1
+    return 1
   fi
+  echo "built $name"
 }
 
-build top dv/coverage/cover.f
+build top "$JOBS" dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+top_build=$!
 units=()
+status=0
 for list in dv/unit/*/files.f; do
   unit=$(basename "$(dirname "$list")")
-  build "unit_$unit" "$list"
+  build "unit_$unit" 2 -f "$list" || status=1
   units+=("$unit")
 done
+wait $top_build || status=1
+[ $status -eq 0 ] || exit 1
 built=$(date +%s)
 
 # Runs, JOBS at a time. Lines are "binary name seed tag plusargs".
