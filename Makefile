@@ -14,20 +14,26 @@ TEST_LIST_PNR := dv/tests_pnr.list
 # Jobs at once in test, mutants, coverage and formal; each job runs on one core
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint test elab mutants coverage formal formal-runs formal-force model gen synth synth-unit clean
+.PHONY: all ci lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
 
 all: ci
 
 ci: lint test elab mutants coverage formal
 
-# Lint: Verilator -Wall and slang on each shipped build
+# Lint: Verilator -Wall and slang on each shipped build, all six at once
+LINT_BUILDS := hs_llc hs_llc_pnr hs_llc_formal
+
 lint:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for f in $(RTL_F) rtl/hs_llc_pnr.f rtl/hs_llc_formal.f; do \
-	  echo "lint: $$f"; \
-	  verilator --lint-only -Wall -DHS_NO_ASSERT rtl/lint.vlt -f $$f --top-module hs_llc; \
-	  slang -q -f $$f --top hs_llc; \
-	done
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(LINT_BUILDS)) \
+	  $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%: force
+	@verilator --lint-only -Wall -DHS_NO_ASSERT rtl/lint.vlt -f rtl/$*.f --top-module hs_llc
+	@echo "lint: verilator rtl/$*.f"
+
+lint-slang-%: force
+	@slang -q -f rtl/$*.f --top hs_llc
+	@echo "lint: slang rtl/$*.f"
 
 # Elaboration: synthesis reads the whole design
 elab:
@@ -55,7 +61,7 @@ formal:
 formal-runs: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: $(words $(FORMAL_RUNS)) tasks passed"
 
-formal-%: formal-force
+formal-%: force
 	@mkdir -p $(BUILD)/formal
 	@job=$(basename $*); task=$(subst .,,$(suffix $*)); dir=$(BUILD)/formal/$${job}_$${task}; \
 	( cd formal && TMPDIR=/tmp timeout 900 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
@@ -63,8 +69,9 @@ formal-%: formal-force
 	if [ "$$status" = PASS ]; then echo "PASS formal $$job $$task"; \
 	else echo "FAIL formal $$job $$task: $${status:-no status} ($$dir.log)"; exit 1; fi
 
-# Pattern rules do not apply to phony targets, so each run depends on this one
-formal-force:
+# Pattern rules do not apply to phony targets, so each lint and proof run
+# depends on this one
+force:
 
 # Register offsets for the testbenches, taken from the software header
 GEN := $(BUILD)/gen
