@@ -47,9 +47,14 @@ wait $top_build || status=1
 [ $status -eq 0 ] || exit 1
 built=$(date +%s)
 
-# Runs, JOBS at a time. Lines are "binary name seed tag plusargs".
+# Runs, JOBS at a time, the longer top-level ones first. Lines are "binary
+# name seed tag plusargs".
 jobs_file="$OUT/logs/jobs"
 : > "$jobs_file"
+while read -r name seed tag; do
+  case "$name" in '' | \#*) continue ;; esac
+  echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
+done < dv/tests.list
 for unit in "${units[@]}"; do
   tag=-
   grep -qx "unit_$unit" dv/coverage/known.txt && tag=known
@@ -57,10 +62,6 @@ for unit in "${units[@]}"; do
     echo "unit_$unit unit_$unit $seed $tag" >> "$jobs_file"
   done
 done
-while read -r name seed tag; do
-  case "$name" in '' | \#*) continue ;; esac
-  echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
-done < dv/tests.list
 
 run_one() {
   local binary=$1 name=$2 seed=$3 tag=$4
