@@ -14,11 +14,17 @@ TEST_LIST_PNR := dv/tests_pnr.list
 # Jobs at once in test, mutants, coverage and formal; each job runs on one core
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
+.PHONY: all ci ci-checks lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
 
 all: ci
 
-ci: lint test elab mutants coverage formal
+# The proofs run beside the other checks, which keep their order, because
+# the longest proof holds one solver thread for most of the proofs' run
+ci:
+	@$(MAKE) --no-print-directory -j2 formal ci-checks
+
+ci-checks:
+	@$(MAKE) --no-print-directory -j1 lint test elab mutants coverage
 
 # Lint: Verilator -Wall and slang on each shipped build, all six at once
 LINT_BUILDS := hs_llc hs_llc_pnr hs_llc_formal
