@@ -14,17 +14,23 @@ TEST_LIST_PNR := dv/tests_pnr.list
 # Jobs at once in test, mutants, coverage and formal; each job runs on one core
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci ci-checks lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
+.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
 
 all: ci
 
-# The proofs run beside the other checks, which keep their order, because
-# the longest proof holds one solver thread for most of the proofs' run
+# The proofs and the coverage build run beside the other checks, which keep
+# their order, because the longest proof and the build's first half each hold
+# one thread for minutes. The checks run at a lower priority, so that the
+# proofs' time limits hold on a loaded machine.
 ci:
 	@$(MAKE) --no-print-directory -j2 formal ci-checks
 
-ci-checks:
-	@$(MAKE) --no-print-directory -j1 lint test elab mutants coverage
+ci-checks: gen
+	@nice -n 5 $(MAKE) --no-print-directory -j2 coverage-build ci-sequence
+	@nice -n 5 $(MAKE) --no-print-directory coverage-runs
+
+ci-sequence:
+	@$(MAKE) --no-print-directory -j1 lint test elab mutants
 
 # Lint: Verilator -Wall and slang on each shipped build, all six at once
 LINT_BUILDS := hs_llc hs_llc_pnr hs_llc_formal
@@ -56,6 +62,9 @@ mutants:
 # plan's cover points
 coverage: gen
 	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN)
+
+coverage-build coverage-runs: gen
+	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
 # Formal proofs on the proof build: every task must end in PASS
 FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Coverage build, runs, merge and report: run.sh BUILD_DIR GEN_DIR
+# Coverage build, runs, merge and report: run.sh BUILD_DIR GEN_DIR [build|runs]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 OUT=${1:?build folder}
 GEN=${2:?generated include folder}
+STEPS=${3:-all}
 JOBS=${JOBS:-2}
 VERILATOR=${VERILATOR:-verilator}
 VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
@@ -16,8 +17,7 @@ VFLAGS=(--binary --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 start=$(date +%s)
-rm -rf "$OUT/data" "$OUT/logs"
-mkdir -p "$OUT/data" "$OUT/logs"
+mkdir -p "$OUT/logs"
 
 # Builds: the top level with the cover points bound in, then each unit. The
 # top level takes longest, so it compiles on every core while the units are
@@ -34,18 +34,28 @@ build() {
   echo "built $name"
 }
 
-build top "$JOBS" dv/coverage/testbench.vlt -f dv/coverage/cover.f &
-top_build=$!
 units=()
-status=0
 for list in dv/unit/*/files.f; do
-  unit=$(basename "$(dirname "$list")")
-  build "unit_$unit" 2 -f "$list" || status=1
-  units+=("$unit")
+  units+=("$(basename "$(dirname "$list")")")
 done
-wait $top_build || status=1
-[ $status -eq 0 ] || exit 1
+
+if [ "$STEPS" != runs ]; then
+  rm -rf "$OUT"/logs/build_*.log
+  build top "$JOBS" dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+  top_build=$!
+  status=0
+  for unit in "${units[@]}"; do
+    build "unit_$unit" 2 -f "dv/unit/$unit/files.f" || status=1
+  done
+  wait $top_build || status=1
+  [ $status -eq 0 ] || exit 1
+fi
 built=$(date +%s)
+[ "$STEPS" = build ] && exit 0
+
+# Runs. make ci builds beside the other checks and starts here afterwards.
+rm -rf "$OUT/data" "$OUT/logs/runs" "$OUT"/logs/*.*.log
+mkdir -p "$OUT/data"
 
 # Runs, JOBS at a time, the longer top-level ones first. Lines are "binary
 # name seed tag plusargs".
