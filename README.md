@@ -86,8 +86,8 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
-| Line coverage of `rtl/` | 90% | 99.3%, before atomics and maintenance | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 98.9%, before atomics and maintenance | `make coverage` |
+| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 99.3% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 38 killed, 2 waived (40 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
@@ -125,14 +125,14 @@ and their versions are in `tools/README.rst`.
 
 ## Known issues
 
-* `make coverage` has not been measured on this tree. Its Verilator build of
-  the top-level testbench, which now holds the atomic and maintenance tests,
-  ran for over 25 minutes without finishing (it took about 4 minutes
-  before), so the coverage figures above are those of the tree before
-  atomics and maintenance, and the new tests and cover points have not run
-  in Verilator. `make ci` will run well past half an hour until that build
-  is split or made smaller. Lint, test (270 runs), elab, mutants and formal
-  passed on this tree.
+* `make coverage` measured the figures above on this tree and hit every
+  built cover point, but the target fails, because `fig_stream32` seed 1
+  fails in Verilator as in the simulator: 32-byte streaming reaches 0.552 of
+  the manager read bandwidth against 0.9. It fails the same way on the
+  commit that sized the tag request queues at 16 entries. The proofs'
+  15-minute limit per task is wall time,
+  and `tag.bmc`, `mshr.bound` and `evict.bmc` ran past it on a machine
+  loaded by other jobs.
 * MSHR merging is specified and model-checked (`doc/specification.rst`,
   `doc/models.rst`) but not built in the RTL. A second request to a line
   with an MSHR waits at issue, the commit record has no `merged` or
