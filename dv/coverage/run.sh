@@ -41,7 +41,9 @@ done
 
 if [ "$STEPS" != runs ]; then
   rm -rf "$OUT"/logs/build_*.log
-  build top "$JOBS" dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+  # Each generated file of the top level compiles on its own. Grouped, the
+  # evaluation code of the RTL filled one file that took 20 minutes on one core.
+  build top "$JOBS" --output-groups 0 dv/coverage/testbench.vlt -f dv/coverage/cover.f &
   top_build=$!
   status=0
   for unit in "${units[@]}"; do
