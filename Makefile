@@ -11,20 +11,41 @@ TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 TEST_LIST_PNR := dv/tests_pnr.list
 
-.PHONY: all ci lint test elab mutants coverage formal formal-runs formal-force model gen synth synth-unit clean
+# Jobs at once in test, mutants, coverage and formal; each job runs on one core
+JOBS ?= $(shell nproc)
+
+.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
 
 all: ci
 
-ci: lint test elab mutants coverage formal
+# The proofs and the coverage build run beside the other checks, which keep
+# their order, because the longest proof and the build's first half each hold
+# one thread for minutes. The checks run at a lower priority, so that the
+# proofs' time limits hold on a loaded machine.
+ci:
+	@$(MAKE) --no-print-directory -j2 formal ci-checks
 
-# Lint: Verilator -Wall and slang on each shipped build
+ci-checks: gen
+	@nice -n 5 $(MAKE) --no-print-directory -j2 coverage-build ci-sequence
+	@nice -n 5 $(MAKE) --no-print-directory coverage-runs
+
+ci-sequence:
+	@$(MAKE) --no-print-directory -j1 lint test elab mutants
+
+# Lint: Verilator -Wall and slang on each shipped build, all six at once
+LINT_BUILDS := hs_llc hs_llc_pnr hs_llc_formal
+
 lint:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for f in $(RTL_F) rtl/hs_llc_pnr.f rtl/hs_llc_formal.f; do \
-	  echo "lint: $$f"; \
-	  verilator --lint-only -Wall -DHS_NO_ASSERT rtl/lint.vlt -f $$f --top-module hs_llc; \
-	  slang -q -f $$f --top hs_llc; \
-	done
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix lint-verilator-,$(LINT_BUILDS)) \
+	  $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-%: force
+	@verilator --lint-only -Wall -DHS_NO_ASSERT rtl/lint.vlt -f rtl/$*.f --top-module hs_llc
+	@echo "lint: verilator rtl/$*.f"
+
+lint-slang-%: force
+	@slang -q -f rtl/$*.f --top hs_llc
+	@echo "lint: slang rtl/$*.f"
 
 # Elaboration: synthesis reads the whole design
 elab:
@@ -35,12 +56,15 @@ elab:
 # Mutants: every row of dv/mutants/mutants.tsv, each planted in a copy of the
 # RTL and run against its catching test
 mutants:
-	@dv/mutants/run.sh
+	@MUTANT_JOBS=$(JOBS) dv/mutants/run.sh
 
 # Coverage: line and branch figures of rtl/ over every test, and the test
 # plan's cover points
 coverage: gen
-	@dv/coverage/run.sh $(BUILD)/coverage $(GEN)
+	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN)
+
+coverage-build coverage-runs: gen
+	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
 # Formal proofs on the proof build: every task must end in PASS
 FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \
@@ -52,7 +76,7 @@ formal:
 formal-runs: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "formal: $(words $(FORMAL_RUNS)) tasks passed"
 
-formal-%: formal-force
+formal-%: force
 	@mkdir -p $(BUILD)/formal
 	@job=$(basename $*); task=$(subst .,,$(suffix $*)); dir=$(BUILD)/formal/$${job}_$${task}; \
 	( cd formal && TMPDIR=/tmp timeout 900 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
@@ -60,8 +84,9 @@ formal-%: formal-force
 	if [ "$$status" = PASS ]; then echo "PASS formal $$job $$task"; \
 	else echo "FAIL formal $$job $$task: $${status:-no status} ($$dir.log)"; exit 1; fi
 
-# Pattern rules do not apply to phony targets, so each run depends on this one
-formal-force:
+# Pattern rules do not apply to phony targets, so each lint and proof run
+# depends on this one
+force:
 
 # Register offsets for the testbenches, taken from the software header
 GEN := $(BUILD)/gen
@@ -78,7 +103,6 @@ $(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
 # run in parallel, and each leaves one result line. A unit testbench runs on
 # seed 1 as unit.NAME, and on each further seed of its own list
 # (dv/unit/NAME/seeds, one a line) as unit.NAME.SEED.
-JOBS        ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 RESULTS     := $(BUILD)/test/results
 UNIT_TESTS  := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 UNIT_SEEDS   = $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null | awk 'NF && $$1 != 1 { print $$1 }')

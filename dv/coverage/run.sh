@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Coverage build, runs, merge and report: run.sh BUILD_DIR GEN_DIR
+# Coverage build, runs, merge and report: run.sh BUILD_DIR GEN_DIR [build|runs]
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 OUT=${1:?build folder}
 GEN=${2:?generated include folder}
+STEPS=${3:-all}
 JOBS=${JOBS:-2}
 VERILATOR=${VERILATOR:-verilator}
 VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
+
 # The generated C++ is compiled at -O1: -Os took a quarter longer to build
 # and ran no faster, and -O0 made the runs five times slower.
 VFLAGS=(--binary --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
@@ -15,32 +17,56 @@ VFLAGS=(--binary --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 start=$(date +%s)
-rm -rf "$OUT/data" "$OUT/logs"
-mkdir -p "$OUT/data" "$OUT/logs"
+mkdir -p "$OUT/logs"
 
-# Builds: the top level with the cover points bound in, then each unit
+# Builds: the top level with the cover points bound in, then each unit. The
+# top level takes longest, so it compiles on every core while the units are
+# built beside it two compiles at a time.
 build() {
-  local name=$1 list=$2
-  echo "build $name"
-  if ! "$VERILATOR" "${VFLAGS[@]}" -Mdir "$OUT/obj_$name" -f "$list" > "$OUT/logs/build_$name.log" 2>&1; then
+  local name=$1 jobs=$2
+  shift 2
+  if ! "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$jobs" -Mdir "$OUT/obj_$name" "$@" \
+    > "$OUT/logs/build_$name.log" 2>&1; then
     tail -20 "$OUT/logs/build_$name.log"
     echo "coverage: build of $name failed ($OUT/logs/build_$name.log)"
-    exit 1
+    return 1
   fi
+  echo "built $name"
 }
 
-build top dv/coverage/cover.f
 units=()
 for list in dv/unit/*/files.f; do
-  unit=$(basename "$(dirname "$list")")
-  build "unit_$unit" "$list"
-  units+=("$unit")
+  units+=("$(basename "$(dirname "$list")")")
 done
-built=$(date +%s)
 
-# Runs, JOBS at a time. Lines are "binary name seed tag plusargs".
+if [ "$STEPS" != runs ]; then
+  rm -rf "$OUT"/logs/build_*.log
+  # Each generated file of the top level compiles on its own. Grouped, the
+  # evaluation code of the RTL filled one file that took 20 minutes on one core.
+  build top "$JOBS" --output-groups 0 dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+  top_build=$!
+  status=0
+  for unit in "${units[@]}"; do
+    build "unit_$unit" 2 -f "dv/unit/$unit/files.f" || status=1
+  done
+  wait $top_build || status=1
+  [ $status -eq 0 ] || exit 1
+fi
+built=$(date +%s)
+[ "$STEPS" = build ] && exit 0
+
+# Runs. make ci builds beside the other checks and starts here afterwards.
+rm -rf "$OUT/data" "$OUT/logs/runs" "$OUT"/logs/*.*.log
+mkdir -p "$OUT/data"
+
+# Runs, JOBS at a time, the longer top-level ones first. Lines are "binary
+# name seed tag plusargs".
 jobs_file="$OUT/logs/jobs"
 : > "$jobs_file"
+while read -r name seed tag; do
+  case "$name" in '' | \#*) continue ;; esac
+  echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
+done < dv/tests.list
 for unit in "${units[@]}"; do
   tag=-
   grep -qx "unit_$unit" dv/coverage/known.txt && tag=known
@@ -48,10 +74,6 @@ for unit in "${units[@]}"; do
     echo "unit_$unit unit_$unit $seed $tag" >> "$jobs_file"
   done
 done
-while read -r name seed tag; do
-  case "$name" in '' | \#*) continue ;; esac
-  echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
-done < dv/tests.list
 
 run_one() {
   local binary=$1 name=$2 seed=$3 tag=$4
