@@ -1,17 +1,45 @@
-// Proof harness for hs_mshr_file: one MSHR per line, freed within a bound
+// Proof harness for hs_mshr_file: one MSHR per line, merged targets, bounds
 //
-// The tag pipeline is replaced by its contract: it takes only offered indices,
-// allocates or returns each one once, never allocates a line that a live MSHR
-// or the other bank's allocation holds, and commits an invalidate replay
-// exactly PIPE_STAGES - 1 cycles after taking it. Memory, the data array and
-// the replay port answer within READY_BOUND cycles of being able to.
+// The tag pipeline is replaced by its contract. It takes only offered indices,
+// allocates or returns each one once, and never allocates a line that a live
+// MSHR or the other bank's allocation holds. It appends a request only to a
+// live MSHR of its own bank that is not full, not to one MSHR in two cycles
+// in a row, and never while an operation on the same set is between issue
+// and commit. Every replay it takes commits exactly PIPE_STAGES - 1 cycles
+// later in the bank of its line. A re-arm's commit is also its MSHR's
+// allocation with rearm set and the replayed request as primary, and its
+// response is free. Memory, the data array and the replay port answer within
+// READY_BOUND cycles of being able to.
+//
+// An appended target is followed by its PC. The solver may give one appended
+// target the PC WATCH_PC, which no other target or primary carries, and the
+// harness then counts the merged replays of that PC.
+//
+// Bounds with READY_BOUND = 3 and MSHR_TARGETS = 2
+//
+// We count from the cycle in which a target is appended. In the worst case
+// its MSHR has just re-armed, so a whole round lies ahead of it. One round is
+// at most ROUND_CYCLES cycles from the re-arm commit to the last replay of
+// the round:
+//   fetch offered               2 cycles after the allocation is registered
+//   fetch accepted              READY_BOUND - 1 more
+//   two fill beats              2 * READY_BOUND, each held while unaccepted
+//   fill operations drained     2 * READY_BOUND through the two-entry queue
+//   one replay per target       MSHR_TARGETS * (READY_BOUND + 1)
+// A re-arm adds the replay's wait and the pipeline, READY_BOUND + PIPE_STAGES
+// - 1 cycles, and the file takes 2 cycles to register a state change and
+// load its replay register. The list holds at most MSHR_TARGETS targets, so
+// a target waits for at most MSHR_TARGETS rounds, and TARGET_BOUND covers
+// them with the values below. FREE_BOUND is the same argument from the later
+// of an allocation and the last append, plus one round for the primary.
 
 module hs_fv_mshr
   import hs_pkg::*;
   import hs_fv_pkg::*;
 #(
-    parameter int unsigned READY_BOUND = 3,
-    parameter int unsigned FREE_BOUND  = 24
+    parameter int unsigned READY_BOUND  = 3,
+    parameter int unsigned FREE_BOUND   = 24,
+    parameter int unsigned TARGET_BOUND = 24
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -20,21 +48,28 @@ module hs_fv_mshr
     input hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] alloc_i,
     input logic           [NUM_TAG_BANKS-1:0] unrsv_valid_i,
     input hs_mshr_idx_t   [NUM_TAG_BANKS-1:0] unrsv_i,
+    input logic           [NUM_TAG_BANKS-1:0] append_valid_i,
+    input hs_append_t     [NUM_TAG_BANKS-1:0] append_i,
     input logic                               fetch_ready_i,
     input logic                               fill_valid_i,
     input hs_fill_beat_t                      fill_i,
     input logic                               fill_op_ready_i,
-    input logic                               replay_ready_i
+    input logic                               replay_ready_i,
+    input logic                               rearm_error_i
 );
 
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
+  localparam int unsigned TARGET_AGE_W = $clog2(TARGET_BOUND + 1);
   localparam int unsigned WAIT_W = $clog2(READY_BOUND + 1) + 1;
   localparam int unsigned INVAL_DELAY = PIPE_STAGES - 1;
+  localparam int unsigned LEFT_W = $clog2(MSHR_TARGETS + 1) + 1;
+  localparam hs_pc_t WATCH_PC = '1;
 
   logic         [    NUM_MSHRS-1:0] mshr_valid;
   hs_line_t     [    NUM_MSHRS-1:0] mshr_line;
   logic         [    NUM_MSHRS-1:0] mshr_holds_way;
   hs_way_t      [    NUM_MSHRS-1:0] mshr_way;
+  logic         [    NUM_MSHRS-1:0] mshr_full;
   logic         [NUM_TAG_BANKS-1:0] rsv_valid;
   hs_mshr_idx_t [NUM_TAG_BANKS-1:0] rsv_idx;
   logic         [NUM_TAG_BANKS-1:0] commit_valid;
@@ -65,6 +100,9 @@ module hs_fv_mshr
       .alloc_i         (alloc_i),
       .unrsv_valid_i   (unrsv_valid_i),
       .unrsv_i         (unrsv_i),
+      .append_valid_i  (append_valid_i),
+      .append_i        (append_i),
+      .mshr_full_o     (mshr_full),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit),
       .fetch_valid_o   (fetch_valid),
@@ -93,18 +131,26 @@ module hs_fv_mshr
   end
 
   // Tag pipeline model
-  logic         [  NUM_MSHRS-1:0] taken_q;
-  logic         [INVAL_DELAY-1:0] inval_q;
-  hs_mshr_idx_t [INVAL_DELAY-1:0] inval_idx_q;
-  logic                           replay_take;
+  logic    [  NUM_MSHRS-1:0] taken_q;
+  logic    [INVAL_DELAY-1:0] pipe_q;
+  hs_req_t [INVAL_DELAY-1:0] pipe_req_q;
+  logic                      replay_take;
+  logic                      pipe_out;
+  hs_req_t                   pipe_out_req;
+  logic                      pipe_out_bank;
+  logic                      rearm_due;
 
-  assign replay_take = replay_valid && replay_ready_i;
+  assign replay_take   = replay_valid && replay_ready_i;
+  assign pipe_out      = pipe_q[INVAL_DELAY-1];
+  assign pipe_out_req  = pipe_req_q[INVAL_DELAY-1];
+  assign pipe_out_bank = pipe_out_req.line[0];
+  assign rearm_due     = pipe_out && pipe_out_req.rearm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q     <= '0;
-      inval_q     <= '0;
-      inval_idx_q <= '0;
+      taken_q    <= '0;
+      pipe_q     <= '0;
+      pipe_req_q <= '0;
     end else begin
       for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
         if (take_i[b]) begin
@@ -113,22 +159,57 @@ module hs_fv_mshr
         if (unrsv_valid_i[b]) begin
           taken_q[unrsv_i[b]] <= 1'b0;
         end
-        if (alloc_valid_i[b]) begin
+        if (alloc_valid_i[b] && !alloc_i[b].rearm) begin
           taken_q[alloc_i[b].idx] <= 1'b0;
         end
       end
-      inval_q     <= {inval_q[INVAL_DELAY-2:0], replay_take && (replay.op == OP_FILL_INVAL)};
-      inval_idx_q <= {inval_idx_q[INVAL_DELAY-2:0], replay.mshr};
+      pipe_q     <= {pipe_q[INVAL_DELAY-2:0], replay_take};
+      pipe_req_q <= {pipe_req_q[INVAL_DELAY-2:0], replay};
     end
   end
 
+  // Each replay commits in the bank of its line
   always_comb begin
-    commit           = '0;
-    commit_valid     = '0;
-    commit_valid[0]  = inval_q[INVAL_DELAY-1];
-    commit[0].op     = OP_FILL_INVAL;
-    commit[0].replay = 1'b1;
-    commit[0].mshr   = inval_idx_q[INVAL_DELAY-1];
+    commit       = '0;
+    commit_valid = '0;
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      commit_valid[b]     = pipe_out && (pipe_out_bank == 1'(b));
+      commit[b].op        = pipe_out_req.op;
+      commit[b].replay    = 1'b1;
+      commit[b].line      = pipe_out_req.line;
+      commit[b].set       = pipe_out_req.line[SET_W-1:0];
+      commit[b].offset    = pipe_out_req.offset;
+      commit[b].pc        = pipe_out_req.pc;
+      commit[b].part      = pipe_out_req.part;
+      commit[b].mshr      = pipe_out_req.mshr;
+      commit[b].merged    = pipe_out_req.merged;
+      commit[b].from_fill = pipe_out_req.from_fill;
+      commit[b].resp      = pipe_out_req.fill_error ? RESP_SLVERR : RESP_OKAY;
+      if (pipe_out_req.rearm) begin
+        commit[b].outcome = alloc_i[b].alloc ? OUT_MISS : OUT_NOALLOC;
+        commit[b].way     = alloc_i[b].way;
+        commit[b].resp    = rearm_error_i ? RESP_SLVERR : RESP_OKAY;
+      end else if (pipe_out_req.from_fill) begin
+        commit[b].outcome = pipe_out_req.fill_error ? OUT_NOALLOC : OUT_BYPASS;
+      end else if (pipe_out_req.op != OP_FILL_INVAL) begin
+        commit[b].outcome = OUT_HIT;
+        commit[b].way     = mshr_way[pipe_out_req.mshr];
+      end
+    end
+  end
+
+  // Same-set hold: an append waits while an operation on its set is between
+  // issue and commit, and a replay takes its bank's issue slot
+  logic [NUM_TAG_BANKS-1:0] append_held;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      append_held[b] = replay_take && (replay.line[0] == 1'(b));
+      for (int unsigned k = 0; k < INVAL_DELAY; k++) begin
+        append_held[b] |= pipe_q[k] && (pipe_req_q[k].line[SET_W-1:0]
+                                         == mshr_line[append_i[b].mshr][SET_W-1:0]);
+      end
+    end
   end
 
   // Memory model: beats owed to each fetched MSHR, and how long the oldest
@@ -179,12 +260,27 @@ module hs_fv_mshr
   end
 
   // Environment
-  logic          fill_wait_q;
-  hs_fill_beat_t fill_q;
+  logic                 fill_wait_q;
+  hs_fill_beat_t        fill_q;
+  logic [NUM_MSHRS-1:0] appended_q;
+  logic                 watch_q;
 
   always_ff @(posedge clk_i) begin
     fill_wait_q <= rst_ni && fill_valid_i && !fill_ready;
     fill_q      <= fill_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      appended_q <= '0;
+    end else begin
+      appended_q <= '0;
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (append_valid_i[b]) begin
+          appended_q[append_i[b].mshr] <= 1'b1;
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -199,14 +295,39 @@ module hs_fv_mshr
       if (unrsv_valid_i[b]) begin
         assume (taken_q[unrsv_i[b]] && !alloc_valid_i[b]);
       end
-      if (alloc_valid_i[b]) begin
+
+      // Re-arm commits
+      if (rearm_due && (pipe_out_bank == 1'(b))) begin
+        assume (alloc_valid_i[b] && alloc_i[b].rearm);
+        assume (alloc_i[b].idx == pipe_out_req.mshr);
+        assume (alloc_i[b].line == pipe_out_req.line);
+        assume (alloc_i[b].primary == pipe_out_req);
+        assume (!unrsv_valid_i[b]);
+      end else if (alloc_valid_i[b]) begin
+        assume (!alloc_i[b].rearm);
         assume (taken_q[alloc_i[b].idx]);
-        assume (alloc_i[b].line[0] == 1'(b));
         assume ((alloc_i[b].primary.op == OP_READ) || (alloc_i[b].primary.op == OP_WRITE) ||
                 (alloc_i[b].primary.op == OP_ATOMIC));
         assume ((alloc_i[b].primary.op != OP_WRITE) || alloc_i[b].alloc);
+        assume (alloc_i[b].primary.pc != WATCH_PC);
         for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
           assume (!(mshr_valid[m] && (mshr_line[m] == alloc_i[b].line)));
+        end
+      end
+      if (alloc_valid_i[b]) begin
+        assume (alloc_i[b].line[0] == 1'(b));
+      end
+
+      // Appends
+      if (append_valid_i[b]) begin
+        assume (mshr_valid[append_i[b].mshr]);
+        assume (!mshr_full[append_i[b].mshr] && !appended_q[append_i[b].mshr]);
+        assume (mshr_line[append_i[b].mshr][0] == 1'(b));
+        assume (!append_held[b]);
+        assume ((append_i[b].target.op == OP_READ) || (append_i[b].target.op == OP_WRITE) ||
+                (append_i[b].target.op == OP_ATOMIC));
+        if (append_i[b].target.pc == WATCH_PC) begin
+          assume (!watch_q);
         end
       end
     end
@@ -221,6 +342,9 @@ module hs_fv_mshr
     end
     if (alloc_valid_i[1] && unrsv_valid_i[0]) begin
       assume (alloc_i[1].idx != unrsv_i[0]);
+    end
+    if (append_valid_i[0] && append_valid_i[1]) begin
+      assume ((append_i[0].target.pc != WATCH_PC) || (append_i[1].target.pc != WATCH_PC));
     end
 
     if (fill_valid_i) begin
@@ -238,7 +362,65 @@ module hs_fv_mshr
     assume (32'(replay_stall_q) < READY_BOUND);
   end
 
-  // Age of every live MSHR
+  // Targets left per MSHR: appended and not yet replayed, and re-arms
+  // between their replay and their commit
+  logic                            merged_take;
+  logic [NUM_MSHRS-1:0][LEFT_W-1:0] left_q;
+  logic [NUM_MSHRS-1:0]             rearm_q;
+
+  assign merged_take = replay_take && replay.merged;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q  <= '0;
+      rearm_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        left_q[m] <= left_q[m]
+            + LEFT_W'(append_valid_i[0] && (append_i[0].mshr == MSHR_IDX_W'(m)))
+            + LEFT_W'(append_valid_i[1] && (append_i[1].mshr == MSHR_IDX_W'(m)))
+            - LEFT_W'(merged_take && (replay.mshr == MSHR_IDX_W'(m)));
+        if (rearm_due && (pipe_out_req.mshr == MSHR_IDX_W'(m))) begin
+          rearm_q[m] <= 1'b0;
+        end
+        if (replay_take && replay.rearm && (replay.mshr == MSHR_IDX_W'(m))) begin
+          rearm_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The followed target
+  hs_mshr_idx_t                    watch_mshr_q;
+  logic                            watch_done_q;
+  logic         [TARGET_AGE_W-1:0] watch_age_q;
+  logic                            watch_take;
+
+  assign watch_take = merged_take && (replay.pc == WATCH_PC);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q      <= 1'b0;
+      watch_mshr_q <= '0;
+      watch_done_q <= 1'b0;
+      watch_age_q  <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (append_valid_i[b] && (append_i[b].target.pc == WATCH_PC)) begin
+          watch_q      <= 1'b1;
+          watch_mshr_q <= append_i[b].mshr;
+        end
+      end
+      if (watch_take) begin
+        watch_done_q <= 1'b1;
+      end
+      if (watch_q && !watch_done_q && (watch_age_q != '1)) begin
+        watch_age_q <= watch_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Age of every live MSHR since its allocation or its last append
   logic [NUM_MSHRS-1:0][AGE_W-1:0] age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -247,6 +429,9 @@ module hs_fv_mshr
     end else begin
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
         if (!mshr_valid[m]) begin
+          age_q[m] <= '0;
+        end else if ((append_valid_i[0] && (append_i[0].mshr == MSHR_IDX_W'(m))) ||
+                     (append_valid_i[1] && (append_i[1].mshr == MSHR_IDX_W'(m)))) begin
           age_q[m] <= '0;
         end else if (age_q[m] != '1) begin
           age_q[m] <= age_q[m] + 1'b1;
@@ -259,20 +444,55 @@ module hs_fv_mshr
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 
-  // Every MSHR frees within FREE_BOUND cycles of its allocation
-`ifdef HS_FV_BOUND
+  // A merged replay belongs to a target appended to its MSHR
+  mshr_replay_appended :
+  assert property (@(posedge clk_i) !rst_ni || !merged_take || (left_q[replay.mshr] != '0));
+
+  // The followed target replays once, from its own MSHR
+  mshr_target_once :
+  assert property (@(posedge clk_i) !rst_ni || !watch_take
+                   || (watch_q && !watch_done_q && (replay.mshr == watch_mshr_q)));
+
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
+    // An MSHR frees only with no target left
+    mshr_free_empty :
+    assert property (@(posedge clk_i) !rst_ni || mshr_valid[m]
+                     || ((left_q[m] == '0) && !rearm_q[m]));
+
+    // Every MSHR frees within FREE_BOUND cycles of its allocation or last append
+`ifdef HS_FV_BOUND
     mshr_free_bound :
     assert property (@(posedge clk_i) !rst_ni || (32'(age_q[m]) < FREE_BOUND));
+`endif
   end
+
+  // The followed target replays within TARGET_BOUND cycles of its append
+`ifdef HS_FV_BOUND
+  mshr_target_bound :
+  assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_done_q
+                   || (32'(watch_age_q) < TARGET_BOUND));
 `endif
 
   // Reachability
   all_busy_reached :
   cover property (@(posedge clk_i) rst_ni && (mshr_valid == '1));
   write_replay_reached :
-  cover property (@(posedge clk_i) rst_ni && replay_take && (replay.op == OP_WRITE));
+  cover property (@(posedge clk_i) rst_ni && replay_take && (replay.op == OP_WRITE) &&
+                  !replay.merged);
   inval_reached :
-  cover property (@(posedge clk_i) rst_ni && commit_valid[0]);
+  cover property (@(posedge clk_i) rst_ni && pipe_out && (pipe_out_req.op == OP_FILL_INVAL));
+  full_reached :
+  cover property (@(posedge clk_i) rst_ni && (mshr_full != '0));
+  merged_replay_reached :
+  cover property (@(posedge clk_i) rst_ni && merged_take && !replay.rearm && !replay.from_fill);
+  served_read_reached :
+  cover property (@(posedge clk_i) rst_ni && merged_take && replay.from_fill &&
+                  !replay.fill_error);
+  error_completion_reached :
+  cover property (@(posedge clk_i) rst_ni && merged_take && replay.fill_error);
+  rearm_reached :
+  cover property (@(posedge clk_i) rst_ni && rearm_due);
+  watch_done_reached :
+  cover property (@(posedge clk_i) rst_ni && watch_take);
 
 endmodule

@@ -102,29 +102,40 @@ module hs_tag_bank_props
 
 endmodule
 
-// One MSHR per line, and a bounded MSHR lifetime
+// One MSHR per line, merged targets replayed once and in list order, and
+// bounded lifetimes
 module hs_mshr_file_props
   import hs_pkg::*;
   import hs_fv_pkg::*;
 #(
-    // The proof's bound holds only for its environment (see doc/formal.rst);
-    // a testbench sets this from its memory model's latency.
-    parameter int unsigned FREE_BOUND = 4096
+    // The proof's bounds hold only for its environment (see doc/formal.rst);
+    // a testbench sets these from its memory model's latency.
+    parameter int unsigned FREE_BOUND   = 4096,
+    parameter int unsigned TARGET_BOUND = 4096
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
     input logic           [    NUM_MSHRS-1:0] valid_q,
     input hs_line_t       [    NUM_MSHRS-1:0] line_q,
     input logic           [NUM_TAG_BANKS-1:0] alloc_valid_i,
-    input hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] alloc_i
+    input hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] alloc_i,
+    input logic           [NUM_TAG_BANKS-1:0] append_valid_i,
+    input hs_append_t     [NUM_TAG_BANKS-1:0] append_i,
+    input logic                               replay_valid_o,
+    input hs_req_t                            replay_o,
+    input logic                               replay_ready_i
 );
 
   `include "hs_assert.svh"
 
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
+  localparam int unsigned TARGET_AGE_W = $clog2(TARGET_BOUND + 1);
+  localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
+  localparam int unsigned SLOT_W = (MSHR_TARGETS > 1) ? $clog2(MSHR_TARGETS) : 1;
 
   `HS_ASSERT(mshr_line_unique, !mshr_line_shared(valid_q, line_q))
 
+  // A new MSHR takes a free line, and a re-arm keeps its own
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
     logic [NUM_MSHRS-1:0] held;
 
@@ -134,13 +145,112 @@ module hs_mshr_file_props
       end
     end
 
-    `HS_ASSERT(mshr_alloc_line_free, alloc_valid_i[b] |-> (held == '0))
+    `HS_ASSERT(mshr_alloc_line_free, (alloc_valid_i[b] && !alloc_i[b].rearm) |-> (held == '0))
+    `HS_ASSERT(mshr_rearm_line_own, (alloc_valid_i[b] && alloc_i[b].rearm)
+               |-> (held == (NUM_MSHRS'(1) << alloc_i[b].idx)))
   end
 
   `HS_ASSERT(mshr_alloc_banks_differ,
              (alloc_valid_i == '1) |-> (alloc_i[0].line != alloc_i[NUM_TAG_BANKS-1].line))
 
-  // Age of every live MSHR
+  // Appended targets of every MSHR, in list order
+  logic                                                     replay_fire;
+  logic                                                     merged_fire;
+  logic                                                     rearm_fire;
+  hs_target_t [NUM_MSHRS-1:0][MSHR_TARGETS-1:0]             list_q;
+  hs_target_t [NUM_MSHRS-1:0][MSHR_TARGETS-1:0]             list_d;
+  logic       [NUM_MSHRS-1:0][      SLOT_W-1:0]             head_q;
+  logic       [NUM_MSHRS-1:0][      SLOT_W-1:0]             head_d;
+  logic       [NUM_MSHRS-1:0][     COUNT_W-1:0]             count_q;
+  logic       [NUM_MSHRS-1:0][     COUNT_W-1:0]             count_d;
+  logic       [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][TARGET_AGE_W-1:0] wait_q;
+  logic       [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][TARGET_AGE_W-1:0] wait_d;
+  logic       [NUM_MSHRS-1:0]                               rearm_q;
+  logic       [NUM_MSHRS-1:0]                               rearm_d;
+  hs_target_t                                               head;
+
+  assign replay_fire = replay_valid_o && replay_ready_i;
+  assign merged_fire = replay_fire && replay_o.merged;
+  assign rearm_fire  = replay_fire && replay_o.rearm;
+  assign head        = list_q[replay_o.mshr][head_q[replay_o.mshr]];
+
+  always_comb begin
+    list_d  = list_q;
+    head_d  = head_q;
+    count_d = count_q;
+    wait_d  = wait_q;
+    rearm_d = rearm_q;
+
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+        if (wait_q[m][t] != '1) begin
+          wait_d[m][t] = wait_q[m][t] + 1'b1;
+        end
+      end
+
+      if (merged_fire && (replay_o.mshr == MSHR_IDX_W'(m)) && (count_q[m] != '0)) begin
+        head_d[m]  = SLOT_W'((32'(head_q[m]) + 1) % MSHR_TARGETS);
+        count_d[m] = count_q[m] - 1'b1;
+      end
+
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (append_valid_i[b] && (append_i[b].mshr == MSHR_IDX_W'(m))) begin
+          list_d[m][(32'(head_d[m]) + 32'(count_d[m])) % MSHR_TARGETS] = append_i[b].target;
+          wait_d[m][(32'(head_d[m]) + 32'(count_d[m])) % MSHR_TARGETS] = '0;
+          count_d[m] = count_d[m] + 1'b1;
+        end
+      end
+
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (alloc_valid_i[b] && alloc_i[b].rearm && (alloc_i[b].idx == MSHR_IDX_W'(m))) begin
+          rearm_d[m] = 1'b0;
+        end
+      end
+      if (rearm_fire && (replay_o.mshr == MSHR_IDX_W'(m))) begin
+        rearm_d[m] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_q  <= '0;
+      head_q  <= '0;
+      count_q <= '0;
+      wait_q  <= '0;
+      rearm_q <= '0;
+    end else begin
+      list_q  <= list_d;
+      head_q  <= head_d;
+      count_q <= count_d;
+      wait_q  <= wait_d;
+      rearm_q <= rearm_d;
+    end
+  end
+
+  // Every merged replay is the head of its MSHR's list
+  `HS_ASSERT(mshr_replay_appended, merged_fire |-> (count_q[replay_o.mshr] != '0))
+  `HS_ASSERT(mshr_replay_in_order,
+             (merged_fire && (count_q[replay_o.mshr] != '0))
+             |-> ((replay_o.op == head.op) && (replay_o.pc == head.pc)
+                  && (replay_o.wslot == head.wslot) && (replay_o.rdb_row == head.rdb_row)
+                  && (replay_o.offset == head.offset) && (replay_o.part == head.part)))
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
+    `HS_ASSERT(mshr_list_fits, 32'(count_q[m]) <= MSHR_TARGETS)
+
+    // An MSHR frees only with no target left
+    `HS_ASSERT(mshr_free_empty, valid_q[m] || ((count_q[m] == '0) && !rearm_q[m]))
+
+    // Every listed target replays within TARGET_BOUND cycles of its append
+    for (genvar t = 0; t < MSHR_TARGETS; t++) begin : g_slot
+      logic listed;
+      assign listed = ((32'(t) + MSHR_TARGETS - 32'(head_q[m])) % MSHR_TARGETS) < 32'(count_q[m]);
+      `HS_ASSERT(mshr_target_bound, listed |-> (32'(wait_q[m][t]) < TARGET_BOUND))
+    end
+  end
+
+  // Age of every live MSHR since its allocation or its last append
   logic [NUM_MSHRS-1:0][AGE_W-1:0] age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,6 +260,10 @@ module hs_mshr_file_props
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
         if (!valid_q[m]) begin
           age_q[m] <= '0;
+        end else if ((append_valid_i[0] && (append_i[0].mshr == MSHR_IDX_W'(m))) ||
+                     (append_valid_i[NUM_TAG_BANKS-1] &&
+                      (append_i[NUM_TAG_BANKS-1].mshr == MSHR_IDX_W'(m)))) begin
+          age_q[m] <= '0;
         end else if (age_q[m] != '1) begin
           age_q[m] <= age_q[m] + 1'b1;
         end
@@ -157,7 +271,7 @@ module hs_mshr_file_props
     end
   end
 
-  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_age
     `HS_ASSERT(mshr_free_bound, 32'(age_q[m]) < FREE_BOUND)
   end
 
@@ -386,12 +500,17 @@ bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
 );
 
 bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .valid_q      (valid_q),
-    .line_q       (line_q),
-    .alloc_valid_i(alloc_valid_i),
-    .alloc_i      (alloc_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .valid_q       (valid_q),
+    .line_q        (line_q),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_i       (alloc_i),
+    .append_valid_i(append_valid_i),
+    .append_i      (append_i),
+    .replay_valid_o(replay_valid_o),
+    .replay_o      (replay_o),
+    .replay_ready_i(replay_ready_i)
 );
 
 bind hs_evict_wbb hs_evict_wbb_props u_evict_wbb_props (
