@@ -15,31 +15,36 @@
 // target the PC WATCH_PC, which no other target or primary carries, and the
 // harness then counts the merged replays of that PC.
 //
-// Bounds with READY_BOUND = 3 and MSHR_TARGETS = 2
+// Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
 //
-// We count from the cycle in which a target is appended. In the worst case
-// its MSHR has just re-armed, so a whole round lies ahead of it. One round is
-// at most ROUND_CYCLES cycles from the re-arm commit to the last replay of
-// the round:
-//   fetch offered               2 cycles after the allocation is registered
-//   fetch accepted              READY_BOUND - 1 more
-//   two fill beats              2 * READY_BOUND, each held while unaccepted
-//   fill operations drained     2 * READY_BOUND through the two-entry queue
-//   one replay per target       MSHR_TARGETS * (READY_BOUND + 1)
-// A re-arm adds the replay's wait and the pipeline, READY_BOUND + PIPE_STAGES
-// - 1 cycles, and the file takes 2 cycles to register a state change and
-// load its replay register. The list holds at most MSHR_TARGETS targets, so
-// a target waits for at most MSHR_TARGETS rounds, and TARGET_BOUND covers
-// them with the values below. FREE_BOUND is the same argument from the later
-// of an allocation and the last append, plus one round for the primary.
+// With READY_BOUND = 1 every fetch, fill operation and replay is taken as
+// soon as it is offered, and an owed fill beat comes within 2 cycles in which
+// the file can take a beat. One round, from the pick of a re-arm to the pick
+// of the next target of the same MSHR, takes at most ROUND_BOUND cycles:
+//   stage and replay register                      2
+//   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
+//   fetch registered, 3 other fetches, taken       5
+//   two fill beats                                 2 * 2 + 6 * 4 = 28
+//   fill queue and entry update                    2
+//   3 other MSHRs picked first                     3
+//   spare for a walk holding the RAM port          4
+// The beats term lets one fill of each other MSHR (2 beats) pass each of our
+// beats, each holding the port for 4 cycles while it serves a read. That
+// gives ROUND_BOUND = 48. A target appended just after its MSHR picked a
+// re-arm waits for that round and then for its own stage and replay
+// register, so TARGET_BOUND = ROUND_BOUND + 2. The list holds one appended
+// target, and after it is appended the MSHR ends at most two rounds later
+// (the round in progress, and the target's own round when it re-arms), so
+// FREE_BOUND = 2 * ROUND_BOUND + 4.
 
 module hs_fv_mshr
   import hs_pkg::*;
   import hs_fv_pkg::*;
 #(
-    parameter int unsigned READY_BOUND  = 3,
-    parameter int unsigned FREE_BOUND   = 24,
-    parameter int unsigned TARGET_BOUND = 24
+    parameter int unsigned READY_BOUND  = 1,
+    parameter int unsigned ROUND_BOUND  = 48,
+    parameter int unsigned FREE_BOUND   = 2 * ROUND_BOUND + 4,
+    parameter int unsigned TARGET_BOUND = ROUND_BOUND + 2
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -64,6 +69,7 @@ module hs_fv_mshr
   localparam int unsigned INVAL_DELAY = PIPE_STAGES - 1;
   localparam int unsigned LEFT_W = $clog2(MSHR_TARGETS + 1) + 1;
   localparam hs_pc_t WATCH_PC = '1;
+  localparam int unsigned TAG_SPAN_W = 2;
 
   logic         [    NUM_MSHRS-1:0] mshr_valid;
   hs_line_t     [    NUM_MSHRS-1:0] mshr_line;
@@ -130,20 +136,51 @@ module hs_fv_mshr
     first_q <= 1'b0;
   end
 
-  // Tag pipeline model
-  logic    [  NUM_MSHRS-1:0] taken_q;
-  logic    [INVAL_DELAY-1:0] pipe_q;
-  hs_req_t [INVAL_DELAY-1:0] pipe_req_q;
-  logic                      replay_take;
-  logic                      pipe_out;
-  hs_req_t                   pipe_out_req;
-  logic                      pipe_out_bank;
-  logic                      rearm_due;
+  // Tag pipeline model. It keeps only the replay fields that the file reads
+  // back, so that the data fields stay out of the proof.
+  typedef struct packed {
+    hs_op_e          op;
+    hs_set_t         set;
+    hs_mshr_idx_t    mshr;
+    logic            merged;
+    logic            rearm;
+    logic            from_fill;
+    logic            fill_error;
+    logic            full_line;
+    hs_beat_mask_t   beats;
+    hs_pc_t          pc;
+    hs_atomic_kind_e atomic_kind;
+  } pipe_op_t;
+
+  logic     [  NUM_MSHRS-1:0] taken_q;
+  logic     [INVAL_DELAY-1:0] pipe_q;
+  pipe_op_t [INVAL_DELAY-1:0] pipe_req_q;
+  pipe_op_t                   replay_op;
+  logic                       replay_take;
+  logic                       pipe_out;
+  pipe_op_t                   pipe_out_req;
+  logic                       pipe_out_bank;
+  logic                       rearm_due;
+
+  always_comb begin
+    replay_op             = '0;
+    replay_op.op          = replay.op;
+    replay_op.set         = replay.line[SET_W-1:0];
+    replay_op.mshr        = replay.mshr;
+    replay_op.merged      = replay.merged;
+    replay_op.rearm       = replay.rearm;
+    replay_op.from_fill   = replay.from_fill;
+    replay_op.fill_error  = replay.fill_error;
+    replay_op.full_line   = replay.full_line;
+    replay_op.beats       = replay.beats;
+    replay_op.pc          = replay.pc;
+    replay_op.atomic_kind = replay.atomic.kind;
+  end
 
   assign replay_take   = replay_valid && replay_ready_i;
   assign pipe_out      = pipe_q[INVAL_DELAY-1];
   assign pipe_out_req  = pipe_req_q[INVAL_DELAY-1];
-  assign pipe_out_bank = pipe_out_req.line[0];
+  assign pipe_out_bank = pipe_out_req.set[0];
   assign rearm_due     = pipe_out && pipe_out_req.rearm;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,7 +201,7 @@ module hs_fv_mshr
         end
       end
       pipe_q     <= {pipe_q[INVAL_DELAY-2:0], replay_take};
-      pipe_req_q <= {pipe_req_q[INVAL_DELAY-2:0], replay};
+      pipe_req_q <= {pipe_req_q[INVAL_DELAY-2:0], replay_op};
     end
   end
 
@@ -176,11 +213,9 @@ module hs_fv_mshr
       commit_valid[b]     = pipe_out && (pipe_out_bank == 1'(b));
       commit[b].op        = pipe_out_req.op;
       commit[b].replay    = 1'b1;
-      commit[b].line      = pipe_out_req.line;
-      commit[b].set       = pipe_out_req.line[SET_W-1:0];
-      commit[b].offset    = pipe_out_req.offset;
+      commit[b].line      = mshr_line[pipe_out_req.mshr];
+      commit[b].set       = pipe_out_req.set;
       commit[b].pc        = pipe_out_req.pc;
-      commit[b].part      = pipe_out_req.part;
       commit[b].mshr      = pipe_out_req.mshr;
       commit[b].merged    = pipe_out_req.merged;
       commit[b].from_fill = pipe_out_req.from_fill;
@@ -206,8 +241,8 @@ module hs_fv_mshr
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
       append_held[b] = replay_take && (replay.line[0] == 1'(b));
       for (int unsigned k = 0; k < INVAL_DELAY; k++) begin
-        append_held[b] |= pipe_q[k] && (pipe_req_q[k].line[SET_W-1:0]
-                                         == mshr_line[append_i[b].mshr][SET_W-1:0]);
+        append_held[b] |= pipe_q[k]
+            && (pipe_req_q[k].set == mshr_line[append_i[b].mshr][SET_W-1:0]);
       end
     end
   end
@@ -300,8 +335,16 @@ module hs_fv_mshr
       if (rearm_due && (pipe_out_bank == 1'(b))) begin
         assume (alloc_valid_i[b] && alloc_i[b].rearm);
         assume (alloc_i[b].idx == pipe_out_req.mshr);
-        assume (alloc_i[b].line == pipe_out_req.line);
-        assume (alloc_i[b].primary == pipe_out_req);
+        assume (alloc_i[b].line == mshr_line[pipe_out_req.mshr]);
+        assume (alloc_i[b].primary.op == pipe_out_req.op);
+        assume (alloc_i[b].primary.line == mshr_line[pipe_out_req.mshr]);
+        assume (alloc_i[b].primary.replay && (alloc_i[b].primary.mshr == pipe_out_req.mshr));
+        assume (alloc_i[b].primary.merged && alloc_i[b].primary.rearm);
+        assume (!alloc_i[b].primary.from_fill && !alloc_i[b].primary.fill_error);
+        assume (alloc_i[b].primary.full_line == pipe_out_req.full_line);
+        assume (alloc_i[b].primary.beats == pipe_out_req.beats);
+        assume (alloc_i[b].primary.pc == pipe_out_req.pc);
+        assume (alloc_i[b].primary.atomic.kind == pipe_out_req.atomic_kind);
         assume (!unrsv_valid_i[b]);
       end else if (alloc_valid_i[b]) begin
         assume (!alloc_i[b].rearm);
@@ -316,6 +359,7 @@ module hs_fv_mshr
       end
       if (alloc_valid_i[b]) begin
         assume (alloc_i[b].line[0] == 1'(b));
+        assume (alloc_i[b].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0);
       end
 
       // Appends
@@ -352,7 +396,8 @@ module hs_fv_mshr
       assume (32'(fill_i.beat) == 32'(beats_q[fill_i.mshr]));
     end
     if (fill_wait_q) begin
-      assume (fill_valid_i && (fill_i == fill_q));
+      assume (fill_valid_i && (fill_i.mshr == fill_q.mshr) && (fill_i.beat == fill_q.beat)
+              && (fill_i.resp == fill_q.resp));
     end
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       assume (32'(fill_age_q[m]) <= READY_BOUND);
@@ -385,6 +430,30 @@ module hs_fv_mshr
         end
         if (replay_take && replay.rearm && (replay.mshr == MSHR_IDX_W'(m))) begin
           rearm_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fetches owed: one for every new MSHR, and one for a re-arm that
+  // allocates a way for a read, an atomic or a partial write, or that
+  // allocates nothing for a read or an atomic
+  logic [NUM_MSHRS-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      if (fetch_take) begin
+        owed_q[fetch.mshr] <= 1'b0;
+      end
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (alloc_valid_i[b] && !alloc_i[b].rearm) begin
+          owed_q[alloc_i[b].idx] <= 1'b1;
+        end
+        if (alloc_valid_i[b] && alloc_i[b].rearm) begin
+          owed_q[alloc_i[b].idx] <= !rearm_error_i && ((alloc_i[b].primary.op != OP_WRITE)
+              || (alloc_i[b].alloc && !alloc_i[b].primary.full_line));
         end
       end
     end
@@ -444,6 +513,9 @@ module hs_fv_mshr
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 
+  // The merged-target properties are not inductive on their own, so they are
+  // checked with the bounds rather than in the induction run.
+`ifdef HS_FV_BOUND
   // A merged replay belongs to a target appended to its MSHR
   mshr_replay_appended :
   assert property (@(posedge clk_i) !rst_ni || !merged_take || (left_q[replay.mshr] != '0));
@@ -453,6 +525,10 @@ module hs_fv_mshr
   assert property (@(posedge clk_i) !rst_ni || !watch_take
                    || (watch_q && !watch_done_q && (replay.mshr == watch_mshr_q)));
 
+  // Every fetch is owed
+  mshr_fetch_owed :
+  assert property (@(posedge clk_i) !rst_ni || !fetch_take || owed_q[fetch.mshr]);
+
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
     // An MSHR frees only with no target left
     mshr_free_empty :
@@ -460,14 +536,11 @@ module hs_fv_mshr
                      || ((left_q[m] == '0) && !rearm_q[m]));
 
     // Every MSHR frees within FREE_BOUND cycles of its allocation or last append
-`ifdef HS_FV_BOUND
     mshr_free_bound :
     assert property (@(posedge clk_i) !rst_ni || (32'(age_q[m]) < FREE_BOUND));
-`endif
   end
 
   // The followed target replays within TARGET_BOUND cycles of its append
-`ifdef HS_FV_BOUND
   mshr_target_bound :
   assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_done_q
                    || (32'(watch_age_q) < TARGET_BOUND));

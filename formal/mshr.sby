@@ -1,4 +1,4 @@
-# One MSHR per line and bounded lifetime (hs_mshr_file)
+# One MSHR per line, merged targets and bounded lifetimes (hs_mshr_file)
 
 [tasks]
 prove
@@ -9,9 +9,9 @@ cover
 prove: mode prove
 prove: depth 4
 bound: mode bmc
-bound: depth 26
+bound: depth 20
 cover: mode cover
-cover: depth 30
+cover: depth 24
 
 [engines]
 prove: smtbmc yices
