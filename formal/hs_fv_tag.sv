@@ -2,9 +2,10 @@
 //
 // Both tag banks, their request queues, the issue arbiter and the MSHR file
 // are real, so the issue rules themselves are what keep one line to one MSHR.
-// Requests, configuration, prediction, ownership, WBB and OWT state are free.
-// Memory fills, data-queue pops and the fetch handshake are constrained only
-// as the memory port and data array guarantee them.
+// Requests (atomics included), maintenance operations, configuration,
+// prediction, ownership, WBB and OWT state are free. Memory fills, data-queue
+// pops, the fetch handshake and the maintenance holds are constrained only as
+// the memory port, the data array and the maintenance engine guarantee them.
 
 module hs_fv_tag
   import hs_pkg::*;
@@ -17,6 +18,9 @@ module hs_fv_tag
     input logic                                  cfg_drain_req_i,
     input logic             [ NUM_TAG_BANKS-1:0] req_valid_i,
     input hs_req_t          [ NUM_TAG_BANKS-1:0] req_i,
+    input logic             [ NUM_TAG_BANKS-1:0] maint_valid_i,
+    input hs_req_t          [ NUM_TAG_BANKS-1:0] maint_i,
+    input logic             [ NUM_TAG_BANKS-1:0] maint_hold_i,
     input logic             [       NUM_WBB-1:0] wbb_valid_i,
     input hs_line_t         [       NUM_WBB-1:0] wbb_line_i,
     input logic             [       NUM_WBB-1:0] wbb_around_i,
@@ -45,6 +49,7 @@ module hs_fv_tag
   logic                               init_done;
   logic                               drain_idle;
   logic           [NUM_TAG_BANKS-1:0] req_ready;
+  logic           [NUM_TAG_BANKS-1:0] maint_issue;
   logic                               replay_valid;
   hs_req_t                            replay;
   logic                               replay_ready;
@@ -96,10 +101,10 @@ module hs_fv_tag
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
       .replay_ready_o    (replay_ready),
-      .maint_valid_i     ('0),
-      .maint_i           ('0),
-      .maint_hold_i      ('0),
-      .maint_issue_o     (),
+      .maint_valid_i     (maint_valid_i),
+      .maint_i           (maint_i),
+      .maint_hold_i      (maint_hold_i),
+      .maint_issue_o     (maint_issue),
       .mshr_valid_i      (mshr_valid),
       .mshr_line_i       (mshr_line),
       .mshr_holds_way_i  (mshr_holds_way),
@@ -172,6 +177,7 @@ module hs_fv_tag
       .mshr_line_o     (mshr_line),
       .mshr_holds_way_o(mshr_holds_way),
       .mshr_way_o      (mshr_way),
+      .mshr_full_o     (),
       .rsv_valid_o     (mshr_rsv_valid),
       .rsv_idx_o       (mshr_rsv_idx),
       .take_i          (mshr_take),
@@ -179,6 +185,8 @@ module hs_fv_tag
       .alloc_i         (mshr_alloc),
       .unrsv_valid_i   (mshr_unrsv_valid),
       .unrsv_i         (mshr_unrsv),
+      .append_valid_i  ('0),
+      .append_i        ('0),
       .commit_valid_i  (commit_valid),
       .commit_i        (commit),
       .fetch_valid_o   (fetch_valid),
@@ -256,14 +264,49 @@ module hs_fv_tag
   // enough to fill every way and evict, and the configuration is held.
   localparam int unsigned TAG_SPAN_W = 3;
 
-  hs_cfg_t       cfg_q;
-  logic          fill_wait_q;
-  hs_fill_beat_t fill_q;
+  hs_cfg_t                           cfg_q;
+  logic                              fill_wait_q;
+  hs_fill_beat_t                     fill_q;
+  logic          [NUM_TAG_BANKS-1:0] maint_wait_q;
+  hs_req_t       [NUM_TAG_BANKS-1:0] maint_q;
 
   always_ff @(posedge clk_i) begin
-    cfg_q       <= cfg_i;
-    fill_wait_q <= rst_ni && fill_valid_i && !fill_ready;
-    fill_q      <= fill_i;
+    cfg_q        <= cfg_i;
+    fill_wait_q  <= rst_ni && fill_valid_i && !fill_ready;
+    fill_q       <= fill_i;
+    maint_wait_q <= rst_ni ? (maint_valid_i & ~maint_issue) : '0;
+    maint_q      <= maint_i;
+  end
+
+  // Holds of the maintenance engine: by address the line waits for its MSHR,
+  // a write-around entry and an OWT entry, by set and way the way waits for
+  // an MSHR that fills it
+  logic [NUM_TAG_BANKS-1:0] maint_must_hold;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      maint_must_hold[b] = 1'b0;
+      if (!maint_i[b].maint.by_way) begin
+        maint_must_hold[b] = owt_alloc_valid_i && wbb_valid_i[owt_alloc_wbb_i]
+            && (wbb_line_i[owt_alloc_wbb_i] == maint_i[b].line);
+        for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+          maint_must_hold[b] |= mshr_valid[m] && (mshr_line[m] == maint_i[b].line);
+        end
+        for (int unsigned e = 0; e < NUM_WBB; e++) begin
+          maint_must_hold[b] |= wbb_valid_i[e] && wbb_around_i[e]
+              && (wbb_line_i[e] == maint_i[b].line);
+        end
+        for (int unsigned o = 0; o < NUM_OWT; o++) begin
+          maint_must_hold[b] |= owt_valid_i[o] && (owt_line_i[o] == maint_i[b].line);
+        end
+      end else begin
+        for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+          maint_must_hold[b] |= mshr_holds_way[m]
+              && (mshr_line[m][SET_W-1:0] == maint_i[b].line[SET_W-1:0])
+              && (mshr_way[m] == maint_i[b].maint.way);
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -273,9 +316,34 @@ module hs_fv_tag
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
       if (req_valid_i[b]) begin
         assume (req_i[b].line[0] == 1'(b));
-        assume ((req_i[b].op == OP_READ) || (req_i[b].op == OP_WRITE));
-        assume (!req_i[b].replay);
+        assume ((req_i[b].op == OP_READ) || (req_i[b].op == OP_WRITE) ||
+                (req_i[b].op == OP_ATOMIC));
+        assume (!req_i[b].replay && !req_i[b].merged && !req_i[b].rearm);
+        assume (!req_i[b].from_fill && !req_i[b].fill_error);
         assume (req_i[b].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0);
+        if (req_i[b].op == OP_ATOMIC) begin
+          assume ((req_i[b].beats != '0) && ((req_i[b].beats & (req_i[b].beats - 1'b1)) == '0));
+          assume (!req_i[b].full_line);
+        end
+      end
+
+      // Maintenance: one operation per bank, held until it issues
+      if (maint_valid_i[b]) begin
+        assume (maint_i[b].op == OP_MAINT);
+        assume (maint_i[b].maint.kind != MAINT_NONE);
+        assume (maint_i[b].line[0] == 1'(b));
+        assume (!maint_i[b].replay && !maint_i[b].merged && !maint_i[b].rearm);
+        assume (!maint_i[b].from_fill && !maint_i[b].fill_error);
+        assume (maint_i[b].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0);
+        if (maint_i[b].maint.by_way) begin
+          assume (maint_i[b].line[LINE_W-1:SET_W] == '0);
+        end
+        if (maint_must_hold[b]) begin
+          assume (maint_hold_i[b]);
+        end
+      end
+      if (maint_wait_q[b]) begin
+        assume (maint_valid_i[b] && (maint_i[b] == maint_q[b]));
       end
     end
     if (!first_q) begin
@@ -318,7 +386,8 @@ module hs_fv_tag
     end
 
     mshr_alloc_line_free :
-    assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || (held == '0));
+    assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || mshr_alloc[b].rearm
+                     || (held == '0));
 
     // Recency rows, with good parity, once the bank's walk has written them
     state_rows_permutation :
@@ -358,5 +427,10 @@ module hs_fv_tag
                   && (req_i[0].line == mshr_line[0]) && mshr_valid[0]);
   state_written_reached :
   cover property (@(posedge clk_i) rst_ni && commit_valid[1] && (commit[1].outcome == OUT_MISS));
+  maint_commit_reached :
+  cover property (@(posedge clk_i) rst_ni && commit_valid[0] && (commit[0].op == OP_MAINT));
+  atomic_miss_reached :
+  cover property (@(posedge clk_i) rst_ni && mshr_alloc_valid[1]
+                  && (mshr_alloc[1].primary.op == OP_ATOMIC));
 
 endmodule
