@@ -212,21 +212,28 @@ module hs_mshr_file_props
     end
   end
 
+  // List entries are read only below the count, so they need no reset
+  always_ff @(posedge clk_i) begin
+    list_q <= list_d;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_q  <= '0;
       head_q  <= '0;
       count_q <= '0;
       wait_q  <= '0;
       rearm_q <= '0;
     end else begin
-      list_q  <= list_d;
       head_q  <= head_d;
       count_q <= count_d;
       wait_q  <= wait_d;
       rearm_q <= rearm_d;
     end
   end
+
+  // Only the fields that a target keeps are compared
+  logic unused_fields;
+  assign unused_fields = ^{replay_o, head};
 
   // Every merged replay is the head of its MSHR's list
   `HS_ASSERT(mshr_replay_appended, merged_fire |-> (count_q[replay_o.mshr] != '0))
