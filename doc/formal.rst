@@ -68,10 +68,25 @@ further.
      - ``hs_fv_tag``
      - abc bmc3
      - bounded, 15 cycles
-   * - Every MSHR frees within 24 cycles of its allocation
+   * - A merged replay always belongs to a target appended to its MSHR, a
+       followed target is replayed, served, failed or re-armed at most once
+       and only from its own MSHR, and no MSHR frees while a target is listed or a
+       re-arm is between its replay and its commit
      - ``hs_fv_mshr``
      - abc bmc3
-     - bounded, 26 cycles
+     - bounded, 20 cycles
+   * - Every fetch is owed: a new MSHR fetches once, and a re-arm fetches
+       only when its commit is good and it is a read, an atomic or a
+       partial write that allocated
+     - ``hs_fv_mshr``
+     - abc bmc3
+     - fails in cycle 18: a re-arm answered SLVERR fetches its line
+   * - Every appended target leaves its MSHR within 50 cycles
+       (``TARGET_BOUND``), and every MSHR frees within 100 cycles
+       (``FREE_BOUND``) of its allocation or its last append
+     - ``hs_fv_mshr``
+     - abc bmc3
+     - bounded, 20 cycles, which is shorter than either bound
    * - Every WBB allocation (dirty victim or write-around) sends exactly one AW
        from its entry, before the entry is released, and that AW leaves the
        manager port exactly once, with the victim's line, before its B
@@ -102,11 +117,14 @@ Each harness also has cover statements, run as their own task, which show
 that the interesting states are reached within the depth. The recency
 harness reaches a promotion, an insertion at the last position, a
 demotion from a position other than 0 and a repair of a row whose parity
-holds. In the tag run the
-first miss commits in cycle 9, two MSHRs are live by cycle 10, and a request
-to a line with a live MSHR is queued by cycle 10. The MSHR harness reaches
-four live MSHRs, a partial write's replay and an invalidate after a failed
-fill. The eviction harness completes the writeback of a dirty victim and of a
+holds. In the tag run a
+maintenance operation commits in cycle 8, an atomic miss allocates an MSHR
+in cycle 9, two MSHRs are live by cycle 10, and a request to a line with a
+live MSHR is queued by cycle 10. The MSHR harness reaches
+four live MSHRs and a full target list in cycle 6, a partial write's replay,
+a merged replay into the filled way and an error completion in cycle 12, a
+re-arm's commit and an invalidate after a failed fill in cycle 16, and a
+served read in cycle 18. The eviction harness completes the writeback of a dirty victim and of a
 write-around and holds two WBB entries of one line. The leader harness reaches
 both a fitting and a clamped walk, and its first steal in cycle 30.
 
@@ -126,27 +144,44 @@ Anything not listed here is a free input, including the whole configuration
    write enable.
 
 ``hs_fv_tag`` (``hs_tag_pipe`` and ``hs_mshr_file`` together)
-   The ingress sends only reads and writes, each to its own bank, never marked
-   as a replay. To keep the run short, request lines use at most 8 tags per
-   set, which is still more than the 4 ways, and the configuration is held
-   constant. A data bank pops only operations that it was given. Fill beats
-   arrive only for MSHRs whose fetch was accepted, in beat order, and a beat
-   that is not taken is held. WBB and OWT state, the OWT allocations that the
-   memory port announces, reservations of WBB entries and the fetch and
-   fill-operation handshakes are free. Because the queues keep registered OWT
-   flags, free OWT inputs allow every issue order that the memory port could
-   cause, and more.
+   The ingress sends reads, writes and atomics, each to its own bank, never
+   marked as a replay or with a merge field set, and an atomic touches one
+   half of its line. The maintenance engine offers at most one operation
+   per bank and holds it until it issues. Its hold input is free but
+   covers at least the engine's own holds: by address, while an MSHR, a
+   write-around WBB entry or an OWT entry holds the line, or the memory port
+   announces an OWT entry for it; by set and way, while an MSHR fills that
+   way. To keep the run short, request and maintenance lines use at most 8
+   tags per set, which is still more than the 4 ways, and the configuration
+   is held constant. A data bank pops only operations that it was given.
+   Fill beats arrive only for MSHRs whose fetch was accepted, in beat order,
+   and a beat that is not taken is held. WBB and OWT state, the OWT
+   allocations that the memory port announces, reservations of WBB entries
+   and the fetch and fill-operation handshakes are free. Because the queues
+   keep registered OWT flags, free OWT inputs allow every issue order that
+   the memory port could cause, and more. The banks append to the MSHR file
+   as they do in the slice.
 
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
    taken index once. It allocates only lines in its own sets, and never a
    line that a live MSHR holds. This rule is what ``hs_fv_tag`` checks. A
    primary is a read, a write or an atomic, and a partial-write primary
-   always allocates a way. An invalidate replay commits
-   exactly 4 cycles after it is taken. For the bound, the memory port accepts
-   a fetch within 3 cycles, memory returns each owed fill beat within 3 cycles
-   in which the file could take it, and the data array and the tag pipeline
-   accept a fill operation or a replay within 3 cycles.
+   always allocates a way. Allocated lines use at most 4 tags per set. The
+   pipeline appends a read, a write or an atomic only to a live MSHR of its
+   own bank whose full flag is clear, never to one MSHR in two cycles in a
+   row, and never while a replay of the same set is between issue and commit
+   (the same-set hold) or takes its bank's issue slot. Every replay commits
+   exactly 4 cycles after it is taken, in the bank of its line. A re-arm's
+   commit is also its MSHR's allocation with ``rearm`` set and the replay as
+   primary, and its way, allocation, forward and response are free. A fetch,
+   a fill operation and a replay are taken in the cycle they are offered,
+   and memory returns each owed fill beat within 2 cycles in which the file
+   can take a beat.
+
+   The harness follows one appended target, which the solver picks by giving
+   it a PC that no other target or primary carries, and counts the listed
+   targets of every MSHR from the appends and the merged replays.
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
@@ -173,10 +208,12 @@ Not proved
 * The whole slice is not run through a proof. The ingress, data array,
   prediction engine and register file have no formal harness.
 * The recency rows, MSHR uniqueness at the pipeline level and the commit
-  timing are bounded at 15 cycles. The 15-cycle run takes six to seven
-  minutes of processor time, and each of its last three cycles takes about
-  three times as long as the one before, so a deeper run does not fit in
-  the time that ``make formal`` is given. The earliest miss commits in
+  timing are bounded at 15 cycles, with atomics, maintenance operations and
+  appends to the MSHR file in the run. The 15-cycle run takes six to seven
+  minutes of processor time (5.5 without atomics and maintenance), and each
+  of its last three cycles takes about three times as long as the one
+  before, so a deeper run does not fit in the time that ``make formal`` is
+  given. The earliest miss commits in
   cycle 9, and a second request to its line that issues as soon
   as the same-set hold allows commits in cycle 14. The runs therefore cover
   that case and a second request issued while the first is in flight, but
@@ -190,10 +227,30 @@ Not proved
   if need be) for that operation. Because a set is held from issue to commit, no other write of
   the set falls between that read and the write. This is seen in the RTL
   rather than proved.
-* The MSHR bound is checked over 26 cycles, so only an MSHR allocated in
-  the first cycles after reset is followed for its whole lifetime. It holds
-  only under the environment bounds above. In the slice the tag pipeline
-  can hold a replay behind its hazards for longer.
+* ``mshr.bound`` fails on the current MSHR file, because a re-arm whose
+  commit is answered SLVERR, or a write re-arm that is written around,
+  fetches its line again. With only that corrected in a copy of the file,
+  every property of the run held through 20 cycles.
+* The merged-target properties of ``hs_fv_mshr`` are bounded at 20 cycles.
+  The first re-arm commits in cycle 16, so the run covers one round of a
+  list and the first fetch of a re-arm, but not a second round. An
+  induction run of these properties fails on unreachable states of the
+  target lists, and a PDR run did not converge, so only the line uniqueness
+  is proved for every state.
+* The target and MSHR bounds (50 and 100 cycles) are counted by hand in the
+  harness from the file's latencies and the environment above, one round of
+  a list taking at most 48 cycles. The 20-cycle run is shorter than either
+  bound, so it never follows a target or an MSHR for a whole bound and does
+  not check the bounds at all. The 20-cycle run takes about three minutes
+  of processor time, and each cycle takes about 1.4 times as long as the
+  one before, so a run of 55 cycles does not fit.
+* The MSHR environment takes every fetch, fill operation and replay in the
+  cycle it is offered. The earlier harness allowed 3 cycles, but with
+  merging its cover run had reached no re-arm by cycle 16, and a bounded
+  run that deep does not fit. The stall paths of the file are therefore
+  exercised only in simulation. In the
+  slice the tag pipeline can also hold a replay behind its hazards for
+  longer.
 * No bound is proved for writebacks, because a 40-cycle run with a bound
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
@@ -231,10 +288,14 @@ repair, at every state read, which covers every row that is used. The row as
 stored is not checked, because the fault tests change it. The leader checks leave out the map, and the
 minimum is the lower of the value at the walk and the live register, because
 software may lower it later and steals then follow the new value. The MSHR
-lifetime uses the parameter ``FREE_BOUND`` (4,096 cycles
-by default), because the proof's bound of 24 cycles holds only under its
-3-cycle environment. A testbench with a 100-cycle memory should set it from
-its own latencies.
+lifetime and the wait of every listed target use the parameters
+``FREE_BOUND`` and ``TARGET_BOUND`` (4,096 cycles each by default), because
+the proof's bounds hold only under its environment. A testbench with a
+100-cycle memory should set them from its own latencies. In simulation the
+bind keeps the whole list of every MSHR, so it checks that each merged
+replay is the head of its MSHR's list (operation, PC, write slot, read rows,
+offset and partition), that no MSHR frees with a listed target or a re-arm
+in flight, and that a re-arm keeps its own MSHR's line.
 
 Running the proofs
 ------------------
@@ -245,6 +306,9 @@ Running the proofs
 ``engine_0/``. One task is run by hand from ``formal/``, for example
 ``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.
 
-With ``make -j3`` the eleven tasks took seven and a half minutes on a shared
-machine. The tag pipeline's bounded run is the longest, at six to seven
-minutes of processor time, followed by the eviction run at about four.
+The tag pipeline's bounded run is the longest, at about six and a half
+minutes of processor time, followed by the eviction run at about four and
+the MSHR bound and cover runs at about three each. Every other task takes
+less than three minutes. ``make formal`` gives each task 15 minutes of wall
+time, so on a machine loaded well past its processor count the two longest
+runs can be stopped before they finish, and the target then fails.

@@ -179,5 +179,13 @@ and their versions are in `tools/README.rst`.
   the same trace gives 15% fewer misses than force-LRU.
 * Formal proofs of the tag pipeline and the writeback path are bounded at
   15 cycles, and re-seeds are assumed off in the stealing proof
-  (`doc/formal.rst`). The tag pipeline harness ties the maintenance source
-  off and leaves atomics out, so neither has a proof yet.
+  (`doc/formal.rst`). The tag pipeline proof lets atomics and maintenance
+  operations in, but the first merged replay and re-arm lie beyond its
+  depth.
+* `make formal` fails in `mshr.bound`: a re-arm whose commit is answered
+  SLVERR, or a write re-arm that is written around, fetches its line again
+  (`mshr_fetch_owed`, cycle 18). The merged-target properties of the MSHR
+  file are bounded at 20 cycles, which covers one round of a list, and
+  their environment takes every handshake at once. The target bound (50
+  cycles) and the MSHR bound (100 cycles) are longer than the run, so they
+  are stated but not proved.
