@@ -60,6 +60,7 @@ module tb;
     bit                     pin;
     hs_wbb_idx_t            pin_idx;
     bit                     fwd;
+    bit                     failed;
   } op_t;
 
   // Clock and reset
@@ -449,7 +450,6 @@ module tb;
   int                            cov_append_full = 0;
   int                            cov_merged = 0;
   int                            cov_served = 0;
-  int                            cov_served_err = 0;
   int                            cov_copy = 0;
   int                            cov_error_done = 0;
   int                            cov_rearm = 0;
@@ -457,6 +457,8 @@ module tb;
   int                            cov_rearm_full = 0;
   int                            cov_rearm_around = 0;
   int                            cov_append_at_step = 0;
+  int                            cov_rearm_failed = 0;
+  int                            cov_serve_cancel = 0;
   int                            max_fwd_wait = 0;
   int                            max_r_wait = 0;
 
@@ -526,6 +528,7 @@ module tb;
     op.pin           = 1'b0;
     op.pin_idx       = '0;
     op.fwd           = 1'b0;
+    op.failed        = 1'b0;
     return op;
   endfunction
 
@@ -892,7 +895,8 @@ module tb;
     // Commit: allocations, returns, unpins and the commit record
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
       op                      = commit_now[k];
-      mshr_alloc_valid[k]     = op.valid && op.mshr_alloc;
+      // A re-arm reports every outcome to its MSHR
+      mshr_alloc_valid[k]     = op.valid && (op.mshr_alloc || op.req.rearm);
       mshr_alloc[k]           = '0;
       mshr_alloc[k].idx       = op.mshr_idx;
       mshr_alloc[k].line      = op.req.line;
@@ -920,6 +924,7 @@ module tb;
       commit_rec[k].set       = op.req.line[SET_W-1:0];
       commit_rec[k].pc        = op.req.pc;
       commit_rec[k].part      = op.req.part;
+      commit_rec[k].resp      = op.failed ? RESP_SLVERR : RESP_OKAY;
       commit_rec[k].merged    = op.req.merged;
       commit_rec[k].from_fill = op.req.from_fill;
       if (op.kind == K_REPLAY) begin
@@ -1094,7 +1099,8 @@ module tb;
     end
   endfunction
 
-  // The copies of a fill beat for the served reads, queued ahead of the beat
+  // The copies of both fill beats for the served reads, queued ahead of the
+  // second beat once it is known to be good
   function automatic void fill_arrive(int x);
     int       beat;
     int       held;
@@ -1110,12 +1116,20 @@ module tb;
         while ((m_serve[x] < held) && (m_list[x][m_serve[x]].op == OP_READ)) m_serve[x]++;
       end
     end
-    for (int i = 0; i < m_serve[x]; i++) begin
-      if (m_list[x][i].beats[beat]) begin
-        fq_mshr.push_back(x);
-        fq_beat.push_back(beat);
-        fq_copy.push_back(1'b1);
-        fq_row.push_back(m_list[x][i].rdb_row[beat]);
+    if ((beat == BEATS_PER_LINE - 1) && is_err(raw)) begin
+      if (m_serve[x] != 0) cov_serve_cancel++;
+      m_serve[x] = 0;
+    end
+    if (beat == BEATS_PER_LINE - 1) begin
+      for (int i = 0; i < m_serve[x]; i++) begin
+        for (int k = 0; k < BEATS_PER_LINE; k++) begin
+          if (m_list[x][i].beats[k]) begin
+            fq_mshr.push_back(x);
+            fq_beat.push_back(k);
+            fq_copy.push_back(1'b1);
+            fq_row.push_back(m_list[x][i].rdb_row[k]);
+          end
+        end
       end
     end
   endfunction
@@ -1125,7 +1139,9 @@ module tb;
   function automatic void plan_rearm(ref op_t op);
     int e;
     op.mshr_idx = op.req.mshr;
-    if ((op.req.op == OP_READ) || chance(p_rearm_alloc)) begin
+    if (chance(5)) begin
+      op.failed = 1'b1;
+    end else if ((op.req.op == OP_READ) || chance(p_rearm_alloc)) begin
       op.mshr_alloc = 1'b1;
       op.alloc      = (op.req.op != OP_READ) || chance(50);
       op.way        = hs_way_t'($urandom);
@@ -1368,7 +1384,9 @@ module tb;
         if (!m_valid[x] || (m_state[x] != ST_REARM)) begin
           fail($sformatf("re-arm commit for MSHR %0d in state %0d", x, m_state[x]));
         end else if (!op.mshr_alloc) begin
-          cov_rearm_around++;
+          if (op.failed) cov_rearm_failed++;
+          else cov_rearm_around++;
+          m_alloc[x] = 1'b0;
           mshr_step(x);
         end else if ((op.req.op == OP_WRITE) && op.req.full_line) begin
           cov_rearm_full++;
@@ -1712,7 +1730,7 @@ module tb;
       if (!err && (fill_op.data !== data))
         fail($sformatf("MSHR %0d beat %0d copy data %h, expected %h", x, beat, fill_op.data, data));
       cov_copy++;
-      if (err) cov_served_err++;
+      if (err) fail($sformatf("MSHR %0d copied a failed beat %0d to a served read", x, beat));
       return;
     end
 
@@ -2539,12 +2557,13 @@ module tb;
     require("replay into the filled way", cov_merged);
     require("served read", cov_served);
     require("copy of a fill beat for a served read", cov_copy);
-    require("served read whose second beat failed", cov_served_err);
+    require("served reads cancelled by a failing second beat", cov_serve_cancel);
     require("error completion", cov_error_done);
     require("re-arm", cov_rearm);
     require("re-arm that fetches again", cov_rearm_fetch);
     require("re-arm by a full-line write", cov_rearm_full);
     require("re-arm written around", cov_rearm_around);
+    require("re-arm that fails on a tag error", cov_rearm_failed);
 
     $display("cycles %0d, memory fetches %0d, forwards %0d (%0d waited for readout)", cycle,
              cov_fetch_mem, cov_fwd, cov_fwd_wait);
