@@ -10,32 +10,6 @@
 // allocation with rearm set and the replayed request as primary, and its
 // response is free. Memory, the data array and the replay port answer within
 // READY_BOUND cycles of being able to.
-//
-// An appended target is followed by its PC. The solver may give one appended
-// target the PC WATCH_PC, which no other target or primary carries, and the
-// harness then counts the merged replays of that PC.
-//
-// Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
-//
-// With READY_BOUND = 1 every fetch, fill operation and replay is taken as
-// soon as it is offered, and an owed fill beat comes within 2 cycles in which
-// the file can take a beat. One round, from the pick of a re-arm to the pick
-// of the next target of the same MSHR, takes at most ROUND_BOUND cycles:
-//   stage and replay register                      2
-//   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
-//   fetch registered, 3 other fetches, taken       5
-//   two fill beats                                 2 * 2 + 6 * 4 = 28
-//   fill queue and entry update                    2
-//   3 other MSHRs picked first                     3
-//   spare for a walk holding the RAM port          4
-// The beats term lets one fill of each other MSHR (2 beats) pass each of our
-// beats, each holding the port for 4 cycles while it serves a read. That
-// gives ROUND_BOUND = 48. A target appended just after its MSHR picked a
-// re-arm waits for that round and then for its own stage and replay
-// register, so TARGET_BOUND = ROUND_BOUND + 2. The list holds one appended
-// target, and after it is appended the MSHR ends at most two rounds later
-// (the round in progress, and the target's own round when it re-arms), so
-// FREE_BOUND = 2 * ROUND_BOUND + 4.
 
 module hs_fv_mshr
   import hs_pkg::*;
@@ -459,7 +433,9 @@ module hs_fv_mshr
     end
   end
 
-  // The followed target
+  // The followed target. The solver may give one appended target the PC
+  // WATCH_PC, which no other target or primary carries, and the harness then
+  // counts the merged replays of that PC.
   hs_mshr_idx_t                    watch_mshr_q;
   logic                            watch_done_q;
   logic         [TARGET_AGE_W-1:0] watch_age_q;
@@ -512,6 +488,28 @@ module hs_fv_mshr
   // No two MSHRs hold one line
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
+
+  // Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
+  //
+  // With READY_BOUND = 1 every fetch, fill operation and replay is taken as
+  // soon as it is offered, and an owed fill beat comes within 2 cycles in which
+  // the file can take a beat. One round, from the pick of a re-arm to the pick
+  // of the next target of the same MSHR, takes at most ROUND_BOUND cycles:
+  //   stage and replay register                      2
+  //   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
+  //   fetch registered, 3 other fetches, taken       5
+  //   two fill beats                                 2 * 2 + 6 * 4 = 28
+  //   fill queue and entry update                    2
+  //   3 other MSHRs picked first                     3
+  //   spare for a walk holding the RAM port          4
+  // The beats term lets one fill of each other MSHR (2 beats) pass each of our
+  // beats, each holding the port for 4 cycles while it serves a read. That
+  // gives ROUND_BOUND = 48. A target appended just after its MSHR picked a
+  // re-arm waits for that round and then for its own stage and replay
+  // register, so TARGET_BOUND = ROUND_BOUND + 2. The list holds one appended
+  // target, and after it is appended the MSHR ends at most two rounds later
+  // (the round in progress, and the target's own round when it re-arms), so
+  // FREE_BOUND = 2 * ROUND_BOUND + 4.
 
   // The merged-target properties are not inductive on their own, so they are
   // checked with the bounds rather than in the induction run.
