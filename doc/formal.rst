@@ -295,7 +295,11 @@ the proof's bounds hold only under its environment. A testbench with a
 bind keeps the whole list of every MSHR, so it checks that each merged
 replay is the head of its MSHR's list (operation, PC, write slot, read rows,
 offset and partition), that no MSHR frees with a listed target or a re-arm
-in flight, and that a re-arm keeps its own MSHR's line.
+in flight, and that a re-arm keeps its own MSHR's line. The MSHR unit
+testbench does not load the bind file, whose other binds name modules that
+it leaves out. Run by hand with the MSHR part of the bind added, it passed
+seeds 1 and 2 with about 5,200 appends, 140 served reads, 150 error
+completions and 200 re-arms each, and no property failed.
 
 Running the proofs
 ------------------
