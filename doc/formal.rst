@@ -80,7 +80,7 @@ further.
        partial write that allocated
      - ``hs_fv_mshr``
      - abc bmc3
-     - fails in cycle 18: a re-arm answered SLVERR fetches its line
+     - bounded, 20 cycles
    * - Every appended target leaves its MSHR within 50 cycles
        (``TARGET_BOUND``), and every MSHR frees within 100 cycles
        (``FREE_BOUND``) of its allocation or its last append
@@ -123,8 +123,8 @@ in cycle 9, two MSHRs are live by cycle 10, and a request to a line with a
 live MSHR is queued by cycle 10. The MSHR harness reaches
 four live MSHRs and a full target list in cycle 6, a partial write's replay,
 a merged replay into the filled way and an error completion in cycle 12, a
-re-arm's commit and an invalidate after a failed fill in cycle 16, and a
-served read in cycle 18. The eviction harness completes the writeback of a dirty victim and of a
+served read in cycle 15, and a re-arm's commit and an invalidate after a
+failed fill in cycle 16. The eviction harness completes the writeback of a dirty victim and of a
 write-around and holds two WBB entries of one line. The leader harness reaches
 both a fitting and a clamped walk, and its first steal in cycle 30.
 
@@ -227,10 +227,11 @@ Not proved
   if need be) for that operation. Because a set is held from issue to commit, no other write of
   the set falls between that read and the write. This is seen in the RTL
   rather than proved.
-* ``mshr.bound`` fails on the current MSHR file, because a re-arm whose
-  commit is answered SLVERR, or a write re-arm that is written around,
-  fetches its line again. With only that corrected in a copy of the file,
-  every property of the run held through 20 cycles.
+* Two faults of the first merging MSHR file were found by this run and
+  are fixed: an error completion's commit was taken for a later re-arm's
+  commit, so the MSHR freed with the re-arm in flight
+  (``mshr_free_empty``, cycle 16), and a re-arm answered SLVERR fetched its
+  line again (``mshr_fetch_owed``, cycle 18).
 * The merged-target properties of ``hs_fv_mshr`` are bounded at 20 cycles.
   The first re-arm commits in cycle 16, so the run covers one round of a
   list and the first fetch of a re-arm, but not a second round. An

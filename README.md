@@ -182,10 +182,7 @@ and their versions are in `tools/README.rst`.
   (`doc/formal.rst`). The tag pipeline proof lets atomics and maintenance
   operations in, but the first merged replay and re-arm lie beyond its
   depth.
-* `make formal` fails in `mshr.bound`: a re-arm whose commit is answered
-  SLVERR, or a write re-arm that is written around, fetches its line again
-  (`mshr_fetch_owed`, cycle 18). The merged-target properties of the MSHR
-  file are bounded at 20 cycles, which covers one round of a list, and
-  their environment takes every handshake at once. The target bound (50
-  cycles) and the MSHR bound (100 cycles) are longer than the run, so they
-  are stated but not proved.
+* The merged-target properties of the MSHR file are bounded at 20 cycles,
+  which covers one round of a list, and their environment takes every
+  handshake at once. The target bound (50 cycles) and the MSHR bound (100
+  cycles) are longer than the run, so they are stated but not proved.
