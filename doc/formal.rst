@@ -173,8 +173,9 @@ Anything not listed here is a free input, including the whole configuration
    row, and never while a replay of the same set is between issue and commit
    (the same-set hold) or takes its bank's issue slot. Every replay commits
    exactly 4 cycles after it is taken, in the bank of its line. A re-arm's
-   commit is also its MSHR's allocation with ``rearm`` set and the replay as
-   primary, and its way, allocation, forward and response are free. A fetch,
+   commit may carry its MSHR's allocation with ``rearm`` set and the replay
+   as primary, and does unless the re-arm is a write or its response is
+   SLVERR. Its way, allocation, forward and response are free. A fetch,
    a fill operation and a replay are taken in the cycle they are offered,
    and memory returns each owed fill beat within 2 cycles in which the file
    can take a beat.

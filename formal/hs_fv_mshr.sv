@@ -6,9 +6,9 @@
 // live MSHR of its own bank that is not full, not to one MSHR in two cycles
 // in a row, and never while an operation on the same set is between issue
 // and commit. Every replay it takes commits exactly PIPE_STAGES - 1 cycles
-// later in the bank of its line. A re-arm's commit is also its MSHR's
-// allocation with rearm set and the replayed request as primary, and its
-// response is free. Memory, the data array and the replay port answer within
+// later in the bank of its line. A re-arm's commit may carry its MSHR's
+// allocation with rearm set and the replayed request as primary, and must
+// when the re-arm is not a write and its response, which is free, is good. Memory, the data array and the replay port answer within
 // READY_BOUND cycles of being able to.
 
 module hs_fv_mshr
@@ -307,7 +307,11 @@ module hs_fv_mshr
 
       // Re-arm commits
       if (rearm_due && (pipe_out_bank == 1'(b))) begin
-        assume (alloc_valid_i[b] && alloc_i[b].rearm);
+        assume (!alloc_valid_i[b] || alloc_i[b].rearm);
+        assume (alloc_valid_i[b] || rearm_error_i || (pipe_out_req.op == OP_WRITE));
+        assume (!unrsv_valid_i[b]);
+      end
+      if (rearm_due && (pipe_out_bank == 1'(b)) && alloc_valid_i[b]) begin
         assume (alloc_i[b].idx == pipe_out_req.mshr);
         assume (alloc_i[b].line == mshr_line[pipe_out_req.mshr]);
         assume (alloc_i[b].primary.op == pipe_out_req.op);
@@ -319,8 +323,7 @@ module hs_fv_mshr
         assume (alloc_i[b].primary.beats == pipe_out_req.beats);
         assume (alloc_i[b].primary.pc == pipe_out_req.pc);
         assume (alloc_i[b].primary.atomic.kind == pipe_out_req.atomic_kind);
-        assume (!unrsv_valid_i[b]);
-      end else if (alloc_valid_i[b]) begin
+      end else if (alloc_valid_i[b] && !(rearm_due && (pipe_out_bank == 1'(b)))) begin
         assume (!alloc_i[b].rearm);
         assume (taken_q[alloc_i[b].idx]);
         assume ((alloc_i[b].primary.op == OP_READ) || (alloc_i[b].primary.op == OP_WRITE) ||
@@ -420,6 +423,9 @@ module hs_fv_mshr
     end else begin
       if (fetch_take) begin
         owed_q[fetch.mshr] <= 1'b0;
+      end
+      if (rearm_due) begin
+        owed_q[pipe_out_req.mshr] <= 1'b0;
       end
       for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
         if (alloc_valid_i[b] && !alloc_i[b].rearm) begin
