@@ -165,8 +165,8 @@ module hs_mshr_file_props
   logic       [NUM_MSHRS-1:0][     COUNT_W-1:0]             count_d;
   logic       [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][TARGET_AGE_W-1:0] wait_q;
   logic       [NUM_MSHRS-1:0][MSHR_TARGETS-1:0][TARGET_AGE_W-1:0] wait_d;
-  logic       [NUM_MSHRS-1:0]                               rearm_q;
-  logic       [NUM_MSHRS-1:0]                               rearm_d;
+  logic       [NUM_MSHRS-1:0][             2:0]             rearm_q;
+  logic       [NUM_MSHRS-1:0][             2:0]             rearm_d;
   hs_target_t                                               head;
 
   assign replay_fire = replay_valid_o && replay_ready_i;
@@ -201,13 +201,13 @@ module hs_mshr_file_props
         end
       end
 
-      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-        if (alloc_valid_i[b] && alloc_i[b].rearm && (alloc_i[b].idx == MSHR_IDX_W'(m))) begin
-          rearm_d[m] = 1'b0;
-        end
+      // A re-arm commits PIPE_STAGES - 1 cycles after it is taken, with or
+      // without an allocation, so its time in flight is counted down
+      if (rearm_q[m] != '0) begin
+        rearm_d[m] = rearm_q[m] - 1'b1;
       end
       if (rearm_fire && (replay_o.mshr == MSHR_IDX_W'(m))) begin
-        rearm_d[m] = 1'b1;
+        rearm_d[m] = 3'(PIPE_STAGES - 1);
       end
     end
   end
@@ -247,7 +247,7 @@ module hs_mshr_file_props
     `HS_ASSERT(mshr_list_fits, 32'(count_q[m]) <= MSHR_TARGETS)
 
     // An MSHR frees only with no target left
-    `HS_ASSERT(mshr_free_empty, valid_q[m] || ((count_q[m] == '0) && !rearm_q[m]))
+    `HS_ASSERT(mshr_free_empty, valid_q[m] || ((count_q[m] == '0) && (rearm_q[m] == '0)))
 
     // Every listed target replays within TARGET_BOUND cycles of its append
     for (genvar t = 0; t < MSHR_TARGETS; t++) begin : g_slot
