@@ -175,7 +175,7 @@ Each tag bank has five stages:
      - Work
    * - Issue
      - t
-     - hold checks, arbitration, reservations, prediction request
+     - hold checks, arbitration, appends, reservations, prediction request
    * - Lookup
      - t + 1
      - tag SRAM, replacement state and ownership map addressed
@@ -283,9 +283,11 @@ takes an MSHR index.
        uncorrectable tag and answers SLVERR (a write is written around).
    * - Re-arm (``rearm``)
      - reads and atomics
-     - a full decision as for a new request. It always misses, and its
-       commit always sends ``mshr_alloc`` with ``rearm`` set and the MSHR's
-       own index, fetch or not.
+     - a full decision as for a new request. It always misses. When it
+       allocates a way or fetches, its commit sends the MSHR allocation
+       with ``rearm`` set and the MSHR's own index, and when it is written
+       around or answers SLVERR it sends none, and the MSHR file knows it
+       from its commit record.
    * - Served read (``from_fill``)
      - yes
      - ``BYPASS``, OKAY, no data operation, nothing written in the set but
@@ -1007,8 +1009,10 @@ targets themselves, 64 x 8 of them with the request fields that a replay
 needs, are too many for flip-flops and sit in two 1R1W RAMs of 512 rows,
 one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
-cycle. The MSHR file reads one target per cycle from the head of a list for
-its replays, served reads and error completions, so no RAM is ever searched.
+cycle. Each RAM gives one target per cycle, at a known offset from the head
+of a list, for replays, served reads and error completions, so no RAM is
+ever searched.
+
 The reads that a fill serves are fixed when its first beat arrives. The
 file keeps that beat in a RAM with one beat per MSHR until the second beat
 has arrived, because a failing second beat turns every target of the fill
@@ -1036,11 +1040,13 @@ Request queue depth
 The request queues hold 16 requests per bank (``REQ_QUEUE_DEPTH``). Without
 merging, the second half of every line in 32-byte streaming waited in the
 queue for the line's MSHR, about 120 cycles, so the queues needed 32 entries
-to keep feeding new lines. With merging it waits only for the same-set hold
-of its primary, at most 5 cycles after the primary issues. At 0.5 lines per
-cycle each bank receives one 32-byte request every 2 cycles, so such waits
-hold about 3 entries. The rest covers bursts from the ingress and the
-cycles when the one-prediction slot goes to the other bank. Once all 64
+to keep feeding new lines. With merging it waits for the same-set hold of
+its primary, 5 cycles after the primary issues, and then for a cycle in
+which its bank has no lookup ready or keeps the lookup slot empty
+("Appends"). In the 32-byte streaming figure a second half spends about 15
+cycles in its queue, and the two queues hold 5 and 7 requests on average.
+The rest covers bursts from the ingress and the cycles when the
+one-prediction slot goes to the other bank. Once all 64
 MSHRs are busy the queues fill whatever their depth, and the manager port
 is then the limit.
 
