@@ -210,7 +210,7 @@ Not proved
   prediction engine and register file have no formal harness.
 * The recency rows, MSHR uniqueness at the pipeline level and the commit
   timing are bounded at 15 cycles, with atomics, maintenance operations and
-  appends to the MSHR file in the run. The 15-cycle run takes six to seven
+  appends to the MSHR file in the run. The 15-cycle run takes six to eight
   minutes of processor time (5.5 without atomics and maintenance), and each
   of its last three cycles takes about three times as long as the one
   before, so a deeper run does not fit in the time that ``make formal`` is
@@ -312,9 +312,9 @@ Running the proofs
 ``engine_0/``. One task is run by hand from ``formal/``, for example
 ``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.
 
-The tag pipeline's bounded run is the longest, at about six and a half
-minutes of processor time, followed by the eviction run at about four and
-the MSHR bound and cover runs at about three each. Every other task takes
+The tag pipeline's bounded run is the longest, at six to eight minutes of
+processor time, followed by the eviction run at four to six and the MSHR
+bound at about three. Every other task takes
 less than three minutes. ``make formal`` gives each task 15 minutes of wall
 time, so on a machine loaded well past its processor count the two longest
 runs can be stopped before they finish, and the target then fails.
