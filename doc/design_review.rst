@@ -58,8 +58,8 @@ First review
        ``model/hs_line_pipe.m``: bypassed and failed fills with merged
        targets, re-arms, one MSHR per line, no deadlock);
        ``merge_bypass``, ``merge_bypass_once``, ``merge_fill_error``,
-       ``merge_error_race``, ``merge_rearm``, ``merge_rearm_race``; planned:
-       formal MSHR uniqueness with targets (merging is not built in the RTL)
+       ``merge_error_race``, ``merge_rearm``, ``merge_rearm_race``; the MSHR
+       proofs with merged targets (``mshr.prove``, ``mshr.bound``)
    * - 3
      - Dirty V goes to WBB entry 3 (AWID 3), is forwarded back, dirtied and
        evicted again to entry 7 (AWID 7). Memory completes 7 before 3 and
@@ -202,7 +202,7 @@ Second review
      - When the invalidate commits, targets appended since the error are
        replayed as after a fill that allocated nothing, and the MSHR frees
        only if there are none.
-     - rule set, merging not built
+     - built
      - ``merge_fill_error``, ``merge_error_race``
    * - S4
      - A clean or flush reports completion while an earlier eviction of a
@@ -232,5 +232,5 @@ Second review
      - After a fill that allocated nothing, the merged reads ahead of the
        first write or atomic are served from that fill's data and committed
        in order. Only the remaining targets re-arm the MSHR.
-     - rule set, merging not built
+     - built
      - ``merge_bypass``, ``merge_bypass_once``

@@ -346,9 +346,11 @@ cycle. L0 and L1 are two lines of one set with one way. Each is a directed
 top-level test that sweeps the second request around the first one's commit
 or fill. The first four cases are ``same_line`` (pattern 0),
 ``seq_fill_write``, ``seq_bypass_write`` and ``seq_around_read``, and the
-next two ``seq_wb_aw`` and ``seq_wb_w``. The two merging cases have no test
-yet, because merging is not built in the RTL. Their stimulus and expected
-outcome are below, and the specification's "MSHR merging" gives the rest.
+next two ``seq_wb_aw`` and ``seq_wb_w``. The two merging cases are
+``merge_free_race`` (with ``merge_rearm_race`` and ``merge_free_write``
+sweeping the same free for re-arms, partial writes and atomics) and
+``merge_bypass``, whose later rounds append a write and then a read behind a
+bypassed read.
 
 .. list-table::
    :header-rows: 1
