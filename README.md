@@ -47,8 +47,12 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
   allocated.
 * Two tag-pipeline banks of five stages that never stall after issue, with
   exact MSHR, writeback-buffer and outstanding-write checks at issue.
-* 64 MSHRs with bypassed and no-allocation fills, fill-error handling and
-  write replays after a fill.
+* 64 MSHRs, each holding up to 8 targets. A request to a line with a live
+  MSHR is appended to its list at issue, and after the fill the targets
+  replay into the filled way in arrival order. Reads merged onto a bypassed
+  fill are served from that fill's data, so the line is fetched once, and the
+  MSHR re-arms itself for any write or atomic behind them. A failed fill
+  answers every target with SLVERR.
 * Four data banks of single-port SRAM with SECDED per 64-bit word,
   indivisible read-modify-write below a row, and correct-and-scrub.
   Uncorrectable tags are contained: the way never matches, is never evicted
@@ -82,7 +86,8 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Idle read hit, AR handshake to first R beat | 20 cycles | 15 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
-| Streaming misses, 32-byte reads | 90% | 93% | `make test` (`fig_stream32`) |
+| Streaming misses, 32-byte reads, with merging | 90% | 90.8%, no line fetched twice | `make test` (`fig_stream32`) |
+| Eight 8-byte reads merged onto one bypassed fill | none set | one memory read | `make test` (`merge_bypass_once`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
@@ -133,12 +138,15 @@ and their versions are in `tools/README.rst`.
   15-minute limit per task is wall time,
   and `tag.bmc`, `mshr.bound` and `evict.bmc` ran past it on a machine
   loaded by other jobs.
-* MSHR merging is specified and model-checked (`doc/specification.rst`,
-  `doc/models.rst`) but not built in the RTL. A second request to a line
-  with an MSHR waits at issue, the commit record has no `merged` or
-  `from_fill` field, and the tag request queues hold 32 requests each
-  instead of the specified 16, so that 32-byte streaming still reaches its
-  figure.
+* The MSHR file has one replay port for all 64 MSHRs. A re-arm that waits
+  at issue for a write-around of its line to retire holds the replays of
+  every other MSHR behind it until that write's B response.
+* 32-byte streaming reaches 90.8% of the read bandwidth against 90%, with
+  the one-prediction slot about 90% busy, so the figure has little margin.
+* The scoreboard can pair a one-beat served read with the wrong transaction
+  when a read and an atomic of the same ID are outstanding and the read's
+  beat leaves before its commit. No test combines replacement-state flips
+  with merged targets.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
   slice, with atomics, maintenance and the state parity (550,707 cells),
   meets 2,604 ps by synthesis's estimate of the layout with 6 ps to spare,
