@@ -341,6 +341,23 @@ module hs_tag_select
   end
 
   `HS_ASSERT(lookup_line_free, (issue_o && is_access(grant_req.op)) |-> (line_held == '0))
+
+  // A queued request that passed over an eligible maintenance operation is
+  // not followed by another while the operation stays eligible
+  logic maint_eligible;
+  logic maint_passed_q;
+
+  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_passed_q <= 1'b0;
+    end else begin
+      maint_passed_q <= (pop_any || pop_np) && maint_eligible;
+    end
+  end
+
+  `HS_ASSERT(maint_alternates, (maint_passed_q && maint_eligible) |-> !(pop_any || pop_np))
 `endif
 
 endmodule
