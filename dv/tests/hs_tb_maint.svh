@@ -1390,6 +1390,48 @@ task automatic test_maint_poison();
 endtask
 
 // Dispatch
+// Maintenance beside heavy traffic. Reads and writes that hit 16 dirty
+// lines of bank 0 arrive at up to two a cycle, more than the bank can issue,
+// and an invalidate by set and way must still complete while they run.
+task automatic test_maint_turns();
+  localparam int unsigned LINES = 16;
+  localparam int unsigned TRANSFERS = 1500;
+  bit error;
+  bit [31:0] status;
+  hs_addr_t lines[LINES];
+  longint started;
+  int unsigned left;
+  maint_irq_only();
+  for (int i = 0; i < LINES; i++) begin
+    lines[i] = make_addr(3, 2 * (40 + i));
+    void'(write_line(lines[i], sid_t'(i), make_user(16'h7300)));
+  end
+  wait_idle();
+
+  for (int k = 0; k < TRANSFERS; k++) begin
+    void'(read_half(lines[k % LINES] + hs_addr_t'(32 * (k % 2)), sid_t'(k % 32), make_user(16'h7301)));
+    void'(write_bytes(lines[(k + 5) % LINES] + hs_addr_t'(32 * (k % 2)), 5, sid_t'(32 + k % 32),
+                      make_user(16'h7302)));
+  end
+  cycles(300);
+  check(sb.outstanding() + u_req.queued() > 0, "turns: traffic still running before the START");
+
+  started = cycle;
+  maint_start(MAINT_INVAL, MAINT_MODE_SETWAY, '0, 2 * 120, 15, error);
+  check(!error, "turns: START answered OKAY");
+  maint_wait(1, status, "turns: invalidate by set and way beside a full queue", 2000);
+  left = sb.outstanding() + u_req.queued();
+  $display("turns: invalidate done %0d cycles after its START, %0d transfers still to finish",
+           maint_done_cycle - started, left);
+  check(left > 0, "turns: the invalidate completes while the traffic still runs");
+  check(maint_done_cycle - started < 200, $sformatf(
+        "turns: the invalidate completes within 200 cycles of its START (took %0d)",
+        maint_done_cycle - started));
+  maint_clear("turns");
+  wait_idle();
+  check_counters();
+endtask
+
 task automatic run_maint_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1405,6 +1447,7 @@ task automatic run_maint_test(string name, output bit found);
     "maint_errors":       test_maint_errors();
     "maint_poison":       test_maint_poison();
     "fig_flush":          test_fig_flush();
+    "maint_turns":        test_maint_turns();
     default:              found = 0;
   endcase
 endtask
