@@ -19,9 +19,9 @@ bound: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
-bound: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_BOUND -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
-cover: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+bound: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_BOUND -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+cover: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
 prep -top hs_fv_mshr
 
 [files]
@@ -35,6 +35,7 @@ rtl/hs_ram_1r1w.sv ../rtl/hs_ram_1r1w.sv
 rtl/hs_mshr_pkg.sv ../rtl/hs_mshr_pkg.sv
 rtl/hs_mshr_targets.sv ../rtl/hs_mshr_targets.sv
 rtl/hs_mshr_replay.sv ../rtl/hs_mshr_replay.sv
+rtl/hs_mshr_fill.sv ../rtl/hs_mshr_fill.sv
 rtl/hs_mshr_file.sv ../rtl/hs_mshr_file.sv
 hs_fv_pkg.sv
 hs_fv_mshr.sv

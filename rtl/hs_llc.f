@@ -28,6 +28,7 @@ rtl/hs_repl_update.sv
 rtl/hs_mshr_pkg.sv
 rtl/hs_mshr_targets.sv
 rtl/hs_mshr_replay.sv
+rtl/hs_mshr_fill.sv
 rtl/hs_mshr_file.sv
 rtl/hs_data_queue.sv
 rtl/hs_atomic_alu.sv

@@ -72,13 +72,8 @@ module hs_mshr_file
 
   `include "hs_assert.svh"
 
-  localparam int unsigned FILL_FIFO_DEPTH = 2;
-  localparam int unsigned FILL_OP_W = $bits(hs_fill_op_t);
-  localparam int unsigned FILL_ENTRY_W = FILL_OP_W + MSHR_IDX_W + 2 + WSLOT_W;
-  localparam int unsigned FILL_CNT_W = $clog2(FILL_FIFO_DEPTH + 1);
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
   localparam int unsigned BANK_W = $clog2(NUM_TAG_BANKS);
-  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BANK_W-1:0] bank_t;
@@ -217,218 +212,53 @@ module hs_mshr_file
   assign fetch_valid_o = fetch_valid_q;
   assign fetch_o       = fetch_q;
 
-  // Fill beat lookup
-  logic        fill_take;
-  logic        fill_first;
-  logic        fill_err;
-  logic        fill_err_any;
-  logic        fill_last;
-  logic        fill_write_like;
-  logic        fill_atomic;
-  logic        fill_around;
-  logic        fill_returns;
-  logic        fill_serves;
-  bank_t       fill_bank;
-  count_t      serve_count;
-  logic        walk_needed;
-  hs_fill_op_t fill_op_in;
-  hs_fill_op_t copy_op;
-  logic        done_bresp_in;
-  logic        fill_wait_q;
+  // Fill path
+  logic                             fill_count;
+  count_t                           fill_serve_count;
+  logic                             fill_fail;
+  logic                             fill_done;
+  hs_mshr_idx_t                     fill_done_mshr;
+  logic                             walk_read;
+  bank_t                            walk_bank;
+  count_t                           walk_offset;
+  logic                             walk_hold;
+  logic         [NUM_TAG_BANKS-1:0] port_held;
 
   assign fill_idx = fill_i.mshr;
-  assign fill_first = (fill_i.beat == '0);
-  assign fill_err = (fill_i.resp == RESP_SLVERR) || (fill_i.resp == RESP_DECERR);
-  assign fill_err_any = err_q[fill_idx] || fill_err;
-  assign fill_last = (fill_i.beat == LAST_BEAT);
-  assign fill_write_like = (primary_q[fill_idx].op != OP_READ);
-  assign fill_atomic = (primary_q[fill_idx].op == OP_ATOMIC);
-  assign fill_around = fill_atomic && !alloc_q[fill_idx];
-  assign fill_returns = fill_atomic && atomic_returns(primary_q[fill_idx].atomic.kind);
-  assign fill_bank = line_q[fill_idx][BANK_W-1:0];
 
-  // A fill without a way serves the reads at the front of its list. Their
-  // number is fixed when the first beat arrives, and that beat waits in the
-  // first-beat store until the second is known to be good. Both copies of a
-  // served read then go out behind the second beat, so a failing beat leaves
-  // every target of the fill to an error completion.
-  assign fill_serves = !alloc_q[fill_idx] && !fill_write_like && !fill_err_any;
-  assign serve_count = fill_serves ? fill_lead : '0;
-  assign walk_needed = fill_last && !fill_err_any && (serve_q[fill_idx] != '0);
-
-  // Once a beat has failed, it and every later beat of the fill skip the
-  // array and answer SLVERR. Earlier beats have already gone out as OKAY.
-  // An atomic that allocated gets its SLVERR beat with the last fill beat,
-  // and one without a way is computed on its beat and written around.
-  always_comb begin
-    fill_op_in = '0;
-    fill_op_in.set = line_q[fill_idx][SET_W-1:0];
-    fill_op_in.way = way_q[fill_idx];
-    fill_op_in.beat = fill_i.beat;
-    fill_op_in.write = alloc_q[fill_idx] && !fill_err_any;
-    fill_op_in.to_rdb = ((primary_q[fill_idx].op == OP_READ) || (fill_returns && fill_around))
-        && primary_q[fill_idx].beats[fill_i.beat];
-    fill_op_in.to_rdb |= fill_returns && !fill_around && fill_last && fill_err_any;
-    fill_op_in.rdb_row = primary_q[fill_idx].rdb_row[fill_i.beat];
-    fill_op_in.resp = fill_err_any ? RESP_SLVERR : RESP_OKAY;
-    fill_op_in.data = fill_i.data;
-    fill_op_in.around = fill_around;
-    fill_op_in.alu = fill_around && primary_q[fill_idx].beats[fill_i.beat];
-    fill_op_in.wbb = around_idx_q[fill_idx];
-    fill_op_in.wslot = primary_q[fill_idx].wslot;
-    fill_op_in.atomic = primary_q[fill_idx].atomic;
-  end
-
-  // A failed write primary gets its SLVERR response here, except an atomic
-  // written around, which the data array answers
-  assign done_bresp_in = fill_last && fill_err_any && fill_write_like && !fill_around;
-
-  // Copies for served reads
-  logic walk_active_q;
-  logic walk_data_q;
-  count_t walk_next_q;
-  count_t walk_total_q;
-  logic walk_start;
-  logic walk_push;
-  logic walk_stall;
-  logic walk_consumed;
-  logic walk_read;
-  logic walk_finish;
-  logic walk_port_free;
-  logic copy_push;
-  logic walk_holds_port;
-  logic walk_half_q;
-  logic push_first;
-  hs_target_t walk_target;
-  hs_data_t first_beat;
-
-  // Replay port state for the RAM port interlock
-  logic [NUM_TAG_BANKS-1:0] port_held;
-
-  logic fill_fifo_full;
-
-  // A replay that waits on its RAM's read data keeps that RAM to itself
-  assign walk_port_free = !port_held[fill_bank];
-  assign walk_start = fill_valid_i && !walk_active_q && walk_needed;
-  assign walk_target = target_data[fill_bank];
-  assign push_first = !walk_half_q && walk_target.beats[0];
-  assign walk_push = walk_active_q && walk_data_q;
-  assign walk_stall = walk_push && fill_fifo_full;
-  assign walk_consumed = walk_push && !walk_stall && !(push_first && walk_target.beats[1]);
-  assign walk_read      = walk_active_q && (!walk_data_q || walk_consumed)
-      && (walk_next_q < walk_total_q) && walk_port_free;
-  assign walk_finish = walk_active_q && !walk_data_q && (walk_next_q == walk_total_q);
-  assign copy_push = walk_push && !walk_stall;
-
-  // The walk's read data must survive until both copies are queued
-  assign walk_holds_port = walk_active_q && (walk_read || (walk_data_q && !walk_consumed));
-
-  // First beats of fills that serve reads
-  hs_ram_1r1w #(
-      .DEPTH(NUM_MSHRS),
-      .WIDTH(DATA_W)
-  ) u_first_beat (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (walk_start),
-      .raddr_i(fill_idx),
-      .rdata_o(first_beat),
-      .we_i   (fill_take && fill_first && fill_serves),
-      .waddr_i(fill_idx),
-      .wdata_i(fill_i.data)
+  hs_mshr_fill u_fill (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fill_valid_i      (fill_valid_i),
+      .fill_i            (fill_i),
+      .fill_ready_o      (fill_ready_o),
+      .entry_alloc_i     (alloc_q[fill_idx]),
+      .entry_err_i       (err_q[fill_idx]),
+      .entry_serve_i     (serve_q[fill_idx]),
+      .entry_line_i      (line_q[fill_idx]),
+      .entry_way_i       (way_q[fill_idx]),
+      .entry_around_idx_i(around_idx_q[fill_idx]),
+      .entry_primary_i   (primary_q[fill_idx]),
+      .lead_reads_i      (fill_lead),
+      .count_o           (fill_count),
+      .serve_count_o     (fill_serve_count),
+      .fail_o            (fill_fail),
+      .done_o            (fill_done),
+      .done_mshr_o       (fill_done_mshr),
+      .walk_read_o       (walk_read),
+      .walk_bank_o       (walk_bank),
+      .walk_offset_o     (walk_offset),
+      .walk_hold_o       (walk_hold),
+      .target_i          (target_data),
+      .port_held_i       (port_held),
+      .fill_op_valid_o   (fill_op_valid_o),
+      .fill_op_o         (fill_op_o),
+      .fill_op_ready_i   (fill_op_ready_i),
+      .bresp_valid_o     (bresp_valid_o),
+      .bresp_o           (bresp_o),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
   );
-
-  assign fill_ready_o = !fill_fifo_full
-      && (walk_active_q ? walk_finish : (!fill_valid_i || !walk_needed));
-  assign fill_take = fill_valid_i && fill_ready_o;
-
-  // A beat that waits keeps the count taken when it arrived
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_wait_q <= 1'b0;
-    end else begin
-      fill_wait_q <= fill_valid_i && !fill_ready_o;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b0;
-      walk_data_q   <= 1'b0;
-      walk_half_q   <= 1'b0;
-      walk_next_q   <= '0;
-      walk_total_q  <= '0;
-    end else begin
-      if (walk_consumed) begin
-        walk_half_q <= 1'b0;
-      end else if (copy_push) begin
-        walk_half_q <= 1'b1;
-      end
-      if (fill_take) begin
-        walk_active_q <= 1'b0;
-      end else if (walk_start) begin
-        walk_active_q <= 1'b1;
-        walk_data_q   <= 1'b0;
-        walk_next_q   <= '0;
-        walk_total_q  <= serve_q[fill_idx];
-      end else if (walk_read) begin
-        walk_data_q <= 1'b1;
-        walk_next_q <= walk_next_q + 1'b1;
-      end else if (walk_consumed) begin
-        walk_data_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    copy_op         = '0;
-    copy_op.set     = line_q[fill_idx][SET_W-1:0];
-    copy_op.way     = way_q[fill_idx];
-    copy_op.beat    = push_first ? '0 : LAST_BEAT;
-    copy_op.to_rdb  = 1'b1;
-    copy_op.rdb_row = walk_target.rdb_row[copy_op.beat];
-    copy_op.resp    = RESP_OKAY;
-    copy_op.data    = push_first ? first_beat : fill_i.data;
-  end
-
-  // Fill beats to the data array
-  logic         [FILL_ENTRY_W-1:0] fill_fifo_in;
-  logic         [FILL_ENTRY_W-1:0] fill_fifo_out;
-  logic                            fill_fifo_empty;
-  logic         [  FILL_CNT_W-1:0] fill_fifo_count;
-  logic                            fill_push;
-  logic                            fill_pop;
-  hs_fill_op_t                     done_op;
-  hs_mshr_idx_t                    done_idx;
-  logic                            done_last;
-  logic                            done_bresp;
-  hs_wslot_t                       done_wslot;
-
-  assign fill_push = fill_take || copy_push;
-  assign fill_fifo_in = fill_take ?
-      {fill_op_in, fill_idx, fill_last, done_bresp_in, primary_q[fill_idx].wslot} :
-      {copy_op, fill_idx, 1'b0, 1'b0, primary_q[fill_idx].wslot};
-
-  hs_fifo #(
-      .T    (logic [FILL_ENTRY_W-1:0]),
-      .DEPTH(FILL_FIFO_DEPTH)
-  ) u_fill_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (fill_push),
-      .data_i (fill_fifo_in),
-      .pop_i  (fill_pop),
-      .data_o (fill_fifo_out),
-      .empty_o(fill_fifo_empty),
-      .full_o (fill_fifo_full),
-      .count_o(fill_fifo_count)
-  );
-
-  assign {done_op, done_idx, done_last, done_bresp, done_wslot} = fill_fifo_out;
-
-  assign fill_op_valid_o = !fill_fifo_empty;
-  assign fill_op_o = done_op;
-  assign fill_pop = fill_op_valid_o && fill_op_ready_i;
 
   // Replay selection. Each MSHR offers the next target of its list, in the
   // order served reads, error completions, replays into the filled way, or
@@ -471,7 +301,7 @@ module hs_mshr_file
       .kind_i        (replay_kind),
       .line_i        (line_q),
       .primary_i     (primary_q),
-      .hold_i        (walk_holds_port),
+      .hold_i        (walk_hold),
       .pick_o        (pick),
       .pick_mshr_o   (pick_mshr),
       .pick_kind_o   (pick_kind),
@@ -491,10 +321,10 @@ module hs_mshr_file
 
   // RAM reads: the copy walk first, else a list head
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram_read
-    assign ram_read[b] = (walk_read && (fill_bank == bank_t'(b)))
+    assign ram_read[b] = (walk_read && (walk_bank == bank_t'(b)))
         || (pop && (pick_bank == bank_t'(b)));
     assign ram_read_mshr[b] = walk_read ? fill_idx : pick_mshr;
-    assign ram_read_offset[b] = walk_read ? walk_next_q : '0;
+    assign ram_read_offset[b] = walk_read ? walk_offset : '0;
   end
 
   // What a re-arm's commit asks of its MSHR. The commit reports every
@@ -572,24 +402,25 @@ module hs_mshr_file
     end
 
     // Targets of the fill, counted at its first beat
-    if (fill_valid_i && fill_first && !fill_wait_q) begin
+    if (fill_count) begin
       fill_targets_d[fill_idx] = list_count[fill_idx];
-      serve_d[fill_idx]        = serve_count;
+      serve_d[fill_idx]        = fill_serve_count;
     end
-    if (fill_take && fill_err) begin
+    if (fill_fail) begin
       err_d[fill_idx]   = 1'b1;
       serve_d[fill_idx] = '0;
     end
 
     // Fill done, both beats queued to the data array
-    if (fill_pop && done_last) begin
-      if (alloc_q[done_idx] && !err_q[done_idx] && (primary_q[done_idx].op != OP_READ)) begin
-        state_d[done_idx] = ST_PRIMARY;
+    if (fill_done) begin
+      if (alloc_q[fill_done_mshr] && !err_q[fill_done_mshr]
+          && (primary_q[fill_done_mshr].op != OP_READ)) begin
+        state_d[fill_done_mshr] = ST_PRIMARY;
       end else begin
-        if (err_q[done_idx]) begin
-          err_left_d[done_idx] = fill_targets_q[done_idx] - serve_q[done_idx];
+        if (err_q[fill_done_mshr]) begin
+          err_left_d[fill_done_mshr] = fill_targets_q[fill_done_mshr] - serve_q[fill_done_mshr];
         end
-        step[done_idx] = 1'b1;
+        step[fill_done_mshr] = 1'b1;
       end
     end
 
@@ -709,44 +540,9 @@ module hs_mshr_file
   assign mshr_holds_way_o = valid_q & alloc_q;
   assign mshr_way_o       = way_q;
 
-  // Write responses and error log
-  logic        bresp_valid_q;
-  hs_bresp_t   bresp_q;
-  logic        err_valid_q;
-  hs_err_evt_t err_evt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bresp_valid_q <= 1'b0;
-      bresp_q       <= '0;
-      err_valid_q   <= 1'b0;
-      err_evt_q     <= '0;
-    end else begin
-      bresp_valid_q <= fill_pop && done_bresp;
-      if (fill_pop && done_bresp) begin
-        bresp_q.slot <= done_wslot;
-        bresp_q.resp <= RESP_SLVERR;
-      end
-
-      err_valid_q <= fill_take && fill_err && !err_q[fill_idx];
-      if (fill_take && fill_err && !err_q[fill_idx]) begin
-        err_evt_q.kind <= ERR_FILL;
-        err_evt_q.set  <= line_q[fill_idx][SET_W-1:0];
-        err_evt_q.way  <= way_q[fill_idx];
-        err_evt_q.beat <= fill_i.beat;
-        err_evt_q.line <= line_q[fill_idx];
-      end
-    end
-  end
-
-  assign bresp_valid_o = bresp_valid_q;
-  assign bresp_o       = bresp_q;
-  assign err_valid_o   = err_valid_q;
-  assign err_o         = err_evt_q;
-
   // Only the invalidate and re-arm commits of this file are read
   logic unused_commit;
-  assign unused_commit = ^{commit_i, fill_fifo_count, free, walk_target};
+  assign unused_commit = ^{commit_i, free};
 
   // Reservations, allocation and appends
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank_checks
@@ -800,18 +596,9 @@ module hs_mshr_file
   `HS_ASSERT(
       fill_for_fetched,
       fill_valid_i |-> (valid_q[fill_idx] && !fetch_pend_q[fill_idx] && (state_q[fill_idx] == ST_FILL)))
-  `HS_ASSERT(walk_one_fill, walk_active_q |-> fill_valid_i)
-  `HS_ASSERT(walk_reads_touch,
-             walk_push |-> (walk_target.op == OP_READ) && (walk_target.beats != '0))
-  `HS_ASSERT_INIT(two_beats, BEATS_PER_LINE == 2)
 
   // Handshakes
   `HS_ASSERT(fetch_held, (fetch_valid_o && !fetch_ready_i) |=> (fetch_valid_o && $stable(fetch_o)))
-  `HS_ASSERT(fill_held, (fill_valid_i && !fill_ready_o) |=> (fill_valid_i && $stable(fill_i)))
-  `HS_ASSERT(fill_op_held, (fill_op_valid_o && !fill_op_ready_i) |=> (fill_op_valid_o && $stable
-                           (fill_op_o)))
   `HS_ASSERT_KNOWN(fetch_ready_known, fetch_ready_i)
-  `HS_ASSERT_KNOWN(fill_valid_known, fill_valid_i)
-  `HS_ASSERT_KNOWN(fill_op_ready_known, fill_op_ready_i)
 
 endmodule

@@ -8,6 +8,7 @@ rtl/hs_offer.sv
 rtl/hs_mshr_pkg.sv
 rtl/hs_mshr_targets.sv
 rtl/hs_mshr_replay.sv
+rtl/hs_mshr_fill.sv
 rtl/hs_mshr_file.sv
 rtl/hs_evict_wbb.sv
 rtl/hs_evict_owt.sv
