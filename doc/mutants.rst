@@ -137,7 +137,8 @@ m49). Row m26 left when the maintenance source changed its line, and m50
 was drawn in its place. Row m15 left when the MSHR file's replay selection
 was rebuilt around the target lists, which removed its line. Line numbers
 are those of the draw, and ``run.sh`` follows a row's text when lines above
-it move.
+it move. Row m14 keeps its text but now points at ``hs_mshr_fill.sv``,
+because its line left the MSHR file with the fill path.
 
 ====  ===========================  ====  =======  ==============  ========
 id    file                         line  kind     test            result
@@ -152,7 +153,7 @@ m09   rtl/hs_ingress_rd.sv         210   data     random          killed
 m10   rtl/hs_ingress_rd.sv         264   data     random          killed
 m12   rtl/hs_ingress_rd.sv         387   control  random          killed
 m13   rtl/hs_ingress_wr.sv         355   control  random          killed
-m14   rtl/hs_mshr_file.sv          182   data     unit_mshr       killed
+m14   rtl/hs_mshr_fill.sv          130   data     unit_mshr       killed
 m16   rtl/hs_offer.sv              93    control  unit_mshr       killed
 m17   rtl/hs_regs.sv               211   data     unit_regs       killed
 m18   rtl/hs_regs.sv               281   control  unit_regs       killed
