@@ -395,10 +395,21 @@ module hs_fv_tag
     assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || mshr_alloc[b].rearm
                      || (held == '0));
 
-    // Recency rows, with good parity, once the bank's walk has written them
+    // Recency rows, with good parity, once the bank's walk has written them.
+    // A state write lands a cycle after its commit, so the walk's last row is
+    // in place one cycle after the bank reports the walk done.
+    logic walk_written_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        walk_written_q <= 1'b0;
+      end else begin
+        walk_written_q <= u_pipe.g_bank[b].u_bank.init_done_o;
+      end
+    end
+
     state_rows_permutation :
-    assert property (@(posedge clk_i) !rst_ni || !u_pipe.g_bank[b].u_bank.init_done_o
-                     || (row_ok == '1));
+    assert property (@(posedge clk_i) !rst_ni || !walk_written_q || (row_ok == '1));
 
     // Issue to commit takes exactly PIPE_STAGES - 1 cycles
     logic    [HOLD_STAGES-1:0] issued_q;
