@@ -222,7 +222,6 @@ module hs_mshr_file
   bank_t                            walk_bank;
   count_t                           walk_offset;
   logic                             walk_hold;
-  logic         [NUM_TAG_BANKS-1:0] port_held;
 
   assign fill_idx = fill_i.mshr;
 
@@ -250,7 +249,6 @@ module hs_mshr_file
       .walk_offset_o     (walk_offset),
       .walk_hold_o       (walk_hold),
       .target_i          (target_data),
-      .port_held_i       (port_held),
       .fill_op_valid_o   (fill_op_valid_o),
       .fill_op_o         (fill_op_o),
       .fill_op_ready_i   (fill_op_ready_i),
@@ -265,6 +263,7 @@ module hs_mshr_file
   // else one re-arm at a time.
   logic            [NUM_MSHRS-1:0] replay_req;
   hs_replay_kind_e [NUM_MSHRS-1:0] replay_kind;
+  logic                            offer;
   logic                            pick;
   hs_mshr_idx_t                    pick_mshr;
   hs_replay_kind_e                 pick_kind;
@@ -302,12 +301,12 @@ module hs_mshr_file
       .line_i        (line_q),
       .primary_i     (primary_q),
       .hold_i        (walk_hold),
+      .offer_o       (offer),
       .pick_o        (pick),
       .pick_mshr_o   (pick_mshr),
       .pick_kind_o   (pick_kind),
       .pick_bank_o   (pick_bank),
       .target_i      (target_data),
-      .port_held_o   (port_held),
       .replay_valid_o(replay_valid_o),
       .replay_o      (replay_o),
       .replay_ready_i(replay_ready_i),
@@ -319,10 +318,15 @@ module hs_mshr_file
   assign pop      = pick && (state_q[pick_mshr] == ST_LIST);
   assign pop_mshr = pick_mshr;
 
-  // RAM reads: the copy walk first, else a list head
+  // RAM reads: the copy walk first, else the head of the offered list,
+  // whether or not it is picked this cycle
+  logic offer_list;
+
+  assign offer_list = offer && (state_q[pick_mshr] == ST_LIST);
+
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram_read
     assign ram_read[b] = (walk_read && (walk_bank == bank_t'(b)))
-        || (pop && (pick_bank == bank_t'(b)));
+        || (offer_list && (pick_bank == bank_t'(b)));
     assign ram_read_mshr[b] = walk_read ? fill_idx : pick_mshr;
     assign ram_read_offset[b] = walk_read ? walk_offset : '0;
   end

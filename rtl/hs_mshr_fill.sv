@@ -47,7 +47,6 @@ module hs_mshr_fill
     output logic       [      COUNT_W-1:0] walk_offset_o,
     output logic                           walk_hold_o,
     input  hs_target_t [NUM_TAG_BANKS-1:0] target_i,
-    input  logic       [NUM_TAG_BANKS-1:0] port_held_i,
 
     // Fill beats and copies into the data array
     output logic        fill_op_valid_o,
@@ -151,7 +150,6 @@ module hs_mshr_fill
   logic walk_consumed;
   logic walk_read;
   logic walk_finish;
-  logic walk_port_free;
   logic copy_push;
   logic walk_half_q;
   logic push_first;
@@ -160,8 +158,7 @@ module hs_mshr_fill
 
   logic fill_fifo_full;
 
-  // A replay that waits on its RAM's read data keeps that RAM to itself
-  assign walk_port_free = !port_held_i[fill_bank];
+  // Copy walk
   assign walk_start = fill_valid_i && !walk_active_q && walk_needed;
   assign walk_target = target_i[fill_bank];
   assign push_first = !walk_half_q && walk_target.beats[0];
@@ -169,7 +166,7 @@ module hs_mshr_fill
   assign walk_stall = walk_push && fill_fifo_full;
   assign walk_consumed = walk_push && !walk_stall && !(push_first && walk_target.beats[1]);
   assign walk_read      = walk_active_q && (!walk_data_q || walk_consumed)
-      && (walk_next_q < walk_total_q) && walk_port_free;
+      && (walk_next_q < walk_total_q);
   assign walk_finish = walk_active_q && !walk_data_q && (walk_next_q == walk_total_q);
   assign copy_push = walk_push && !walk_stall;
 

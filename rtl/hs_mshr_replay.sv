@@ -3,7 +3,10 @@
 // Picks one MSHR with a target to send per cycle, round-robin, and reads a
 // list head from its bank's target RAM in the same cycle. The next stage
 // builds the request from the RAM's read port, or from the primary for a
-// primary replay or an invalidate, into the registered replay port.
+// primary replay or an invalidate, into the registered replay port. The
+// arbiter's candidate is read whether or not the stage can take it, and the
+// stage keeps its own copy of the target, so the RAM's address never waits
+// for the tag pipeline's ready.
 
 module hs_mshr_replay
   import hs_pkg::*;
@@ -22,12 +25,12 @@ module hs_mshr_replay
     input logic                            hold_i,
 
     // Pick, and the list head read that goes with it
+    output logic                                offer_o,
     output logic                                pick_o,
     output hs_mshr_idx_t                        pick_mshr_o,
     output hs_replay_kind_e                     pick_kind_o,
     output logic            [       BANK_W-1:0] pick_bank_o,
     input  hs_target_t      [NUM_TAG_BANKS-1:0] target_i,
-    output logic            [NUM_TAG_BANKS-1:0] port_held_o,
 
     // Replays into the tag pipeline
     output logic    replay_valid_o,
@@ -54,6 +57,8 @@ module hs_mshr_replay
   hs_replay_kind_e stage_kind_q;
   bank_t           stage_bank_q;
   logic            stage_load;
+  logic            stage_fresh_q;
+  hs_target_t      stage_target_q;
   hs_req_t         replay_next;
   hs_target_t      stage_target;
 
@@ -70,15 +75,11 @@ module hs_mshr_replay
 
   assign replay_free = !replay_valid_q || replay_ready_i;
   assign stage_load  = stage_valid_q && replay_free;
-  assign pick_o      = grant_valid && (!stage_valid_q || stage_load) && !hold_i;
+  assign offer_o     = grant_valid && !hold_i;
+  assign pick_o      = offer_o && (!stage_valid_q || stage_load);
   assign pick_mshr_o = grant_idx;
   assign pick_kind_o = kind_i[grant_idx];
   assign pick_bank_o = line_i[grant_idx][BANK_W-1:0];
-
-  // A stage that waits keeps its RAM's read data
-  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_port_held
-    assign port_held_o[b] = stage_valid_q && !stage_load && (stage_bank_q == bank_t'(b));
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -98,7 +99,21 @@ module hs_mshr_replay
     end
   end
 
-  assign stage_target = target_i[stage_bank_q];
+  // The RAM's data is there in the cycle after the pick, and later reads
+  // replace it, so a stage that waits keeps a copy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_fresh_q  <= 1'b0;
+      stage_target_q <= '0;
+    end else begin
+      stage_fresh_q <= pick_o;
+      if (stage_fresh_q) begin
+        stage_target_q <= target_i[stage_bank_q];
+      end
+    end
+  end
+
+  assign stage_target = stage_fresh_q ? target_i[stage_bank_q] : stage_target_q;
 
   // A failed fill replays as its own invalidate, which moves no data. A
   // list target keeps its own fields on the MSHR's line.
@@ -153,6 +168,7 @@ module hs_mshr_replay
   assign fire_kind_o    = replay_kind_q;
 
   `HS_ASSERT(pick_requested, pick_o |-> req_i[grant_idx])
+  `HS_ASSERT(fresh_stage_valid, stage_fresh_q |-> stage_valid_q)
   `HS_ASSERT(replay_held, (replay_valid_o && !replay_ready_i) |=> (replay_valid_o && $stable
                           (replay_o)))
   `HS_ASSERT_KNOWN(replay_ready_known, replay_ready_i)
