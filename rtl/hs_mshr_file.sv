@@ -213,15 +213,16 @@ module hs_mshr_file
   assign fetch_o       = fetch_q;
 
   // Fill path
-  logic                             fill_count;
-  count_t                           fill_serve_count;
-  logic                             fill_fail;
-  logic                             fill_done;
-  hs_mshr_idx_t                     fill_done_mshr;
-  logic                             walk_read;
-  bank_t                            walk_bank;
-  count_t                           walk_offset;
-  logic                             walk_hold;
+  logic         fill_count;
+  count_t       fill_serve_count;
+  logic         fill_fail;
+  logic         fill_done;
+  hs_mshr_idx_t fill_done_mshr;
+  logic         walk_read;
+  hs_mshr_idx_t walk_mshr;
+  bank_t        walk_bank;
+  count_t       walk_offset;
+  logic         walk_hold;
 
   assign fill_idx = fill_i.mshr;
 
@@ -245,6 +246,7 @@ module hs_mshr_file
       .done_o            (fill_done),
       .done_mshr_o       (fill_done_mshr),
       .walk_read_o       (walk_read),
+      .walk_mshr_o       (walk_mshr),
       .walk_bank_o       (walk_bank),
       .walk_offset_o     (walk_offset),
       .walk_hold_o       (walk_hold),
@@ -327,7 +329,7 @@ module hs_mshr_file
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram_read
     assign ram_read[b] = (walk_read && (walk_bank == bank_t'(b)))
         || (offer_list && (pick_bank == bank_t'(b)));
-    assign ram_read_mshr[b] = walk_read ? fill_idx : pick_mshr;
+    assign ram_read_mshr[b] = walk_read ? walk_mshr : pick_mshr;
     assign ram_read_offset[b] = walk_read ? walk_offset : '0;
   end
 

@@ -42,11 +42,12 @@ module hs_mshr_fill
     output hs_mshr_idx_t               done_mshr_o,
 
     // Target RAM reads of the served reads, one list slot at a time
-    output logic                           walk_read_o,
-    output logic       [       BANK_W-1:0] walk_bank_o,
-    output logic       [      COUNT_W-1:0] walk_offset_o,
-    output logic                           walk_hold_o,
-    input  hs_target_t [NUM_TAG_BANKS-1:0] target_i,
+    output logic                             walk_read_o,
+    output hs_mshr_idx_t                     walk_mshr_o,
+    output logic         [       BANK_W-1:0] walk_bank_o,
+    output logic         [      COUNT_W-1:0] walk_offset_o,
+    output logic                             walk_hold_o,
+    input  hs_target_t   [NUM_TAG_BANKS-1:0] target_i,
 
     // Fill beats and copies into the data array
     output logic        fill_op_valid_o,
@@ -145,6 +146,8 @@ module hs_mshr_fill
   count_t walk_next_q;
   count_t walk_total_q;
   logic walk_start;
+  hs_mshr_idx_t walk_mshr_q;
+  bank_t walk_bank_q;
   logic walk_push;
   logic walk_stall;
   logic walk_consumed;
@@ -160,7 +163,7 @@ module hs_mshr_fill
 
   // Copy walk
   assign walk_start = fill_valid_i && !walk_active_q && walk_needed;
-  assign walk_target = target_i[fill_bank];
+  assign walk_target = target_i[walk_bank_q];
   assign push_first = !walk_half_q && walk_target.beats[0];
   assign walk_push = walk_active_q && walk_data_q;
   assign walk_stall = walk_push && fill_fifo_full;
@@ -174,7 +177,8 @@ module hs_mshr_fill
   assign walk_hold_o = walk_active_q && (walk_read || (walk_data_q && !walk_consumed));
 
   assign walk_read_o = walk_read;
-  assign walk_bank_o = fill_bank;
+  assign walk_mshr_o = walk_mshr_q;
+  assign walk_bank_o = walk_bank_q;
   assign walk_offset_o = walk_next_q;
 
   // First beats of fills that serve reads
@@ -212,6 +216,8 @@ module hs_mshr_fill
       walk_half_q   <= 1'b0;
       walk_next_q   <= '0;
       walk_total_q  <= '0;
+      walk_mshr_q   <= '0;
+      walk_bank_q   <= '0;
     end else begin
       if (walk_consumed) begin
         walk_half_q <= 1'b0;
@@ -225,6 +231,8 @@ module hs_mshr_fill
         walk_data_q   <= 1'b0;
         walk_next_q   <= '0;
         walk_total_q  <= entry_serve_i;
+        walk_mshr_q   <= fill_idx;
+        walk_bank_q   <= fill_bank;
       end else if (walk_read) begin
         walk_data_q <= 1'b1;
         walk_next_q <= walk_next_q + 1'b1;
@@ -341,5 +349,8 @@ module hs_mshr_fill
                            (fill_op_o)))
   `HS_ASSERT_KNOWN(fill_valid_known, fill_valid_i)
   `HS_ASSERT_KNOWN(fill_op_ready_known, fill_op_ready_i)
+
+  // The walk serves the fill beat that waits at the port
+  `HS_ASSERT(walk_on_held_fill, walk_active_q |-> (fill_valid_i && (fill_idx == walk_mshr_q)))
 
 endmodule
