@@ -117,6 +117,17 @@ Survivors
 A survivor gets a new test, or is proved equivalent to the RTL. For a
 combinational change, ``dv/mutants/prove.sh ID`` builds the mutated copy and
 runs eqy on the file's module, leaving the net that the line assigns unmatched.
+
+A change of a reset value is sequential, so ``dv/mutants/prove_reset.sh ID``
+proves it instead. It renames the mutated module in its copy and builds a
+miter that drives the original and the mutant from the same free inputs and
+one reset, which is asserted in the first cycle and free afterwards. Registers
+without a reset start equal in both copies. The miter asserts every output
+and every register but the mutated one equal in every cycle, and SymbiYosys
+proves this by k-induction (depth 3, ``RESET_PROOF_DEPTH``) on the proof build
+(``HS_CFG_FORMAL``), or on the full build with ``--full``. Rows m52 and m59
+are proved this way.
+
 At most two rows may be waived, each with its reason in the status column.
 
 Results

@@ -6,9 +6,11 @@ cd "$(dirname "$0")/../.."
 root=$PWD
 defines=(-DHS_CFG_FORMAL -DHS_NO_ASSERT)
 build="proof build"
+suffix=""
 if [ "${1:-}" = --full ]; then
   defines=(-DHS_NO_ASSERT)
   build="full build"
+  suffix=-full
   shift
 fi
 id=$1
@@ -27,7 +29,7 @@ module=$(awk -v n="$line" 'NR <= n && $1 == "module" { m = $2 } END { sub(/[^A-Z
 mutant=${module}_mutant
 
 # Gate: the one file with its line changed and its module renamed
-dir=$root/build/mutants/prove_reset/$id
+dir=$root/build/mutants/prove_reset/$id$suffix
 rm -rf "$dir"
 mkdir -p "$dir"
 indent=$(sed -n "${line}p" "$file" | sed 's/[^[:space:]].*//')
