@@ -124,9 +124,11 @@ miter that drives the original and the mutant from the same free inputs and
 one reset, which is asserted in the first cycle and free afterwards. Registers
 without a reset start equal in both copies. The miter asserts every output
 and every register but the mutated one equal in every cycle, and SymbiYosys
-proves this by k-induction (depth 3, ``RESET_PROOF_DEPTH``) on the proof build
-(``HS_CFG_FORMAL``), or on the full build with ``--full``. Rows m52 and m59
-are proved this way.
+proves this by k-induction (depth 2, ``RESET_PROOF_DEPTH``) on the proof build
+(``HS_CFG_FORMAL``), or on the full build with ``--full``. A register that is
+written on every clock edge needs ``--rewritten``, which also asserts it equal
+from the second cycle after a reset on, because without that the induction
+has to reach back to the reset. Rows m52 and m59 are proved this way.
 
 At most two rows may be waived, each with its reason in the status column.
 

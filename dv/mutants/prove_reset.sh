@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prove a reset-value mutant sequentially equivalent to the RTL: "prove_reset.sh [--full] ID"
+# Prove a reset-value mutant sequentially equivalent to the RTL: "prove_reset.sh [--full] [--rewritten] ID"
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -7,12 +7,19 @@ root=$PWD
 defines=(-DHS_CFG_FORMAL -DHS_NO_ASSERT)
 build="proof build"
 suffix=""
-if [ "${1:-}" = --full ]; then
-  defines=(-DHS_NO_ASSERT)
-  build="full build"
-  suffix=-full
+rewritten=0
+while [[ ${1:-} == --* ]]; do
+  case $1 in
+    --full)
+      defines=(-DHS_NO_ASSERT)
+      build="full build"
+      suffix=-full
+      ;;
+    --rewritten) rewritten=1 ;;
+    *) echo "prove_reset.sh: unknown option $1"; exit 1 ;;
+  esac
   shift
-fi
+done
 id=$1
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "prove_reset.sh: no row $id"; exit 1; }
@@ -63,8 +70,10 @@ grep -q . "$dir/reset.txt" || { echo "prove_reset.sh: no reset registers found i
 # in the first cycle and free afterwards. Registers without a reset (data and
 # RAM contents) start equal in both copies, because a difference there is not
 # the mutant's. Every output and every register but the mutated one is
-# asserted equal, which gives the induction its invariant.
-awk -v gold="$module" -v gate="$mutant" '
+# asserted equal, which gives the induction its invariant. With --rewritten
+# the mutated register is asserted equal too, from the second cycle after a
+# reset on, for a register that is written on every clock edge.
+awk -v gold="$module" -v gate="$mutant" -v register="$register" -v rewritten=$rewritten '
   FNR == 1 { part++ }
   part == 1 { n++; name[n] = $1; dir[n] = $2; width[n] = $3 }
   part == 2 { reset[++r] = $1 }
@@ -95,6 +104,13 @@ awk -v gold="$module" -v gate="$mutant" '
     print "  always_comb begin\n    if (first_q) begin\n      assume (!rst_ni);"
     for (i = 1; i <= p; i++) printf "      assume (gold.%s == gate.%s);\n", plain[i], plain[i]
     print "    end\n  end\n"
+    if (rewritten) {
+      print "  logic reset_q;\n"
+      print "  always_ff @(posedge clk_i) begin\n    reset_q <= !rst_ni;\n  end\n"
+      print "  always_comb begin\n    if (rst_ni && !reset_q && !first_q) begin"
+      printf "      assert (gold.%s == gate.%s);\n", register, register
+      print "    end\n  end\n"
+    }
     print "  always_comb begin"
     for (i = 1; i <= n; i++) if (dir[i] == "output") {
       printf "    equal_%s: assert (gold_%s == gate_%s);\n", name[i], name[i], name[i]
@@ -108,7 +124,7 @@ awk -v gold="$module" -v gate="$mutant" '
 cat >"$dir/$id.sby" <<EOF
 [options]
 mode prove
-depth ${RESET_PROOF_DEPTH:-3}
+depth ${RESET_PROOF_DEPTH:-2}
 
 [engines]
 smtbmc yices
