@@ -119,16 +119,14 @@ combinational change, ``dv/mutants/prove.sh ID`` builds the mutated copy and
 runs eqy on the file's module, leaving the net that the line assigns unmatched.
 
 A change of a reset value is sequential, so ``dv/mutants/prove_reset.sh ID``
-proves it instead. It renames the mutated module in its copy and builds a
-miter that drives the original and the mutant from the same free inputs and
-one reset, which is asserted in the first cycle and free afterwards. Registers
-without a reset start equal in both copies. The miter asserts every output
-and every register but the mutated one equal in every cycle, and SymbiYosys
-proves this by k-induction (depth 2, ``RESET_PROOF_DEPTH``) on the proof build
-(``HS_CFG_FORMAL``), or on the full build with ``--full``. A register that is
-written on every clock edge needs ``--rewritten``, which also asserts it equal
-from the second cycle after a reset on, because without that the induction
-has to reach back to the reset. Rows m52 and m59 are proved this way.
+proves it instead, with a miter that drives the original module and the renamed
+mutant from the same free inputs and one reset, asserted in the first cycle.
+Registers without a reset start equal, and every output and every register but
+the mutated one are asserted equal in every cycle, which SymbiYosys proves by
+k-induction with bitwuzla at depth 2 on the proof build (``--full`` takes the
+full build). A register written on every clock edge needs ``--rewritten``,
+which asserts it equal too from the second cycle after a reset on. Rows m52 and
+m59 are proved this way.
 
 At most two rows may be waived, each with its reason in the status column.
 

@@ -127,7 +127,7 @@ mode prove
 depth ${RESET_PROOF_DEPTH:-2}
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang ${defines[*]} -I $root/rtl $sources $dir/gate.sv $dir/hs_reset_miter.sv --top hs_reset_miter
@@ -137,7 +137,7 @@ EOF
 cd "$dir"
 start=$SECONDS
 if timeout 1200 sby -f "$id.sby" >sby.log 2>&1; then
-  echo "$id: $module equivalent after reset ($build, smtbmc k-induction, $((SECONDS - start)) s)"
+  echo "$id: $module equivalent after reset ($build, smtbmc bitwuzla k-induction, $((SECONDS - start)) s)"
 else
   grep -E 'failed assertion|summary|Status' sby.log | tail -n 8
   echo "$id: not proved equivalent ($build)"
