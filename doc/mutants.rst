@@ -125,8 +125,8 @@ Registers without a reset start equal, and every output and every register but
 the mutated one are asserted equal in every cycle, which SymbiYosys proves by
 k-induction with bitwuzla at depth 2 on the proof build (``--full`` takes the
 full build). A register written on every clock edge needs ``--rewritten``,
-which asserts it equal too from the second cycle after a reset on. Rows m52 and
-m59 are proved this way.
+which asserts it equal too from the second cycle after a reset on. Row m52 is
+proved this way on the full build and m59 on the proof build.
 
 At most two rows may be waived, each with its reason in the status column.
 
@@ -149,7 +149,8 @@ was drawn in its place. Row m15 left when the MSHR file's replay selection
 was rebuilt around the target lists, which removed its line. Line numbers
 are those of the draw, and ``run.sh`` follows a row's text when lines above
 it move. Row m14 keeps its text but now points at ``hs_mshr_fill.sv``,
-because its line left the MSHR file with the fill path.
+because its line left the MSHR file with the fill path. Rows m51 to m53, drawn
+from the walk registers, moved there too.
 
 ====  ===========================  ====  =======  ==============  ========
 id    file                         line  kind     test            result
