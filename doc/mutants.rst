@@ -125,8 +125,8 @@ Registers without a reset start equal, and every output and every register but
 the mutated one are asserted equal in every cycle, which SymbiYosys proves by
 k-induction with bitwuzla at depth 2 on the proof build (``--full`` takes the
 full build). A register written on every clock edge needs ``--rewritten``,
-which asserts it equal too from the second cycle after a reset on. Row m52 is
-proved this way on the full build and m59 on the proof build.
+which asserts it equal too from the second cycle after a reset on. Rows m52 and
+m59 are proved this way on the full build.
 
 At most two rows may be waived, each with its reason in the status column.
 
