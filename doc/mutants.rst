@@ -117,6 +117,17 @@ Survivors
 A survivor gets a new test, or is proved equivalent to the RTL. For a
 combinational change, ``dv/mutants/prove.sh ID`` builds the mutated copy and
 runs eqy on the file's module, leaving the net that the line assigns unmatched.
+
+A change of a reset value is sequential, so ``dv/mutants/prove_reset.sh ID``
+proves it instead, with a miter that drives the original module and the renamed
+mutant from the same free inputs and one reset, asserted in the first cycle.
+Registers without a reset start equal, and every output and every register but
+the mutated one are asserted equal in every cycle, which SymbiYosys proves by
+k-induction with bitwuzla at depth 2 on the proof build (``--full`` takes the
+full build). A register written on every clock edge needs ``--rewritten``,
+which asserts it equal too from the second cycle after a reset on. Rows m52 and
+m59 are proved this way on the full build.
+
 At most two rows may be waived, each with its reason in the status column.
 
 Results
@@ -138,7 +149,8 @@ was drawn in its place. Row m15 left when the MSHR file's replay selection
 was rebuilt around the target lists, which removed its line. Line numbers
 are those of the draw, and ``run.sh`` follows a row's text when lines above
 it move. Row m14 keeps its text but now points at ``hs_mshr_fill.sv``,
-because its line left the MSHR file with the fill path.
+because its line left the MSHR file with the fill path. Rows m51 to m53, drawn
+from the walk registers, moved there too.
 
 ====  ===========================  ====  =======  ==============  ========
 id    file                         line  kind     test            result
