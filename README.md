@@ -93,7 +93,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.3% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 38 killed, 2 waived (40 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 45 killed, 2 proved equivalent, 2 waived (49 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -148,21 +148,23 @@ and their versions are in `tools/README.rst`.
   beat leaves before its commit. No test combines replacement-state flips
   with merged targets.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice, with atomics, maintenance and the state parity (550,707 cells),
-  meets 2,604 ps by synthesis's estimate of the layout with 6 ps to spare,
-  but on ideal clocks before any repair its worst slack is -500 ps and its
-  total negative slack -124 ns. The worst endpoints are the write data of the
-  replacement state macros: the commit stage moves the row, computes its
-  parity and drives the eight macros of the array from one unbuffered net.
-  Before atomics, maintenance and the parity were added the same run gave
-  -41 ps (472,625 cells). The worst path also moves from run to run by more
-  than the changes between runs explain. Layout (`make pnr`), equivalence of
-  the routed netlist and gate-level simulation have not been run.
+  slice with merging (526,806 cells) meets 2,604 ps by synthesis's estimate
+  of the layout with 33 ps to spare, but on ideal clocks before any repair
+  its worst slack is -948 ps and its total negative slack -622 ns. The worst
+  endpoints are the read addresses of the MSHR target RAMs: the round-robin
+  choice among 64 lists, the list-head multiplexer and the address reach the
+  eight macros in one cycle. A registered offer in front of the RAM was tried
+  and withdrawn, because it broke the replay order in the MSHR unit test and
+  at the top level. The replacement-state write path that led the previous
+  run (-500 ps) now writes one cycle after commit, and the same run before
+  merging gave -216 ps (501,406 cells). The worst path also moves from run
+  to run by more than the changes between runs explain. Layout
+  (`make pnr`), equivalence of the routed netlist and gate-level simulation
+  have not been run.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
-  gives -260 ps with the maintenance source, from `wbb_valid_i` to the
-  prediction request, against -129 ps without it. A maintenance operation by
-  address waits on a full search of the MSHR, WBB and OWT lines in its issue
-  cycle.
+  gives -126 ps on ideal clocks, in the decide stage from the check
+  register to the commit register (the sum of the partial predictor sums,
+  the threshold compares and the victim choice).
 * A clean of a dirty line whose readout meets a double-bit data error leaves
   the line valid and clean while its writeback goes out with no strobes. The
   clean completes with `MAINT_STATUS.ERROR`, but the line's newer good half
