@@ -25,7 +25,10 @@ mkdir -p "$OUT/logs"
 build() {
   local name=$1 jobs=$2
   shift 2
-  if ! "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$jobs" -Mdir "$OUT/obj_$name" "$@" \
+  # The build's own make must not join the calling make's job pool, which
+  # would hold it to that pool's two jobs whatever --build-jobs says
+  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$jobs" -Mdir "$OUT/obj_$name" "$@" \
     > "$OUT/logs/build_$name.log" 2>&1; then
     tail -20 "$OUT/logs/build_$name.log"
     echo "coverage: build of $name failed ($OUT/logs/build_$name.log)"
