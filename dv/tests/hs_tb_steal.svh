@@ -475,7 +475,10 @@ task automatic test_desc_extremes();
   fork
     sampled_traffic(0, done);
     begin
-      for (int phase = 0; phase < 4; phase++) begin
+      // Four phases, and up to six more while no bypassed read has
+      // executed a steal, since whether one does depends on the random
+      // extremes that each phase draws
+      for (int phase = 0; phase < 4 || (phase < 10 && model.steals_by_bypass == 0); phase++) begin
         cycles(500);
         reg_write_check(REG_STEAL_THRESHOLD, (phase % 2) ? 32'hffff_ffff : 32'h1);
         program_extremes(phase);

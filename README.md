@@ -130,14 +130,12 @@ and their versions are in `tools/README.rst`.
 
 ## Known issues
 
-* `make coverage` measured the figures above on this tree and hit every
-  built cover point, but the target fails, because `fig_stream32` seed 1
-  fails in Verilator as in the simulator: 32-byte streaming reaches 0.552 of
-  the manager read bandwidth against 0.9. It fails the same way on the
-  commit that sized the tag request queues at 16 entries. The proofs'
-  15-minute limit per task is wall time,
-  and `tag.bmc`, `mshr.bound` and `evict.bmc` ran past it on a machine
-  loaded by other jobs.
+* `make ci` takes about 45 minutes on an 8-core machine, above the half
+  hour aimed at. Verilator's conversion of the top-level coverage testbench
+  runs on one thread for about ten minutes of processor time and shares the
+  machine with the tests and mutants, and the proofs take up to 10 minutes
+  each. The proofs' 15-minute limit per task is wall time, and `tag.bmc`,
+  `mshr.bound` and `evict.bmc` ran past it on a machine loaded by other jobs.
 * The MSHR file has one replay port for all 64 MSHRs. A re-arm that waits
   at issue for a write-around of its line to retire holds the replays of
   every other MSHR behind it until that write's B response.
