@@ -130,11 +130,13 @@ and their versions are in `tools/README.rst`.
 
 ## Known issues
 
-* `make ci` takes about 45 minutes on an 8-core machine, above the half
-  hour aimed at. Verilator's conversion of the top-level coverage testbench
-  runs on one thread for about ten minutes of processor time and shares the
-  machine with the tests and mutants, and the proofs take up to 10 minutes
-  each. The proofs' 15-minute limit per task is wall time, and `tag.bmc`,
+* `make ci` runs past the half hour aimed at. In one `.ci/run` on an 8-core
+  machine, lint, test, elab, mutants and the proofs were done 24 minutes
+  after the start, while Verilator's conversion of the top-level coverage
+  testbench took 30 minutes of wall time beside them. Its compile and the
+  coverage runs took about ten minutes more when finished by hand; a whole
+  `make ci` with the coverage build's job-pool change has not been run. The
+  proofs' 15-minute limit per task is wall time, and `tag.bmc`,
   `mshr.bound` and `evict.bmc` ran past it on a machine loaded by other jobs.
 * The MSHR file has one replay port for all 64 MSHRs. A re-arm that waits
   at issue for a write-around of its line to retire holds the replays of
