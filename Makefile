@@ -66,7 +66,10 @@ coverage: gen
 coverage-build coverage-runs: gen
 	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
-# Formal proofs on the proof build: every task must end in PASS
+# Formal proofs on the proof build: every task must end in PASS. A task
+# that runs past 30 minutes of wall time fails. The tag pipeline's bounded
+# run, with atomics and maintenance in its harness, took from 9 to over 15
+# minutes beside the other checks of make ci.
 FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \
   mshr.cover evict.bmc evict.cover tag.cover
 
@@ -79,7 +82,7 @@ formal-runs: $(addprefix formal-,$(FORMAL_RUNS))
 formal-%: force
 	@mkdir -p $(BUILD)/formal
 	@job=$(basename $*); task=$(subst .,,$(suffix $*)); dir=$(BUILD)/formal/$${job}_$${task}; \
-	( cd formal && TMPDIR=/tmp timeout 900 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
+	( cd formal && TMPDIR=/tmp timeout 1800 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
 	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
 	if [ "$$status" = PASS ]; then echo "PASS formal $$job $$task"; \
 	else echo "FAIL formal $$job $$task: $${status:-no status} ($$dir.log)"; exit 1; fi

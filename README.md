@@ -135,9 +135,10 @@ and their versions are in `tools/README.rst`.
   after the start, while Verilator's conversion of the top-level coverage
   testbench took 30 minutes of wall time beside them. Its compile and the
   coverage runs took about ten minutes more when finished by hand; a whole
-  `make ci` with the coverage build's job-pool change has not been run. The
-  proofs' 15-minute limit per task is wall time, and `tag.bmc`,
-  `mshr.bound` and `evict.bmc` ran past it on a machine loaded by other jobs.
+  `make ci` with the coverage build's job-pool change has not been run. A
+  second `.ci/run` lost `tag.bmc` to the proofs' former 15-minute wall-time
+  limit at depth 13 of 15 while the tests ran beside it, so the limit per
+  task is now 30 minutes; `tag.bmc` took 9 minutes in the first run.
 * The MSHR file has one replay port for all 64 MSHRs. A re-arm that waits
   at issue for a write-around of its line to retire holds the replays of
   every other MSHR behind it until that write's B response.
