@@ -197,6 +197,7 @@ package hs_tb_pkg;
     // Cycle stamps
     longint                          t_create;
     longint                          t_addr;
+    longint                          t_data;
     longint                          t_first;
     longint                          t_last;
 
@@ -352,6 +353,9 @@ package hs_tb_pkg;
     longint                           wb_failed_cycle    [hs_line_t]               [$];
 
     int unsigned                      errors;
+    // Reads that answered before their commit while an atomic of their ID
+    // still owed its R beat
+    int unsigned                      early_beside_atomic;
     int unsigned                      answered_early;
     int unsigned                      max_reports                                       = 20;
     int unsigned                      reads_done;
@@ -380,6 +384,9 @@ package hs_tb_pkg;
       held_atomic.delete();
       ambiguous_read.delete();
       ambiguous_atomic.delete();
+      ambiguous_to_atomic.delete();
+      ambiguous_data.delete();
+      ambiguous_resp.delete();
       around_atomic.delete();
       around_before.delete();
       around_pushed.delete();
@@ -823,6 +830,11 @@ package hs_tb_pkg;
       end
       beat = t.beats_seen;
       if (beat == 0) t.t_first = cycle;
+      if (t.legal && !t.committed && beat == 0)
+        foreach (read_id_q[id][k]) if (read_id_q[id][k].is_atomic) begin
+          early_beside_atomic++;
+          break;
+        end
       if (t.legal && !t.committed) begin
         t.early_data.push_back(data);
         t.early_resp.push_back(resp);
@@ -874,74 +886,155 @@ package hs_tb_pkg;
       end
     endfunction
 
-    // Reads of one ID return in order, and so do atomics, but an atomic's R
-    // beat and the reads of its ID outstanding with it may come in either
-    // order. A beat that starts a burst therefore belongs to the oldest read
-    // or to the oldest atomic, and it is given to the atomic only when it
-    // could be the atomic's beat and not the read's.
+    // Reads of one ID return in order among themselves, and so do the R beats
+    // of atomics, but an atomic's beat and the reads of its ID outstanding
+    // with it may come in either order. A beat that starts a burst therefore
+    // belongs to the oldest read or to the oldest atomic that owes one. The
+    // atomic owns it only once it has taken effect, failed or been refused. A
+    // committed read must match its snapshot. A read that has not committed
+    // can only be served from a fill that allocated nothing, and its data is
+    // then the line's image, which no commit changes before the read's own.
     //
-    // A beat that fits both a one-beat read and the atomic is given to the
-    // atomic, and the choice is remembered. If the read then cannot take the
-    // next beat of its ID, the two are swapped: the earlier beat was the
-    // read's, and it fitted the read as well.
-    hs_txn ambiguous_read[sid_t];
-    hs_txn ambiguous_atomic[sid_t];
+    // A beat that fits both is given to the one that entered the ingress
+    // first, and the choice is remembered. If the other one then cannot take
+    // the next beat of its ID, the earlier beat was its own, and the two are
+    // swapped.
+    hs_txn      ambiguous_read  [sid_t];
+    hs_txn      ambiguous_atomic[sid_t];
+    bit         ambiguous_to_atomic[sid_t];
+    beat_data_t ambiguous_data  [sid_t];
+    hs_resp_e   ambiguous_resp  [sid_t];
+
+    function void forget_ambiguous(sid_t id);
+      ambiguous_read.delete(id);
+      ambiguous_atomic.delete(id);
+      ambiguous_to_atomic.delete(id);
+      ambiguous_data.delete(id);
+      ambiguous_resp.delete(id);
+    endfunction
+
+    // Whether an atomic's R beat can have left
+    function bit atomic_owes_beat(hs_txn t);
+      return !t.legal || t.executed || t.expect_error;
+    endfunction
+
+    // Cycle at which a transaction took its place in the R order of its ID
+    function longint ingress_cycle(hs_txn t);
+      return t.is_atomic ? t.t_data : t.t_addr;
+    endfunction
+
+    // The beat of an ambiguous pair went to the wrong one: give it to the
+    // other, which takes it as a whole one-beat burst, and put the first back
+    function void swap_ambiguous(sid_t id);
+      hs_txn read = ambiguous_read[id];
+      hs_txn atomic = ambiguous_atomic[id];
+      beat_data_t data = ambiguous_data[id];
+      hs_resp_e resp = ambiguous_resp[id];
+      if (verbose)
+        $display("R id %h: the beat given to the %s was the %s's", id,
+                 ambiguous_to_atomic[id] ? "atomic" : "read",
+                 ambiguous_to_atomic[id] ? "read" : "atomic");
+      if (ambiguous_to_atomic[id]) begin
+        remove_read(read);
+        if (read.legal && !read.committed) begin
+          read.early_data.push_back(data);
+          read.early_resp.push_back(resp);
+          answered_early++;
+        end else check_beat(read, 0, data, resp);
+        read.beats_seen = 1;
+        read_id_q[id].push_front(atomic);
+      end else begin
+        remove_read(atomic);
+        atomic.beats_seen = 1;
+        // A read that has committed since has had the beat checked already
+        if (read.legal && !read.committed && read.early_data.size() > 0) begin
+          void'(read.early_data.pop_back());
+          void'(read.early_resp.pop_back());
+          answered_early--;
+        end
+        read.beats_seen = 0;
+        read_id_q[id].push_front(read);
+      end
+      forget_ambiguous(id);
+    endfunction
 
     function hs_txn next_read(sid_t id, beat_data_t data, hs_resp_e resp, bit last);
       hs_txn read;
       hs_txn atomic;
+      bit read_fits;
+      bit atomic_fits;
       foreach (read_id_q[id][k]) begin
         if (read_id_q[id][k].is_atomic && atomic == null) atomic = read_id_q[id][k];
         if (!read_id_q[id][k].is_atomic && read == null) read = read_id_q[id][k];
       end
-      if (read != null && ambiguous_read.exists(id) && ambiguous_read[id] == read) begin
-        if ((!last && read.len == 0) || !(read_beat_fits(read, data, resp) ||
-                                          (atomic != null && atomic_beat_fits(atomic, data, resp))))
-        begin
-          if (verbose) $display("R id %h: the beat given to %s was %s's", id,
-                                ambiguous_atomic[id].describe(), read.describe());
-          read.beats_seen = 1;
-          remove_read(read);
-          reads_done++;
-          read_id_q[id].push_front(ambiguous_atomic[id]);
-          ambiguous_read.delete(id);
-          ambiguous_atomic.delete(id);
+
+      // An open question from the previous beat of the ID
+      if (ambiguous_read.exists(id)) begin
+        hs_txn left = ambiguous_to_atomic[id] ? ambiguous_read[id] : ambiguous_atomic[id];
+        hs_txn oldest = left.is_atomic ? atomic : read;
+        bit left_fits = last && (left.is_atomic ? atomic_owes_beat(left) &&
+                                 atomic_beat_fits(left, data, resp) :
+                                 read_beat_fits(left, data, resp));
+        bit other_fits = 0;
+        if (read != null && read != left)
+          other_fits = (read.len > 0 && !last) || (last && read_beat_fits(read, data, resp));
+        if (atomic != null && atomic != left && last && atomic_owes_beat(atomic))
+          other_fits |= atomic_beat_fits(atomic, data, resp);
+        if (left == oldest && !left_fits && !other_fits) begin
+          swap_ambiguous(id);
           return next_read(id, data, resp, last);
         end
-        // The beat fits another atomic: the question stays open
-        if (!read_beat_fits(read, data, resp)) return atomic;
-        ambiguous_read.delete(id);
-        ambiguous_atomic.delete(id);
+        if (left_fits || left != oldest) forget_ambiguous(id);
       end
+
       if (atomic == null) return read;
       if (read == null) return atomic;
-      // A single beat with RLAST cannot start a longer read
+      // Bursts never interleave, and a single beat with RLAST cannot start a
+      // longer read
       if (read.beats_seen > 0 || !last) return read;
       if (read.len > 0) return atomic;
+      if (!atomic_owes_beat(atomic)) return read;
+
+      read_fits   = read_beat_fits(read, data, resp);
+      atomic_fits = atomic_beat_fits(atomic, data, resp);
       if (verbose)
-        $display("R id %h: %s fits %0d, %s fits %0d", id, read.describe(), read_beat_fits(
-                 read, data, resp), atomic.describe(), atomic_beat_fits(atomic, data, resp));
-      if (atomic_beat_fits(atomic, data, resp)) begin
-        if (read_beat_fits(read, data, resp)) begin
-          ambiguous_read[id]   = read;
-          ambiguous_atomic[id] = atomic;
-        end
-        return atomic;
+        $display("R id %h: %s fits %0d, %s fits %0d", id, read.describe(), read_fits,
+                 atomic.describe(), atomic_fits);
+      if (read_fits && atomic_fits) begin
+        ambiguous_read[id]      = read;
+        ambiguous_atomic[id]    = atomic;
+        ambiguous_to_atomic[id] = ingress_cycle(atomic) < ingress_cycle(read);
+        ambiguous_data[id]      = data;
+        ambiguous_resp[id]      = resp;
+        return ambiguous_to_atomic[id] ? atomic : read;
       end
-      if (read_beat_fits(read, data, resp)) return read;
-      return (read.number < atomic.number) ? read : atomic;
+      if (atomic_fits) return atomic;
+      if (read_fits) return read;
+      return (ingress_cycle(atomic) < ingress_cycle(read)) ? atomic : read;
     endfunction
 
+    // A read's single beat: against its snapshot once committed, and before
+    // that as a read served from a fill
     function bit read_beat_fits(hs_txn t, beat_data_t data, hs_resp_e resp);
       hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
       hs_addr_t a = beat_addr(t.addr, t.len, t.size, t.burst, 0);
       int base = a[OFFSET_W-1] * BEAT_BYTES;
-      if (t.len != 0 || (t.legal && !t.committed)) return 0;
+      beat_strb_t lanes = beat_lanes(t.addr, t.len, t.size, t.burst, 0);
+      line_data_t expected = t.snapshot;
+      bit unknown_data = t.unknown;
+      if (t.len != 0) return 0;
+      if (t.legal && !t.committed) begin
+        expected     = get_image(t.line);
+        unknown_data = unknown.exists(t.line);
+        want         = RESP_OKAY;
+        if (wb_q.exists(t.line) && wb_q[t.line].size() > 0 && wb_q[t.line][$].poisoned)
+          want = RESP_SLVERR;
+      end
       if (t.error_half[a[OFFSET_W-1]]) want = RESP_SLVERR;
       if (resp != want) return 0;
-      if (want == RESP_OKAY && !t.unknown)
+      if (want == RESP_OKAY && !unknown_data)
         for (int j = 0; j < BEAT_BYTES; j++)
-        if (data[j*8+:8] != t.snapshot[(base+j)*8+:8]) return 0;
+        if (lanes[j] && data[j*8+:8] != expected[(base+j)*8+:8]) return 0;
       return 1;
     endfunction
 

@@ -217,7 +217,10 @@ module hs_tb_requester
         wvalid_o <= 1'b0;
         w_beat++;
         if (w_beat > w_current.len) begin
-          if (w_current.is_atomic) sb.atomic_data_accepted(w_current);
+          if (w_current.is_atomic) begin
+            w_current.t_data = cycle;
+            sb.atomic_data_accepted(w_current);
+          end
           w_current = null;
           w_beat    = 0;
         end

@@ -693,6 +693,155 @@ task automatic test_merge_random();
   check(fill_commits - fill_before >= 20, "at least 20 served reads or error completions");
 endtask
 
+// One-beat reads served from a fill and an atomic of the same ID, all
+// outstanding at once. A primary of another ID is bypassed on a missing line
+// and the reads merge onto it. The atomic hits a line written before, is
+// bypassed on a missing line of its own, or stops the serving behind the
+// reads on their line. The atomic and the reads are sent in either order
+// and a few cycles apart, so its R beat meets theirs both ways round, and
+// the scoreboard checks every value.
+task automatic test_merge_read_atomic(int unsigned rounds = 72);
+  bit [5:0] returning[3] = '{atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), ATOP_SWAP,
+                              atop_code(ATOP_CLASS_LOAD, 1, AOP_EOR)};
+  int unsigned served = 0;
+  u_mem.read_latency = 100;
+  u_mem.jitter = 8;
+  bypass_every_miss(1);
+  for (int round = 0; round < rounds; round++) begin
+    int place = round % 3;
+    bit atomic_first = (place != 2) && ((round / 3) % 2 == 1);
+    int gap = $urandom_range(6);
+    hs_addr_t l = fresh_line(600 + round, 1400 + 3 * round);
+    hs_addr_t m = fresh_line(700 + round, 1401 + 3 * round);
+    hs_line_t line = line_at(l);
+    sid_t id = sid_t'(12'hb00 + round % 4);
+    int start = commit_log.size();
+    int count = 1 + $urandom_range(2);
+    int first[$];
+    hs_txn a;
+    hs_txn p;
+    hs_txn reads[$];
+    if (place == 0) begin
+      void'(write_line(m, 12'hb20, make_user(16'hb200)));
+      wait_idle();
+    end
+    p = read_line(l, 12'hb10, make_user(16'hb100));
+    sent_and_settled(p, 3);
+    if (atomic_first) begin
+      a = u_req.atomic(id, m + 8 * $urandom_range(7), 3, returning[round % 3], make_user(16'hb300),
+                       random_bytes());
+      cycles(gap);
+    end
+    for (int i = 0; i < count; i++) begin
+      bit half = $urandom_range(1);
+      reads.push_back(half ? u_req.read(id, l + 32 * $urandom_range(1), 0, 5, BURST_INCR,
+                                        make_user(16'hb400 + i)) :
+                             u_req.read(id, l + 8 * $urandom_range(7), 0, 3, BURST_INCR,
+                                        make_user(16'hb400 + i)));
+    end
+    if (!atomic_first) begin
+      if (place == 2) sent_and_settled(reads[$], 3);
+      else cycles(gap);
+      a = u_req.atomic(id, ((place == 2) ? l : m) + 8 * $urandom_range(7), 3, returning[round % 3],
+                       make_user(16'hb300), random_bytes());
+    end
+    wait_idle();
+    request_commits(start, line, first);
+    foreach (first[i]) if (commit_log[first[i]].from_fill) served++;
+  end
+  $display("merge_read_atomic: %0d reads served from a fill, %0d of them answered before commit beside an atomic of their ID",
+           served, sb.early_beside_atomic);
+  check(served >= rounds, $sformatf("%0d reads served from a fill in %0d rounds", served, rounds));
+  check(sb.early_beside_atomic >= rounds / 4, $sformatf(
+        "%0d served reads answered beside an atomic of their ID", sb.early_beside_atomic));
+  bypass_every_miss(0);
+  check_counters();
+endtask
+
+// State flips in sets whose missing lines hold merged targets. Each round
+// misses on a fresh line, appends reads, a partial write, an atomic or a
+// full-line write, and reads behind it, and flips one or two bits of a way's
+// state while the fill is outstanding. The first lookups of the damaged row
+// are then the list's replays, served reads and re-arms. Every other round
+// bypasses, so that reads are served from the fill and the write or atomic
+// re-arms. The model checks every decision and the scoreboard every value.
+task automatic test_state_merge(int unsigned rounds = 48);
+  int unsigned sets[4] = '{120, 121, 122, 123};
+  int unsigned repairs = model.state_repairs;
+  int unsigned flips = 0;
+  int unsigned doubles = 0;
+  int unsigned served_before = fill_commits;
+  int unsigned merged_before = merged_commits;
+  int unsigned count;
+  int unsigned errors_before;
+  bit [31:0] status;
+  u_mem.read_latency = 150;
+  u_mem.jitter = 10;
+  foreach (sets[s])
+  for (int i = 0; i < 6; i++)
+  void'(write_line(make_addr(80 + i, sets[s]), 12'hd00, make_user(16'hd000 + 16'(i))));
+  wait_idle();
+  err_count(errors_before);
+
+  for (int round = 0; round < rounds; round++) begin
+    int unsigned set = sets[round % 4];
+    bit bypass = (round / 4) % 2;
+    int kind = $urandom_range(3);
+    hs_addr_t l = make_addr(200 + round, set);
+    sid_t id = sid_t'(12'hd10 + round % 3);
+    hs_txn p;
+    if (round % 4 == 0) bypass_every_miss(bypass);
+    p = read_line(l, id, make_user(16'hd100 + 16'(round)));
+    sent_and_settled(p, 2);
+    fork
+      begin
+        int unsigned bits[$];
+        int unsigned first = $urandom_range(STATE_BIT_PARITY);
+        cycles($urandom_range(5, 110));
+        bits.push_back(first);
+        if ($urandom_range(2) == 0) begin
+          bits.push_back((first + 1 + $urandom_range(STATE_BIT_PARITY - 1)) %
+                         (STATE_BIT_PARITY + 1));
+          doubles++;
+        end
+        flip_state(set, $urandom_range(NUM_WAYS - 1), bits);
+        flips++;
+      end
+      begin
+        hs_txn t = read_half(l + 32 * $urandom_range(1), id, make_user(16'hd200));
+        void'(u_req.read(sid_t'(12'hd14), l + 8 * $urandom_range(7), 0, 3, BURST_INCR, make_user(
+                         16'hd201)));
+        sent_and_settled(t, 3);
+        t = kind_request(kind == 0 ? 1 : kind, l, sid_t'(12'hd15 + kind), make_user(16'hd300));
+        sent_and_settled(t, t.len + 4);
+        void'(read_line(l, id, make_user(16'hd400)));
+        void'(read_half(l, sid_t'(12'hd16), make_user(16'hd401)));
+      end
+    join
+    wait_idle();
+  end
+
+  // One more access to each set makes every pending repair
+  foreach (sets[s]) void'(read_line(make_addr(81, sets[s]), 12'hd17, make_user(16'hd500)));
+  wait_idle();
+  cycles(10);
+  err_count(count);
+  reg_read(REG_ERR_STATUS, status);
+  $display("state_merge: %0d flips, %0d of them double, %0d repairs, %0d merged commits, %0d served or completed from a fill",
+           flips, doubles, model.state_repairs - repairs, merged_commits - merged_before,
+           fill_commits - served_before);
+  check(model.state_repairs - repairs >= rounds / 2, "most flips were detected and repaired");
+  check(fill_commits - served_before >= rounds / 2, "reads were served from fills");
+  check(count - errors_before == model.state_repairs - repairs ||
+        (count - errors_before < model.state_repairs - repairs &&
+         (status & ERR_STATUS_OVERFLOW) != 0), $sformatf(
+        "ERR_COUNT grew by %0d for %0d repairs", count - errors_before,
+        model.state_repairs - repairs));
+  bypass_every_miss(0);
+  check_counters();
+  model.check_permutations();
+endtask
+
 // Dispatch
 task automatic run_merge_traffic_test(string name, output bit found);
   found = 1;
@@ -704,6 +853,8 @@ task automatic run_merge_traffic_test(string name, output bit found);
     "merge_rearm_race":  test_merge_rearm_race();
     "merge_bypass_once": test_merge_bypass_once();
     "merge_random":      test_merge_random();
+    "merge_read_atomic": test_merge_read_atomic();
+    "state_merge":       test_state_merge();
     default:             found = 0;
   endcase
 endtask
