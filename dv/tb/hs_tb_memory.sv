@@ -56,6 +56,11 @@ module hs_tb_memory
   bit          [BEATS_PER_LINE-1:0] fail_next_read          [hs_line_t];
   hs_resp_e                         fail_resp = RESP_SLVERR;
   int unsigned                      slow_writes = 0;
+
+  // The next write of a line is answered this many cycles after its last W
+  // beat, and with pass_late_b set a B not yet due lets later ones pass
+  int unsigned                      slow_write_line         [hs_line_t];
+  bit                               pass_late_b = 0;
   int unsigned                      slow_write_latency = 0;
 
   // B responses are held back while hold_b is set, and the next write of a
@@ -181,7 +186,7 @@ module hs_tb_memory
       bit older_same_id = 0;
       for (int j = 0; j < i; j++) if (responses[j].id == responses[i].id) older_same_id = 1;
       if (!older_same_id && responses[i].due <= cycle) eligible.push_back(i);
-      if (!reorder) break;
+      if (!reorder && (!pass_late_b || eligible.size() > 0)) break;
     end
     if (eligible.size() == 0) return -1;
     return reorder ? eligible[$urandom_range(eligible.size()-1)] : eligible[0];
@@ -310,6 +315,10 @@ module hs_tb_memory
             if (slow_writes > 0) begin
               done.due = cycle + slow_write_latency;
               slow_writes--;
+            end
+            if (slow_write_line.exists(done.line)) begin
+              done.due = cycle + slow_write_line[done.line];
+              slow_write_line.delete(done.line);
             end
             responses.push_back(done);
           end

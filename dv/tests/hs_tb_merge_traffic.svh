@@ -842,6 +842,101 @@ task automatic test_state_merge(int unsigned rounds = 48);
   model.check_permutations();
 endtask
 
+// Memory holds the B of one write-around for 300 cycles, and the re-arm
+// behind that write on line A must wait at issue for it. Meanwhile four other
+// lines, each with a partial write as primary and two reads appended, get
+// their fills. Their replays go through the same replay port and must
+// complete without waiting for A's B. The test prints, per round, the
+// cycles from each fill's last beat to its last replay, and from A's fill to
+// its re-arm.
+task automatic test_replay_hol(int unsigned rounds = 3);
+  localparam int unsigned HOLD = 300;
+  longint worst_other = 0;
+  longint worst_blocked = 0;
+  u_mem.read_latency = 100;
+  u_mem.jitter = 0;
+  u_mem.pass_late_b = 1;
+  bypass_every_miss(1);
+  reg_write(reg_part(1), 32'h0);
+  for (int round = 0; round < rounds; round++) begin
+    hs_addr_t la = fresh_line(900 + round, 1700 + 9 * round);
+    hs_line_t line_a = line_at(la);
+    hs_addr_t others[4];
+    int start = commit_log.size();
+    longint t0 = cycle;
+    longint b_cycle;
+    longint fill_a;
+    longint rearm_a = -1;
+    int w;
+    int c[$];
+    string what = $sformatf("replay_hol round %0d", round);
+    hs_txn t;
+
+    // Line A: a bypassed read, a write-around and a read that re-arms
+    u_mem.slow_write_line[line_a] = HOLD;
+    void'(read_line(la, 12'hc10, make_user(16'hc100, 0)));
+    cycles(2);
+    t = write_bytes(la + 16, 3, 12'hc11, make_user(16'hc101, 1));
+    sent_and_settled(t, 4);
+    void'(read_line(la, 12'hc12, make_user(16'hc102, 0)));
+
+    // Other lines: partial writes that allocate, with reads appended, so
+    // that their fills arrive while A's write waits for its B
+    cycles(40);
+    for (int k = 0; k < 4; k++) begin
+      others[k] = fresh_line(950 + 4 * round + k, 1701 + 9 * round + k);
+      t = write_bytes(others[k] + 8 * k, 3, sid_t'(12'hc20 + k), make_user(16'hc200, 0));
+      sent_and_settled(t, 4);
+      void'(read_half(others[k], sid_t'(12'hc24 + k), make_user(16'hc201, 0)));
+      void'(u_req.read(sid_t'(12'hc28 + k), others[k] + 40, 0, 3, BURST_INCR, make_user(16'hc202, 0)));
+    end
+    wait_idle();
+
+    w = write_event(line_a, t0);
+    check(w >= 0 && u_mem.write_log[w].b_cycle > 0, $sformatf("%s: A's write-around answered", what));
+    if (w < 0) continue;
+    b_cycle = u_mem.write_log[w].b_cycle;
+    fill_a = fetch_done(line_a, t0);
+    line_commits(start, line_a, c);
+    if (c.size() > 0) rearm_a = commit_cycle[c[$]];
+    check(c.size() == 3 && commit_log[c[$]].op == OP_READ && commit_log[c[$]].merged, $sformatf(
+          "%s: A's read re-armed (%0d commits of A)", what, c.size()));
+    check(rearm_a > b_cycle, $sformatf("%s: A's re-arm at %0d follows its write's B at %0d", what,
+                                       rearm_a, b_cycle));
+    $display("%s: A's fill done at %0d, write-around B at %0d, re-arm committed at %0d (%0d cycles after the fill)",
+             what, fill_a, b_cycle, rearm_a, rearm_a - fill_a);
+    if (rearm_a - fill_a > worst_blocked) worst_blocked = rearm_a - fill_a;
+
+    foreach (others[k]) begin
+      hs_line_t line = line_at(others[k]);
+      longint done = fetch_done(line, t0);
+      longint last_replay = -1;
+      int replays = 0;
+      line_commits(start, line, c);
+      foreach (c[i])
+      if (commit_log[c[i]].replay) begin
+        replays++;
+        last_replay = commit_cycle[c[i]];
+      end
+      check(replays == 3, $sformatf("%s: line %0d has %0d replays, expected 3", what, k, replays));
+      $display("%s: line %0d fill done at %0d, last replay committed at %0d (%0d cycles after the fill)",
+               what, k, done, last_replay, last_replay - done);
+      check(done > 0 && done < b_cycle, $sformatf(
+            "%s: line %0d's fill arrived before A's B", what, k));
+      check(last_replay > 0 && last_replay < b_cycle, $sformatf(
+            "%s: line %0d's replays completed at %0d without waiting for A's B at %0d", what, k,
+            last_replay, b_cycle));
+      if (last_replay - done > worst_other) worst_other = last_replay - done;
+    end
+  end
+  $display("replay_hol: other MSHRs' replays done at most %0d cycles after their fills, the blocked re-arm %0d cycles after its fill (B held %0d cycles)",
+           worst_other, worst_blocked, HOLD);
+  u_mem.pass_late_b = 0;
+  reg_write(reg_part(1), 32'hffff);
+  bypass_every_miss(0);
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_merge_traffic_test(string name, output bit found);
   found = 1;
@@ -855,6 +950,7 @@ task automatic run_merge_traffic_test(string name, output bit found);
     "merge_random":      test_merge_random();
     "merge_read_atomic": test_merge_read_atomic();
     "state_merge":       test_state_merge();
+    "replay_hol":        test_replay_hol();
     default:             found = 0;
   endcase
 endtask
