@@ -846,11 +846,14 @@ endtask
 // behind that write on line A must wait at issue for it. Meanwhile four other
 // lines, each with a partial write as primary and two reads appended, get
 // their fills. Their replays go through the same replay port and must
-// complete without waiting for A's B. The test prints, per round, the
-// cycles from each fill's last beat to its last replay, and from A's fill to
-// its re-arm.
+// complete without waiting for A's B, each line within 100 cycles of its
+// fill. The test prints, per round, the cycles from each fill's last beat to
+// its last replay, and from A's fill to its re-arm.
 task automatic test_replay_hol(int unsigned rounds = 3);
   localparam int unsigned HOLD = 300;
+  // Three replays of one line are spaced by the same-set hold, so with the
+  // port's stages and the pipeline they take about 25 cycles
+  localparam int unsigned OTHER_BOUND = 100;
   longint worst_other = 0;
   longint worst_blocked = 0;
   u_mem.read_latency = 100;
@@ -926,6 +929,9 @@ task automatic test_replay_hol(int unsigned rounds = 3);
       check(last_replay > 0 && last_replay < b_cycle, $sformatf(
             "%s: line %0d's replays completed at %0d without waiting for A's B at %0d", what, k,
             last_replay, b_cycle));
+      check(last_replay - done <= OTHER_BOUND, $sformatf(
+            "%s: line %0d's last replay %0d cycles after its fill, bound %0d", what, k,
+            last_replay - done, OTHER_BOUND));
       if (last_replay - done > worst_other) worst_other = last_replay - done;
     end
   end
