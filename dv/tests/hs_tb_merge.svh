@@ -70,13 +70,14 @@ task automatic wait_write_data();
   cycles(4);
 endtask
 
-// Waits until a request's address is taken and it can have entered its bank
-// queue
-task automatic wait_accepted(hs_txn t);
+// The request has reached the slice, and a few cycles more give the next one
+// a later arrival at the tag bank
+task automatic sent_and_settled(hs_txn t, int settle);
   while (t.t_addr == 0) @(posedge clk);
-  cycles(4);
+  cycles(settle);
 endtask
 
+// Every predicted miss bypasses, or the reset threshold is back
 task automatic bypass_all(bit on);
   for (int p = 0; p < NUM_POLICIES; p++)
   reg_write(reg_pol(p, POL_T_BYPASS), on ? 32'hffff_f000 : 32'd96);
@@ -112,7 +113,7 @@ task automatic test_merge_bypass();
     b  = read_line(l, 12'h700, make_user(16'h7001));
     cr = read_half(l + 32, 12'h701, make_user(16'h7002));
     if (round >= 2) begin
-      wait_accepted(cr);
+      sent_and_settled(cr, 4);
       void'(write_line(l, 12'h702, make_user(16'h7003)));
       wait_write_data();
       void'(read_line(l, 12'h703, make_user(16'h7004)));
@@ -534,7 +535,7 @@ task automatic test_merge_atomic();
     end
     if (round == 1) begin
       b = read_line(l, 12'h781, make_user(16'h7901));
-      wait_accepted(b);
+      sent_and_settled(b, 4);
     end
     x = u_req.atomic(12'h782, l + 8, 3, load_add, make_user(16'h7902), random_bytes());
     wait_write_data();

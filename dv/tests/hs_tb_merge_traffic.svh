@@ -44,11 +44,6 @@ function automatic void merge_report();
            merged_commits, fill_commits);
 endfunction
 
-// Set numbers wrap around on the 256-set build
-function automatic hs_addr_t fresh_line(longint unsigned tag, int unsigned set);
-  return make_addr(tag, set % NUM_SETS);
-endfunction
-
 // Reads of a line at the manager port from a cycle on
 function automatic int unsigned reads_of(hs_line_t line, longint after);
   int unsigned n = 0;
@@ -104,12 +99,6 @@ function automatic hs_op_e request_op(hs_txn t);
   return t.is_atomic ? OP_ATOMIC : t.is_write ? OP_WRITE : OP_READ;
 endfunction
 
-// Every predicted miss bypasses, or the reset threshold is back
-task automatic bypass_every_miss(bit on);
-  for (int p = 0; p < NUM_POLICIES; p++)
-    reg_write(reg_pol(p, POL_T_BYPASS), on ? 32'hffff_f000 : 32'd96);
-endtask
-
 task automatic check_commit(int i, hs_op_e op, bit merged, hs_outcome_e outcome, string what);
   bit ok = i >= 0 && i < commit_log.size();
   if (ok)
@@ -138,13 +127,6 @@ task automatic check_arrival_order(int found[$], hs_txn requests[$], string what
       break;
     end
   end
-endtask
-
-// The request has reached the slice, and a few cycles more give the next one
-// a later arrival at the tag bank
-task automatic sent_and_settled(hs_txn t, int settle);
-  while (t.t_addr == 0) @(posedge clk);
-  cycles(settle);
 endtask
 
 // A clean by address, after which memory must hold the line's image
@@ -229,7 +211,7 @@ task automatic test_merge_nine();
   u_mem.jitter = 0;
   for (int round = 0; round < 4; round++) begin
     bit bypassed = round >= 2;
-    hs_addr_t l = fresh_line(300 + round, 1100 + 7 * round);
+    hs_addr_t l = merge_addr(300 + round, 1100 + 7 * round);
     hs_line_t line = line_at(l);
     int start = commit_log.size();
     longint t0 = cycle;
@@ -238,7 +220,7 @@ task automatic test_merge_nine();
     hs_txn sent[$];
     hs_txn requests[$];
     string what;
-    bypass_every_miss(bypassed);
+    bypass_all(bypassed);
     for (int i = 0; i < 9; i++) begin
       sid_t id = sid_t'(12'h900 + i % 4);
       bit [S_USER_W-1:0] user = make_user(16'h9000 + i);
@@ -285,7 +267,7 @@ task automatic test_merge_nine();
     check(k >= 0 && commit_cycle[first[8]] > port_reads[k].first_beat, $sformatf(
           "%s: the ninth commits after the first fill arrives", what));
   end
-  bypass_every_miss(0);
+  bypass_all(0);
   check_counters();
 endtask
 
@@ -302,7 +284,7 @@ task automatic test_merge_values(int unsigned rounds = 24);
   reg_write(reg_part(7), 32'h0);
   for (int round = 0; round < rounds; round++) begin
     int placement = round % 3;
-    hs_addr_t l = fresh_line(400 + round, 1200 + 5 * round);
+    hs_addr_t l = merge_addr(400 + round, 1200 + 5 * round);
     hs_line_t line = line_at(l);
     int start = commit_log.size();
     int count = 5 + $urandom_range(3);
@@ -312,7 +294,7 @@ task automatic test_merge_values(int unsigned rounds = 24);
     hs_txn requests[$];
     string what = $sformatf("merge_values round %0d", round);
     // A predicted bypass goes ahead of a partition without ways
-    bypass_every_miss(placement == 1);
+    bypass_all(placement == 1);
     for (int i = 0; i < count; i++) begin
       sid_t id = sid_t'(12'ha00 + $urandom_range(2));
       bit [S_USER_W-1:0] user = make_user(16'ha000 + i, (placement == 2) ? 7 : 0);
@@ -342,7 +324,7 @@ task automatic test_merge_values(int unsigned rounds = 24);
            merged_total, rounds, atomics, sb.atomic_values_checked);
   check(merged_total >= rounds, "requests merged in every round on average");
   reg_write(reg_part(7), 32'hffff);
-  bypass_every_miss(0);
+  bypass_all(0);
   check_counters();
 endtask
 
@@ -380,14 +362,14 @@ task automatic test_merge_error_race();
   u_mem.read_latency = 100;
   u_mem.jitter = 0;
   u_mem.beat_gap = 20;
-  measure_fill(fresh_line(499, 1299), to_first, to_last, ar_to_last);
+  measure_fill(merge_addr(499, 1299), to_first, to_last, ar_to_last);
   for (int k = 0; k < 160; k++) begin
     int offset = (k % 40) - 6;
     int failing_beat = (k / 40) % 2;
     bit bypassed = k >= 80;
     int kind = k % 4;
     bit early_target = (k / 4) % 2;
-    hs_addr_t l = fresh_line(500 + k, 1300 + k);
+    hs_addr_t l = merge_addr(500 + k, 1300 + k);
     hs_line_t line = line_at(l);
     int start = commit_log.size();
     longint t0 = cycle;
@@ -402,7 +384,7 @@ task automatic test_merge_error_race();
     hs_txn a;
     hs_txn d;
     string what;
-    if (k == 0 || k == 80) bypass_every_miss(bypassed);
+    if (k == 0 || k == 80) bypass_all(bypassed);
     u_mem.fail_resp = (k % 3 == 0) ? RESP_DECERR : RESP_SLVERR;
     u_mem.fail_next_read[line] = BEATS_PER_LINE'(1 << failing_beat);
     a = read_line(l, 12'hb00, make_user(16'hb000));
@@ -468,7 +450,7 @@ task automatic test_merge_error_race();
     if (cls != LATE_OTHER) seen[bypassed][cls]++;
   end
   u_mem.beat_gap = 0;
-  bypass_every_miss(0);
+  bypass_all(0);
   $display("merge_error_race: allocating %0d error completions, %0d re-arms, %0d new requests",
            seen[0][LATE_ERROR], seen[0][LATE_REARM], seen[0][LATE_NEW]);
   $display("merge_error_race: bypassed %0d error completions, %0d re-arms, %0d new requests",
@@ -495,12 +477,12 @@ task automatic test_merge_free_write();
   longint ar_to_last;
   u_mem.read_latency = 100;
   u_mem.jitter = 0;
-  measure_fill(fresh_line(599, 1399), to_first, to_last, ar_to_last);
+  measure_fill(merge_addr(599, 1399), to_first, to_last, ar_to_last);
   for (int k = 0; k < 75; k++) begin
     int offset = (k % 25) - 10;
     int primary_kind = k / 25;
     int kind = (k % 3 == 2) ? 3 : k % 3;
-    hs_addr_t l = fresh_line(600 + k, 1400 + k);
+    hs_addr_t l = merge_addr(600 + k, 1400 + k);
     hs_line_t line = line_at(l);
     int start = commit_log.size();
     longint t0 = cycle;
@@ -510,7 +492,7 @@ task automatic test_merge_free_write();
     hs_txn a;
     hs_txn d;
     string what;
-    if (k == 0 || k == 50) bypass_every_miss(k == 50);
+    if (k == 0 || k == 50) bypass_all(k == 50);
     if (primary_kind == 0) a = write_bytes(l + 40, 3, 12'hc00, make_user(16'hc000));
     else a = u_req.atomic(atomic_id(12'hc00), l + 48, 3, ATOP_SWAP, make_user(16'hc000),
                           random_bytes());
@@ -562,7 +544,7 @@ task automatic test_merge_free_write();
             $sformatf("%s: the second read of the line follows the write-around's B", what));
     end
   end
-  bypass_every_miss(0);
+  bypass_all(0);
   $display("merge_free_write: the late request merged in %0d cases, new in %0d", merged, plain);
   check(merged > 0 && plain > 0, "the sweep covers a merge and a request after the free");
   check_counters();
@@ -581,12 +563,12 @@ task automatic test_merge_rearm_race();
   longint ar_to_last;
   u_mem.read_latency = 100;
   u_mem.jitter = 0;
-  measure_fill(fresh_line(699, 1499), to_first, to_last, ar_to_last);
-  bypass_every_miss(1);
+  measure_fill(merge_addr(699, 1499), to_first, to_last, ar_to_last);
+  bypass_all(1);
   for (int k = 0; k < 100; k++) begin
     int offset = (k % 25) - 12;
     int kind = k / 25;
-    hs_addr_t l = fresh_line(700 + k, 1500 + k);
+    hs_addr_t l = merge_addr(700 + k, 1500 + k);
     hs_line_t line = line_at(l);
     int start = commit_log.size();
     longint t0 = cycle;
@@ -625,7 +607,7 @@ task automatic test_merge_rearm_race();
     if (commit_log[first[2]].merged) merged++;
     else plain++;
   end
-  bypass_every_miss(0);
+  bypass_all(0);
   $display("merge_rearm_race: C merged onto the re-armed MSHR in %0d cases, new in %0d", merged,
            plain);
   check(merged > 0 && plain > 0, "the sweep covers a merge and a request after the free");
@@ -642,7 +624,7 @@ task automatic test_merge_bypass_once();
   for (int round = 0; round < 8; round++) begin
     bit no_way = round % 2;
     int gap = round / 2;
-    hs_addr_t l = fresh_line(800 + round, 1600 + 3 * round);
+    hs_addr_t l = merge_addr(800 + round, 1600 + 3 * round);
     hs_line_t line = line_at(l);
     int start = commit_log.size();
     longint t0 = cycle;
@@ -650,7 +632,7 @@ task automatic test_merge_bypass_once();
     hs_txn requests[$];
     string what = $sformatf("merge_bypass_once round %0d (%s, %0d cycles apart)", round,
                             no_way ? "no way" : "bypassed", gap);
-    bypass_every_miss(!no_way);
+    bypass_all(!no_way);
     for (int i = 0; i < 8; i++) begin
       requests.push_back(u_req.read(sid_t'(12'he00 + i % 3), l + 8 * ((3 * i) % 8), 0, 3,
                                     BURST_INCR, make_user(16'he000 + i, no_way ? 7 : 0)));
@@ -673,7 +655,7 @@ task automatic test_merge_bypass_once();
     end
   end
   reg_write(reg_part(7), 32'hffff);
-  bypass_every_miss(0);
+  bypass_all(0);
   check_counters();
 endtask
 
@@ -706,13 +688,13 @@ task automatic test_merge_read_atomic(int unsigned rounds = 72);
   int unsigned served = 0;
   u_mem.read_latency = 100;
   u_mem.jitter = 8;
-  bypass_every_miss(1);
+  bypass_all(1);
   for (int round = 0; round < rounds; round++) begin
     int place = round % 3;
     bit atomic_first = (place != 2) && ((round / 3) % 2 == 1);
     int gap = $urandom_range(6);
-    hs_addr_t l = fresh_line(600 + round, 1400 + 3 * round);
-    hs_addr_t m = fresh_line(700 + round, 1401 + 3 * round);
+    hs_addr_t l = merge_addr(600 + round, 1400 + 3 * round);
+    hs_addr_t m = merge_addr(700 + round, 1401 + 3 * round);
     hs_line_t line = line_at(l);
     sid_t id = sid_t'(12'hb00 + round % 4);
     int start = commit_log.size();
@@ -754,7 +736,7 @@ task automatic test_merge_read_atomic(int unsigned rounds = 72);
   check(served >= rounds, $sformatf("%0d reads served from a fill in %0d rounds", served, rounds));
   check(sb.early_beside_atomic >= rounds / 4, $sformatf(
         "%0d served reads answered beside an atomic of their ID", sb.early_beside_atomic));
-  bypass_every_miss(0);
+  bypass_all(0);
   check_counters();
 endtask
 
@@ -790,7 +772,7 @@ task automatic test_state_merge(int unsigned rounds = 48);
     hs_addr_t l = make_addr(200 + round, set);
     sid_t id = sid_t'(12'hd10 + round % 3);
     hs_txn p;
-    if (round % 4 == 0) bypass_every_miss(bypass);
+    if (round % 4 == 0) bypass_all(bypass);
     p = read_line(l, id, make_user(16'hd100 + 16'(round)));
     sent_and_settled(p, 2);
     fork
@@ -837,7 +819,7 @@ task automatic test_state_merge(int unsigned rounds = 48);
          (status & ERR_STATUS_OVERFLOW) != 0), $sformatf(
         "ERR_COUNT grew by %0d for %0d repairs", count - errors_before,
         model.state_repairs - repairs));
-  bypass_every_miss(0);
+  bypass_all(0);
   check_counters();
   model.check_permutations();
 endtask
@@ -859,10 +841,10 @@ task automatic test_replay_hol(int unsigned rounds = 3);
   u_mem.read_latency = 100;
   u_mem.jitter = 0;
   u_mem.pass_late_b = 1;
-  bypass_every_miss(1);
+  bypass_all(1);
   reg_write(reg_part(1), 32'h0);
   for (int round = 0; round < rounds; round++) begin
-    hs_addr_t la = fresh_line(900 + round, 1700 + 9 * round);
+    hs_addr_t la = merge_addr(900 + round, 1700 + 9 * round);
     hs_line_t line_a = line_at(la);
     hs_addr_t others[4];
     int start = commit_log.size();
@@ -887,7 +869,7 @@ task automatic test_replay_hol(int unsigned rounds = 3);
     // that their fills arrive while A's write waits for its B
     cycles(40);
     for (int k = 0; k < 4; k++) begin
-      others[k] = fresh_line(950 + 4 * round + k, 1701 + 9 * round + k);
+      others[k] = merge_addr(950 + 4 * round + k, 1701 + 9 * round + k);
       t = write_bytes(others[k] + 8 * k, 3, sid_t'(12'hc20 + k), make_user(16'hc200, 0));
       sent_and_settled(t, 4);
       void'(read_half(others[k], sid_t'(12'hc24 + k), make_user(16'hc201, 0)));
@@ -939,7 +921,7 @@ task automatic test_replay_hol(int unsigned rounds = 3);
            worst_other, worst_blocked, HOLD);
   u_mem.pass_late_b = 0;
   reg_write(reg_part(1), 32'hffff);
-  bypass_every_miss(0);
+  bypass_all(0);
   check_counters();
 endtask
 
