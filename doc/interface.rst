@@ -335,10 +335,11 @@ outstanding. An MSHR that re-arms sends its next AR, with the same ARID, only
 after the last beat of its previous fill. Every write is one line with
 AWLEN = 1, AWSIZE = 5 and INCR, and AWID is the index of its OWT entry. A
 dirty victim, and the writeback of a clean or a clean and invalidate, is
-written with all strobes set. If either beat of its readout met a
-double-bit error, both beats are written with all strobes low instead, so
-memory keeps its older copy of the line. A write-around is written with the
-strobes of the original write.
+written with all strobes set, except that the eight strobes of each 64-bit
+word whose readout met a double-bit error are low, so memory keeps its older
+copy of that word and takes the rest of the line (``specification.rst``,
+"Damaged words"). A write-around is written with the strobes of the original
+write.
 
 The memory may reorder responses across IDs and return R beats of different
 IDs interleaved. The slice takes RRESP per beat and BRESP per write.
@@ -737,20 +738,23 @@ ignored and answered with OKAY. Reserved bits read as zero.
    * - 0x03C
      - ``CNT_CLEAR``
      - WO
-     - [0] write 1 to clear every event counter and ``ERR_COUNT``, reads 0
+     - [0] write 1 to clear every event counter, ``ERR_COUNT`` and every
+       ``ERR_KIND_COUNT[k]``, reads 0
    * - 0x040
      - ``ERR_COUNT``
      - RO
-     - number of error events, saturating at 0xFFFFFFFF
+     - number of error events of every kind, saturating at 0xFFFFFFFF
    * - 0x044
      - ``ERR_STATUS``
      - W1C
      - [0] ``VALID`` (the log holds an event), [1] ``OVERFLOW`` (an event
-       arrived while ``VALID`` was set)
+       arrived that the log did not keep)
    * - 0x048
      - ``ERR_INFO``
      - RO
-     - [2:0] kind, [5:4] source, [8] beat, [15:12] way, [26:16] set
+     - [2:0] kind, [5:4] source, [8] beat, [15:12] way, [26:16] set,
+       [31:28] ``WORDS`` (data events: the words of the beat with that
+       kind's error, bit i for word i)
    * - 0x04C
      - ``ERR_ADDR_LO``
      - RO
@@ -786,6 +790,11 @@ ignored and answered with OKAY. Reserved bits read as zero.
      - ``PART_MASK[n]``
      - RW
      - way mask of partition n, n = 0 to 15 (shadowed)
+   * - 0x0BC + 4k
+     - ``ERR_KIND_COUNT[k]``
+     - RO
+     - number of error events of kind k, k = 1 to 7, saturating at
+       0xFFFFFFFF
    * - 0x100 + 8n
      - ``CNT_LO[n]``
      - RO
@@ -840,7 +849,7 @@ Reset values
    * - ``IRQ_STATUS``, ``IRQ_ENABLE``
      - 0
      -
-   * - ``ERR_*``
+   * - ``ERR_*``, ``ERR_KIND_COUNT[k]``
      - 0
      -
    * - ``MAINT_CTRL``, ``MAINT_ADDR_LO``, ``MAINT_ADDR_HI``,
@@ -1055,8 +1064,8 @@ bit 8). The operations are described in the specification under
   completion. At completion ``BUSY`` falls and ``DONE`` and
   ``IRQ_STATUS.MAINT_DONE`` are set in the same cycle, and ``ERROR`` with
   them when a writeback that the operation covers was answered SLVERR or
-  DECERR or was poisoned by a double-bit error in its readout (sent with
-  every strobe low).
+  DECERR or holds a word damaged by a double-bit error in its readout (sent
+  with that word's strobes low).
 * A ``START`` with ``KIND`` = 0 in mode 0 or 1, or with ``MODE`` = 3, does
   nothing and completes at once: ``DONE``, ``ERROR`` and ``MAINT_DONE`` are set
   from the cycle after the access phase, and ``BUSY`` never reads 1.
@@ -1075,9 +1084,13 @@ bit 8). The operations are described in the specification under
 Interrupt and error log
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every error event sets its kind's bit in ``IRQ_STATUS``, and the completion
-of every maintenance operation sets bit 8 (``MAINT_DONE``). ``irq_o`` is high
-while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+Every error event sets its kind's bit in ``IRQ_STATUS``, adds one to
+``ERR_COUNT`` and to its kind's ``ERR_KIND_COUNT[k]``, and the completion of
+every maintenance operation sets bit 8 (``MAINT_DONE``). ``irq_o`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. No event is
+dropped: the units report up to five events in one cycle (one from each tag
+bank, one from each other source, and up to three kinds in one tag bank's
+commit), and each of them counts.
 
 .. list-table:: Error kinds
    :header-rows: 1
@@ -1109,18 +1122,24 @@ while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
      - replacement state row repaired after a parity or permutation error
        (``STATE``)
 
-The error log keeps the most recent event. ``ERR_INFO`` and ``ERR_ADDR_*``
-describe it, ``ERR_STATUS.VALID`` says that they hold an event, and
-``ERR_STATUS.OVERFLOW`` says that an earlier event was overwritten. An event
-sets ``OVERFLOW`` when it arrives while ``VALID`` is set (also in the cycle in
-which software clears ``VALID``) or together with another event. Fields
-that do not apply to an event (the beat of a tag error, the way of a fill)
-hold whatever the reporting unit sent. The sources are the tag pipeline
-(0), the data array (1), the MSHR file (2) and the eviction unit (3). When
-several sources report in one cycle, the log keeps the one with the highest
-source number and ``ERR_COUNT`` grows by the number of events. A new event
-and a write-one-to-clear of the same status bit in one cycle leave the bit
-set.
+The error log keeps the first event that arrives while ``VALID`` is clear.
+``ERR_INFO`` and ``ERR_ADDR_*`` describe it, and ``ERR_STATUS.VALID`` says
+that they hold an event. The log then keeps that event until software
+clears ``VALID``. Every later event sets ``ERR_STATUS.OVERFLOW`` and leaves
+``ERR_INFO`` and ``ERR_ADDR_*`` unchanged, and ``OVERFLOW`` stays set until
+software clears it. When several events arrive in a cycle in which the log
+takes one, it takes the one with the highest source number, from tag bank 0
+before tag bank 1, and from one commit the uncorrectable tag, else the state
+row, else the correctable tag. Each of the others sets ``OVERFLOW``. Software
+that clears ``VALID`` empties the log from the next cycle, so an event that
+arrives in the cycle of the clearing write's access phase is not kept and
+sets ``OVERFLOW``. A new event and a write-one-to-clear of ``OVERFLOW`` or of
+an ``IRQ_STATUS`` bit in one cycle leave the bit set.
+
+Fields that do not apply to an event (the beat of a tag error, the way of a
+fill) hold whatever the reporting unit sent, except ``WORDS``, which is zero
+for every event but a data event. The sources are the tag pipeline (0), the data array
+(1), the MSHR file (2) and the eviction unit (3).
 
 The line in ``ERR_ADDR_*`` depends on the source:
 
@@ -1143,17 +1162,20 @@ The line in ``ERR_ADDR_*`` depends on the source:
    * - Writeback error
      - the line written back
 
-A data event also names its row by set, way and beat in ``ERR_INFO``. For
-example, a double-bit error met by the readout of the dirty line at 0x221F40,
+A data event names its row by set, way and beat in ``ERR_INFO``, and in
+``WORDS`` the 64-bit words of that beat that hold an error of the event's
+kind. Each read of a row gives at most one event: ``DATA_UE`` when any of
+its four words has a double-bit error, with ``WORDS`` naming each such word,
+else ``DATA_CE`` with ``WORDS`` naming each corrected word. Several damaged
+words of one line are therefore seen as one event for each damaged beat that
+is read, so a readout of a line with damaged words in both beats adds two to
+``ERR_COUNT`` and to ``ERR_KIND_COUNT[2]``, and the log keeps the first
+beat's event and sets ``OVERFLOW`` for the second. For example, a double-bit
+error in word 1 of beat 0 met by the readout of the dirty line at 0x221F40,
 held in way 0 of set 125 and evicted by a miss to another line, logs kind 2,
-source 1, set 125, way 0, beat 0 and address 0x221F40. A state error gives
-the lowest way whose parity failed, or way 0 when only the positions were
-wrong (``specification.rst``, "State faults").
-
-The tag pipeline can drop a tag error event when both of its banks report in
-quick succession (``specification.rst`` gives the rule). A dropped event
-never reaches the log, ``ERR_COUNT`` or ``IRQ_STATUS``, and the log sets
-``OVERFLOW`` whenever one is dropped.
+source 1, set 125, way 0, beat 0, ``WORDS`` = 0x2 and address 0x221F40. A
+state error gives the lowest way whose parity failed, or way 0 when only the
+positions were wrong (``specification.rst``, "State faults").
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1165,9 +1187,11 @@ returns the holding register. Software therefore reads ``CNT_LO[n]`` and then
 
 Every counter except ``CYCLES`` counts entries of the commit record, so each
 grows by at most two per cycle. A commit is counted two cycles after it
-appears in the record. Writing 1 to ``CNT_CLEAR`` clears the counters and
-``ERR_COUNT``. Commits that appear in the record in the cycle of the write's
-access phase or later are counted after the clear, and earlier ones are not.
+appears in the record. Writing 1 to ``CNT_CLEAR`` clears the counters,
+``ERR_COUNT`` and every ``ERR_KIND_COUNT[k]``. Commits that appear in the
+record in the cycle of the write's access phase or later are counted after
+the clear, and earlier ones are not, and so are error events that reach the
+register file in that cycle or later.
 
 .. list-table:: Event counters
    :header-rows: 1
@@ -1206,8 +1230,9 @@ access phase or later are counted after the clear, and earlier ones are not.
      - allocations whose victim was valid and dirty
    * - 9
      - ``WRITEBACK``
-     - ``DIRTY_VICTIM`` plus ``WRITE_AROUND``, one per write burst to memory
-       except the write-around of an atomic without allocation
+     - write bursts to memory other than those of maintenance: every
+       ``DIRTY_VICTIM``, every ``WRITE_AROUND`` and every atomic without
+       allocation
    * - 10
      - ``ERROR_RESP``
      - operations answered with an error at commit (an uncorrectable tag,
@@ -1222,6 +1247,9 @@ writebacks of maintenance are not counted in ``WRITEBACK``. One with op
 and one whose ``resp`` is not OKAY counts only in ``ERROR_RESP``. The others
 count by outcome, in the ``PRED_*`` counters when ``predicted`` is set and in
 the ``WRITE_*`` counters when the op is a write, and an allocation also counts
-in ``DIRTY_VICTIM`` when ``victim_valid`` and ``victim_dirty`` are set. A
-served read therefore counts in ``PRED_BYPASS``, and a merged target's
-replay into its filled way in ``PRED_HIT`` or ``WRITE_HIT``.
+in ``DIRTY_VICTIM`` when ``victim_valid`` and ``victim_dirty`` are set. An
+entry with op ``OP_ATOMIC`` and outcome ``OUT_BYPASS`` or ``OUT_NOALLOC``
+also counts in ``WRITEBACK``, because it owes its write-around to memory, even
+when its fill later fails and the write goes out with no strobes. A served
+read therefore counts in ``PRED_BYPASS``, and a merged target's replay into
+its filled way in ``PRED_HIT`` or ``WRITE_HIT``.

@@ -681,10 +681,57 @@ A fetch becomes AR with ARID = MSHR index, ARLEN = 1, ARSIZE = 5, INCR and
 ARADDR = line << 6. R beats become fill beats in arrival order per ID. A
 forward becomes two fill beats read from the WBB entry, with RESP OKAY.
 
-A victim readout beat with a double-bit error poisons the whole WBB entry.
-Its writeback goes out with all strobes low, so memory keeps its older copy
-of the line, and a forward from it answers SLVERR on both beats, which the
-MSHR handles as a failed fill.
+Damaged words
+~~~~~~~~~~~~~
+
+A word of a victim readout (the readout of a dirty victim, a clean or a
+clean and invalidate) that has a double-bit error is damaged. The data
+array marks the damaged words of each readout beat, and the WBB entry keeps
+the mark per 64-bit word. The entry's writeback goes out with the eight
+strobes of each damaged word low and every other strobe set, so memory takes
+every good word of the line and keeps its older copy of each damaged word.
+Word i of a beat holds bytes 8i to 8i + 7 of that beat, so a damaged word 1
+of beat 1 is written as WSTRB 0xFFFF00FF on the second W beat and 0xFFFFFFFF
+on the first.
+
+A forward from an entry with damaged words answers SLVERR on each beat that
+holds one and OKAY, with the entry's data, on the other beat. The MSHR takes
+a forwarded SLVERR beat like one from memory (see "Fill errors"): it logs a
+``FILL`` event and passes that beat and every later beat of the fill on as
+SLVERR. A damaged word in beat 0 therefore fails both beats of the fill, and
+one in beat 1 only the second.
+
+A damaged word is logged by the readout that finds it, as a ``DATA_UE`` event
+of the data array for its beat (``interface.rst``, "Interrupt and error
+log"). The writeback itself completes normally, and memory's B response is
+handled as for any writeback.
+
+.. list-table:: What a read of a line with a damaged word returns
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Where the line is
+     - Read result
+   * - In the cache, dirty or clean
+     - Every R beat taken from the damaged half answers SLVERR (its data is
+       not specified), and the other half returns its data with OKAY. A
+       partial write to the damaged half is refused with SLVERR, and a write
+       with every strobe of that half set replaces the row and repairs it.
+   * - Evicted, its writeback still in the WBB and its AW not yet queued
+     - The read is forwarded from the entry, so it gets SLVERR from the
+       damaged beat on and OKAY before it, by the rule above. An allocated
+       way is then invalidated.
+   * - Written back (its writeback sent or done), or dropped clean after a
+       clean wrote it back
+     - The read waits for the writeback's B, then fetches the line from
+       memory. Good words return the data the cache held, a damaged word
+       returns memory's older copy, and every beat answers OKAY.
+
+For example, a dirty line with a double-bit error in word 2 of beat 0 is
+evicted. The readout logs ``DATA_UE`` for beat 0 with ``WORDS`` = 0x4, the
+writeback carries WSTRB 0xFF00FFFF on beat 0 and 0xFFFFFFFF on beat 1, and a
+read of the line after the write's B returns the newer data except bytes 16
+to 23, which hold what memory held before.
 
 Data array
 ----------
@@ -740,16 +787,13 @@ Maintenance is the exception: it is never answered with an error at commit. A re
 this kind is still a predicted operation (insert = 1), so it pushes the
 history and trains the samplers like any other.
 
-Each commit reports at most one event from the tag pipeline: an
-uncorrectable tag if it met one, else a repaired state row, else a
-correctable tag. A tag event names the lowest-numbered way with that kind. A
-lesser error in the same commit is not logged, although a correctable tag is
-still corrected and scrubbed and a state row still repaired.
-Each bank buffers one event on its way to the error log, and the two banks
-take turns. An event that a bank raises while its buffer is still full is
-dropped. That can only happen while the other bank's event is being logged,
-and the buffered event follows in the next cycle, so the error log's
-overflow flag covers the loss.
+A commit reports one event for each kind of error that its lookup met: an
+uncorrectable tag, a repaired state row and a correctable tag, so up to three
+events. A tag event names the lowest-numbered way with that kind, and several
+ways with the same kind in one row give one event. Both tag banks report
+their commits' events to the error log in the commit's cycle, and none is
+dropped. Each event counts and raises its interrupt bit, and the log keeps
+the first (``interface.rst``, "Interrupt and error log").
 
 Configuration drain and epoch
 -----------------------------
@@ -1310,15 +1354,19 @@ to act on, the commit changes nothing in the set apart from the scrub of a
 corrected tag.
 
 A clean's writeback is read out after its commit, so a double-bit data error
-in that readout is found only once the tag has been rewritten. The writeback
-is then poisoned and sent with every strobe low, as for a dirty victim, and
-the line stays valid and clean. Its beats still read from the cache as
-before (the bad half answers SLVERR), but its newer data never reaches
-memory. When the line later leaves the cache it is dropped with no
-writeback, and later reads return memory's older copy. The error is logged
-as ``DATA_UE``, and the operation completes with ``MAINT_STATUS.ERROR`` set
-(see "Completion"). A clean and invalidate of such a line loses it at once in
-the same way.
+in that readout is found only once the tag has been rewritten. The damaged
+words are then written back with their strobes low and every good word with
+its strobes set, as for a dirty victim ("Damaged words"), and the line stays
+valid and clean. Memory then holds the line's newer data in every good word
+and its older copy in each damaged word. While the line stays in the cache,
+the R beats of its damaged half answer SLVERR and the other half reads
+normally. When the line later leaves the cache it is dropped with no
+writeback and no further event, and later reads return memory's copy: the
+newer data of the good words and the older copy of each damaged word, all
+with OKAY. Each damaged readout beat is logged as ``DATA_UE``, and the
+operation completes with ``MAINT_STATUS.ERROR`` set (see "Completion"). A
+clean and invalidate of such a line writes it back in the same way and drops
+it at once.
 
 An invalidate or clean and invalidate by set and way of a way whose tag is
 uncorrectable clears that way: its tag word is rewritten invalid with fresh
@@ -1382,12 +1430,13 @@ flush covers every writeback that is in the WBB or the OWT when it starts and
 every writeback allocated by any commit from its start up to its last
 ``OP_MAINT`` commit, its own and those of other traffic.
 
-If any covered writeback is answered SLVERR or DECERR, or is poisoned (its
-victim readout met a double-bit error, so it is sent with every strobe low),
-the operation still completes when all its covered writebacks have their B,
-and it completes with ``MAINT_STATUS.ERROR`` set, because that line's data did
-not reach memory. The failing writeback is logged in the error log as kind
-``WRITEBACK``, and the poisoned readout as ``DATA_UE``, like any other. A
+If any covered writeback is answered SLVERR or DECERR, or holds a damaged
+word (its readout met a double-bit error, so that word is sent with its
+strobes low), the operation still completes when all its covered writebacks have their B,
+and it completes with ``MAINT_STATUS.ERROR`` set, because some of that line's
+data did not reach memory. The failing writeback is logged in the error log
+as kind ``WRITEBACK``, and the damaged readout as ``DATA_UE``, like any
+other. A
 writeback that the operation does not cover never sets ``ERROR``.
 
 Full flush
@@ -1410,9 +1459,9 @@ completes, the following hold:
 * every write whose B response was given before the write of
   ``MAINT_CTRL.START`` is in memory, or has been overwritten in memory by a
   later write of the same bytes, unless its writeback was answered SLVERR or
-  DECERR or its line met an uncorrectable data error on readout (the
-  writeback is then sent with all strobes low, so memory keeps its older
-  copy), in which cases ``ERROR`` is set, or its line sits in a way with an
+  DECERR or a word that it wrote was damaged on readout (that word is then
+  sent with its strobes low, so memory keeps its older copy of the word), in
+  which cases ``ERROR`` is set, or its line sits in a way with an
   uncorrectable tag;
 * a line is valid in the cache only if its allocation committed after the
   walk's operation on its set and way;

@@ -82,9 +82,14 @@
 #define HS_LLC_ERR_INFO_WAY_MASK       0x0000F000u
 #define HS_LLC_ERR_INFO_SET_SHIFT      16
 #define HS_LLC_ERR_INFO_SET_MASK       0x07FF0000u
+#define HS_LLC_ERR_INFO_WORDS_SHIFT    28
+#define HS_LLC_ERR_INFO_WORDS_MASK     0xF0000000u
 #define HS_LLC_ERR_ADDR_LO             0x04Cu
 #define HS_LLC_ERR_ADDR_HI             0x050u
 #define HS_LLC_ERR_ADDR_HI_MASK        0x0000FFFFu
+
+/* Error events of each kind k = 1 to 7 (HS_LLC_ERR_KIND_*), saturating */
+#define HS_LLC_ERR_KIND_COUNT(k)       (0x0BCu + 4u * (unsigned)(k))
 
 /* Maintenance: clean, invalidate, by address, by set and way, full flush */
 #define HS_LLC_MAINT_CTRL              0x058u
@@ -132,7 +137,7 @@
 #define HS_LLC_ERR_SOURCE_MSHR_FILE    2u
 #define HS_LLC_ERR_SOURCE_EVICT        3u
 
-/* Write 1 to clear the event counters and ERR_COUNT */
+/* Write 1 to clear the event counters, ERR_COUNT and ERR_KIND_COUNT(k) */
 #define HS_LLC_CNT_CLEAR               0x03Cu
 #define HS_LLC_CNT_CLEAR_ALL           0x00000001u
 
