@@ -86,8 +86,8 @@ module hs_fv_tag
   hs_train_req_t                      train;
   logic           [NUM_TAG_BANKS-1:0] owner_rd_valid;
   hs_set_t        [NUM_TAG_BANKS-1:0] owner_rd_set;
-  logic                               err_valid;
-  hs_err_evt_t                        err;
+  logic        [NUM_TAG_BANKS-1:0]    err_valid;
+  hs_err_evt_t [NUM_TAG_BANKS-1:0]    err;
   logic           [NUM_TAG_BANKS-1:0] commit_valid;
   hs_commit_t     [NUM_TAG_BANKS-1:0] commit;
 

@@ -138,7 +138,8 @@ module hs_data_bank
   logic                          s2_write_q;
   logic                          s2_bresp_q;
   logic                          s2_fail_q;
-  logic                          s2_poison_q;
+  hs_words_t                     s2_poison_q;
+  hs_words_t                     s2_words_q;
   logic                          s2_scrub_q;
   logic                          s2_atom_q;
   hs_resp_e                      s2_resp_q;
@@ -438,7 +439,7 @@ module hs_data_bank
   logic         s2_write_d;
   logic         s2_bresp_d;
   logic         s2_fail_d;
-  logic         s2_poison_d;
+  hs_words_t    s2_poison_d;
   logic         s2_scrub_d;
   hs_resp_e     s2_resp_d;
   hs_err_kind_e s2_err_d;
@@ -452,7 +453,7 @@ module hs_data_bank
     s2_write_d  = 1'b0;
     s2_bresp_d  = 1'b0;
     s2_fail_d   = 1'b0;
-    s2_poison_d = 1'b0;
+    s2_poison_d = '0;
     s2_scrub_d  = 1'b0;
     s2_resp_d   = RESP_OKAY;
     s2_err_d    = ERR_NONE;
@@ -470,7 +471,7 @@ module hs_data_bank
       UOP_READOUT: begin
         s2_reads_d  = 1'b1;
         s2_to_wbb_d = 1'b1;
-        s2_poison_d = any_ue;
+        s2_poison_d = word_ue;
         s2_err_d    = row_err;
         s2_scrub_d  = any_ce && !any_ue;
       end
@@ -555,7 +556,7 @@ module hs_data_bank
       s2_write_q    <= 1'b0;
       s2_bresp_q    <= 1'b0;
       s2_fail_q     <= 1'b0;
-      s2_poison_q   <= 1'b0;
+      s2_poison_q   <= '0;
       s2_scrub_q    <= 1'b0;
       s2_atom_q     <= 1'b0;
       s2_resp_q     <= RESP_OKAY;
@@ -569,7 +570,7 @@ module hs_data_bank
       s2_write_q    <= s1_valid_q && s2_write_d;
       s2_bresp_q    <= s1_valid_q && s2_bresp_d;
       s2_fail_q     <= s1_valid_q && s2_fail_d;
-      s2_poison_q   <= s1_valid_q && s2_poison_d;
+      s2_poison_q   <= s1_valid_q ? s2_poison_d : '0;
       s2_scrub_q    <= s1_valid_q && s2_scrub_d;
       s2_atom_q     <= s1_valid_q && (s1_uop_q.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
       s2_resp_q     <= s2_resp_d;
@@ -586,6 +587,7 @@ module hs_data_bank
       s2_wslot_q   <= s1_uop_q.wslot;
       s2_data_q    <= s2_data_d;
       s2_strb_q    <= s2_strb_d;
+      s2_words_q   <= any_ue ? word_ue : word_ce;
     end
   end
 
@@ -618,7 +620,7 @@ module hs_data_bank
   assign scrub_push = s2_valid_q && s2_scrub_q;
   assign scrub_push_row = s2_at;
   assign err_push = s2_valid_q && (s2_err_q != ERR_NONE);
-  assign err_push_evt = '{kind: s2_err_q, at: s2_at};
+  assign err_push_evt = '{kind: s2_err_q, at: s2_at, words: s2_words_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -642,12 +644,13 @@ module hs_data_bank
   assign unused_full = ^{scrub_full, err_full};
 
   always_comb begin
-    err_o      = '0;
-    err_o.kind = err_empty ? ERR_NONE : err_head.kind;
-    err_o.set  = set_of(err_head.at.row, BANK_W'(BANK));
-    err_o.way  = hs_way_t'(err_head.at.row >> BEAT_W);
-    err_o.beat = err_head.at.row[BEAT_W-1:0];
-    err_o.line = {err_head.at.tag, err_o.set};
+    err_o       = '0;
+    err_o.kind  = err_empty ? ERR_NONE : err_head.kind;
+    err_o.set   = set_of(err_head.at.row, BANK_W'(BANK));
+    err_o.way   = hs_way_t'(err_head.at.row >> BEAT_W);
+    err_o.beat  = err_head.at.row[BEAT_W-1:0];
+    err_o.line  = {err_head.at.tag, err_o.set};
+    err_o.words = err_head.words;
   end
 
   // Assertions

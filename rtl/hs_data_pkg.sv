@@ -77,6 +77,7 @@ package hs_data_pkg;
   typedef struct packed {
     hs_err_kind_e      kind;
     hs_data_line_row_t at;
+    hs_words_t     words;
   } hs_data_err_t;
 
   // Row {set[SET_W-1:2], way, beat}. The set is widened before the shift

@@ -109,7 +109,6 @@ module hs_evict
 
   // WBB control
   logic        [      NUM_WBB-1:0] entry_full;
-  logic        [      NUM_WBB-1:0] entry_poison;
   hs_line_t    [NUM_TAG_BANKS-1:0] search_line;
   logic        [NUM_TAG_BANKS-1:0] search_hit;
   hs_owt_idx_t [NUM_TAG_BANKS-1:0] search_idx;
@@ -148,9 +147,7 @@ module hs_evict
       .wr_valid_i    (wbb_wr_valid_i),
       .wr_idx_i      (wbb_wr_i.idx),
       .wr_beat_i     (wbb_wr_i.beat),
-      .wr_poison_i   (wbb_wr_i.poison),
       .full_o        (entry_full),
-      .poison_o      (entry_poison),
       .search_line_o (search_line),
       .search_hit_i  (search_hit),
       .search_idx_i  (search_idx),
@@ -260,7 +257,6 @@ module hs_evict
       .fwd_idx_i       (fetch_i.fwd_idx),
       .fwd_full_o      (fwd_full),
       .entry_full_i    (entry_full),
-      .entry_poison_i  (entry_poison),
       .fwd_done_o      (fwd_done),
       .fwd_done_idx_o  (fwd_done_idx),
       .fwd_beat_valid_o(fwd_beat_valid),

@@ -33,7 +33,6 @@ module hs_evict_data
     input  hs_wbb_idx_t                 fwd_idx_i,
     output logic                        fwd_full_o,
     input  logic          [NUM_WBB-1:0] entry_full_i,
-    input  logic          [NUM_WBB-1:0] entry_poison_i,
     output logic                        fwd_done_o,
     output hs_wbb_idx_t                 fwd_done_idx_o,
     output logic                        fwd_beat_valid_o,
@@ -55,7 +54,19 @@ module hs_evict_data
   localparam int unsigned FILL_BEAT_W = $bits(hs_fill_beat_t);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
 
-  // WBB RAM: strobes above data, one row per beat
+  // WBB RAM: strobes above data, one row per beat. A damaged word of a
+  // readout is stored with its strobes low, so its writeback leaves memory's
+  // copy of that word alone. Only readouts fill forwardable entries, and
+  // their strobes are otherwise all set, so a forwarded beat with any strobe
+  // low holds a damaged word and answers SLVERR.
+  hs_strb_t wr_strb;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+      wr_strb[i] = wr_i.strb[i] && !wr_i.poison[i/(WORD_W/8)];
+    end
+  end
+
   logic                  ram_re;
   logic [RAM_ADDR_W-1:0] ram_raddr;
   logic [     RAM_W-1:0] ram_rdata;
@@ -71,7 +82,7 @@ module hs_evict_data
       .rdata_o(ram_rdata),
       .we_i   (wr_valid_i),
       .waddr_i({wr_i.idx, wr_i.beat}),
-      .wdata_i({wr_i.strb, wr_i.data})
+      .wdata_i({wr_strb, wr_i.data})
   );
 
   // W order queue, one entry per AW
@@ -143,8 +154,6 @@ module hs_evict_data
   hs_wbb_idx_t                    rd_idx_q;
   hs_mshr_idx_t                   rd_mshr_q;
   logic         [     BEAT_W-1:0] rd_beat_q;
-  hs_resp_e                       rd_resp_q;
-  logic                           rd_poison_q;
 
   // Read arbitration. Room is counted against the FIFO and the beat in
   // flight, and the two readers alternate when both are ready.
@@ -177,16 +186,14 @@ module hs_evict_data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prio_fwd_q <= 1'b0;
-      w_beat_q <= '0;
+      w_beat_q   <= '0;
       fwd_beat_q <= '0;
       rd_valid_q <= 1'b0;
-      rd_to_w_q <= 1'b0;
-      rd_last_q <= 1'b0;
-      rd_idx_q <= '0;
-      rd_mshr_q <= '0;
-      rd_beat_q <= '0;
-      rd_resp_q <= RESP_OKAY;
-      rd_poison_q <= 1'b0;
+      rd_to_w_q  <= 1'b0;
+      rd_last_q  <= 1'b0;
+      rd_idx_q   <= '0;
+      rd_mshr_q  <= '0;
+      rd_beat_q  <= '0;
     end else begin
       if (w_want && fwd_want) begin
         prio_fwd_q <= !prio_fwd_q;
@@ -202,11 +209,9 @@ module hs_evict_data
       if (ram_re) begin
         rd_to_w_q <= grant_w;
         rd_last_q <= grant_w ? (w_beat_q == LAST_BEAT) : (fwd_beat_q == LAST_BEAT);
-        rd_idx_q <= grant_w ? w_head : fwd_head_idx;
+        rd_idx_q  <= grant_w ? w_head : fwd_head_idx;
         rd_mshr_q <= fwd_head_mshr;
         rd_beat_q <= fwd_beat_q;
-        rd_resp_q <= entry_poison_i[fwd_head_idx] ? RESP_SLVERR : RESP_OKAY;
-        rd_poison_q <= entry_poison_i[w_head];
       end
     end
   end
@@ -215,14 +220,7 @@ module hs_evict_data
   hs_fill_beat_t fwd_out_beat;
 
   assign w_out_push = rd_valid_q && rd_to_w_q;
-  // A poisoned victim goes out with no strobes, so memory keeps its older copy
-  // rather than taking data that failed its check.
-  assign w_out_in = {
-    rd_last_q,
-    rd_idx_q,
-    rd_poison_q ? hs_strb_t'(0) : ram_rdata[DATA_W+:BEAT_BYTES],
-    ram_rdata[DATA_W-1:0]
-  };
+  assign w_out_in   = {rd_last_q, rd_idx_q, ram_rdata};
 
   hs_fifo #(
       .T    (logic [W_ENTRY_W-1:0]),
@@ -249,7 +247,7 @@ module hs_evict_data
     fwd_out_beat      = '0;
     fwd_out_beat.mshr = rd_mshr_q;
     fwd_out_beat.beat = rd_beat_q;
-    fwd_out_beat.resp = rd_resp_q;
+    fwd_out_beat.resp = (&ram_rdata[DATA_W+:BEAT_BYTES]) ? RESP_OKAY : RESP_SLVERR;
     fwd_out_beat.data = ram_rdata[DATA_W-1:0];
   end
 
@@ -275,7 +273,7 @@ module hs_evict_data
   assign fwd_beat_o       = fwd_out_head;
 
   logic unused_flags;
-  assign unused_flags = ^{w_out_full, fwd_out_full, w_queue_full, w_queue_count, fwd_queue_count, wr_i.poison};
+  assign unused_flags = ^{w_out_full, fwd_out_full, w_queue_full, w_queue_count, fwd_queue_count};
 
   `HS_ASSERT(w_queue_no_overflow, w_push_i |-> !w_queue_full)
   `HS_ASSERT(w_out_no_overflow, w_out_push |-> !w_out_full)

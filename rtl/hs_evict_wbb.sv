@@ -35,9 +35,7 @@ module hs_evict_wbb
     input  logic                      wr_valid_i,
     input  hs_wbb_idx_t               wr_idx_i,
     input  logic        [ BEAT_W-1:0] wr_beat_i,
-    input  logic                      wr_poison_i,
     output logic        [NUM_WBB-1:0] full_o,
-    output logic        [NUM_WBB-1:0] poison_o,
 
     // Outstanding writes of the allocated lines
     output hs_line_t    [NUM_TAG_BANKS-1:0] search_line_o,
@@ -79,8 +77,6 @@ module hs_evict_wbb
   logic     [NUM_WBB-1:0]                     newest_d;
   logic     [NUM_WBB-1:0][BEATS_PER_LINE-1:0] written_q;
   logic     [NUM_WBB-1:0][BEATS_PER_LINE-1:0] written_d;
-  logic     [NUM_WBB-1:0]                     poison_q;
-  logic     [NUM_WBB-1:0]                     poison_d;
   logic     [NUM_WBB-1:0]                     aw_sent_q;
   logic     [NUM_WBB-1:0]                     aw_sent_d;
   logic     [NUM_WBB-1:0]                     w_done_q;
@@ -246,7 +242,6 @@ module hs_evict_wbb
     line_d      = line_q;
     around_d    = around_q;
     written_d   = written_q;
-    poison_d    = poison_q;
     aw_sent_d   = aw_sent_q;
     w_done_d    = w_done_q;
     dep_valid_d = dep_valid_q;
@@ -261,7 +256,6 @@ module hs_evict_wbb
     // Readout beats
     if (wr_valid_i) begin
       written_d[wr_idx_i][wr_beat_i] = 1'b1;
-      poison_d[wr_idx_i]             = poison_q[wr_idx_i] || wr_poison_i;
     end
 
     // Write order: an AW hands its OWT index to the entry waiting on it, and a
@@ -290,7 +284,6 @@ module hs_evict_wbb
       if (release_now[e]) begin
         valid_d[e]   = 1'b0;
         written_d[e] = '0;
-        poison_d[e]  = 1'b0;
         aw_sent_d[e] = 1'b0;
         w_done_d[e]  = 1'b0;
       end
@@ -326,7 +319,6 @@ module hs_evict_wbb
       around_q    <= '0;
       newest_q    <= '0;
       written_q   <= '0;
-      poison_q    <= '0;
       aw_sent_q   <= '0;
       w_done_q    <= '0;
       pins_q      <= '0;
@@ -340,7 +332,6 @@ module hs_evict_wbb
       around_q    <= around_d;
       newest_q    <= newest_d;
       written_q   <= written_d;
-      poison_q    <= poison_d;
       aw_sent_q   <= aw_sent_d;
       w_done_q    <= w_done_d;
       pins_q      <= pins_d;
@@ -360,8 +351,6 @@ module hs_evict_wbb
       full_o[e] = (written_q[e] == '1);
     end
   end
-
-  assign poison_o = poison_q;
 
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank_checks
     `HS_ASSERT(alloc_reserved, alloc_valid_i[b] |-> reserved_q[alloc_i[b].idx])

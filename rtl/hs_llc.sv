@@ -211,8 +211,8 @@ module hs_llc
   // commit_valid and commit_rec.
   logic [NUM_TAG_BANKS-1:0]          commit_valid;
   hs_commit_t [NUM_TAG_BANKS-1:0]    commit_rec;
-  logic [ERR_SOURCES-1:0]            err_valid;
-  hs_err_evt_t [ERR_SOURCES-1:0]     err;
+  logic [ERR_PORTS-1:0]              err_valid;
+  hs_err_evt_t [ERR_PORTS-1:0]       err;
 
   hs_ingress u_ingress (
     .clk_i               (clk_i),
@@ -336,8 +336,8 @@ module hs_llc
     .owner_i             (owner),
     .dominant_i          (dominant),
     .owner_init_done_i   (owner_init_done),
-    .err_valid_o         (err_valid[0]),
-    .err_o               (err[0]),
+    .err_valid_o         (err_valid[NUM_TAG_BANKS-1:0]),
+    .err_o               (err[NUM_TAG_BANKS-1:0]),
     .commit_valid_o      (commit_valid),
     .commit_o            (commit_rec)
   );
@@ -375,8 +375,8 @@ module hs_llc
     .replay_ready_i      (replay_ready),
     .bresp_valid_o       (bresp_valid[3]),
     .bresp_o             (bresp[3]),
-    .err_valid_o         (err_valid[2]),
-    .err_o               (err[2])
+    .err_valid_o         (err_valid[NUM_TAG_BANKS+1]),
+    .err_o               (err[NUM_TAG_BANKS+1])
   );
 
   hs_data_array u_data_array (
@@ -397,8 +397,8 @@ module hs_llc
     .rdb_wr_o            (rdb_wr),
     .wbb_wr_valid_o      (wbb_wr_valid),
     .wbb_wr_o            (wbb_wr),
-    .err_valid_o         (err_valid[1]),
-    .err_o               (err[1])
+    .err_valid_o         (err_valid[NUM_TAG_BANKS]),
+    .err_o               (err[NUM_TAG_BANKS])
   );
 
   hs_evict u_evict (
@@ -461,8 +461,8 @@ module hs_llc
     .fill_valid_o        (fill_valid),
     .fill_o              (fill),
     .fill_ready_i        (fill_ready),
-    .err_valid_o         (err_valid[3]),
-    .err_o               (err[3])
+    .err_valid_o         (err_valid[NUM_TAG_BANKS+2]),
+    .err_o               (err[NUM_TAG_BANKS+2])
   );
 
   hs_pred_engine u_pred_engine (
@@ -553,7 +553,7 @@ module hs_llc
     .owt_alloc_idx_i     (owt_alloc_idx),
     .wbb_alloc_valid_i   (wbb_alloc_valid),
     .wbb_alloc_i         (wbb_alloc),
-    .wbb_poison_valid_i  (wbb_wr_valid && wbb_wr.poison),
+    .wbb_poison_valid_i  (wbb_wr_valid && (wbb_wr.poison != '0)),
     .wbb_poison_idx_i    (wbb_wr.idx),
     .b_valid_i           (m_b_take),
     .b_idx_i             (hs_owt_idx_t'(m_bid_i)),

@@ -149,6 +149,9 @@ package hs_pkg;
 
   // Error log sources: tag pipeline, data array, MSHR file, eviction
   localparam int unsigned ERR_SOURCES     = 4;
+  // Error ports of the register file: one per tag bank, then the data
+  // array, the MSHR file and the eviction unit
+  localparam int unsigned ERR_PORTS       = NUM_TAG_BANKS + ERR_SOURCES - 1;
 
   // Write response sources: tag banks 0 and 1, data array, MSHR file
   localparam int unsigned BRESP_SOURCES   = 4;
@@ -177,6 +180,7 @@ package hs_pkg;
   typedef logic [BEATS_PER_LINE-1:0] hs_beat_mask_t;
   typedef logic [DATA_W-1:0]       hs_data_t;
   typedef logic [BEAT_BYTES-1:0]   hs_strb_t;
+  typedef logic [WORDS_PER_BEAT-1:0] hs_words_t;
   typedef logic [MSHR_IDX_W-1:0]   hs_mshr_idx_t;
   typedef logic [WBB_IDX_W-1:0]    hs_wbb_idx_t;
   typedef logic [OWT_IDX_W-1:0]    hs_owt_idx_t;
@@ -427,7 +431,7 @@ package hs_pkg;
     hs_wbb_idx_t               idx;
     logic [BEAT_W-1:0]         beat;
     hs_strb_t                  strb;
-    logic                      poison;    // uncorrectable data error in the readout
+    hs_words_t             poison;    // readout words with an uncorrectable error
     hs_data_t                  data;
   } hs_wbb_wr_t;
 
@@ -530,12 +534,20 @@ package hs_pkg;
     ERR_STATE       = 3'd7   // replacement state row repaired
   } hs_err_kind_e;
 
+  localparam int unsigned ERR_KINDS = 7;
+
+  typedef logic [ERR_KINDS-1:0] hs_err_kinds_t;
+
+  // An event names one kind. A tag commit that met several kinds reports its
+  // worst in kind and the others in others, bit k-1 for kind k.
   typedef struct packed {
     hs_err_kind_e              kind;
     hs_set_t                   set;
     hs_way_t                   way;
     logic [BEAT_W-1:0]         beat;
     hs_line_t                  line;
+    hs_words_t             words;     // data errors: the beat's words of that kind
+    hs_err_kinds_t             others;
   } hs_err_evt_t;
 
   // Commit record, one per bank per cycle, in commit order (bank 0 first)

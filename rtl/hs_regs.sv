@@ -37,8 +37,8 @@ module hs_regs
     input logic       [NUM_TAG_BANKS-1:0] commit_valid_i,
     input hs_commit_t [NUM_TAG_BANKS-1:0] commit_i,
 
-    input logic        [ERR_SOURCES-1:0] err_valid_i,
-    input hs_err_evt_t [ERR_SOURCES-1:0] err_i,
+    input logic        [ERR_PORTS-1:0] err_valid_i,
+    input hs_err_evt_t [ERR_PORTS-1:0] err_i,
 
     // Maintenance engine
     output logic          maint_start_o,
@@ -80,6 +80,7 @@ module hs_regs
 
   // Address regions: partition masks, counters and policy blocks
   localparam logic [5:0] PART_REGION = 6'h02;  // 0x080 to 0x0BF
+  localparam logic [6:0] ERR_KIND_REGION = 7'h06;  // 0x0C0 to 0x0DF
   localparam logic [3:0] CNT_REGION = 4'h1;  // 0x100 to 0x1FF
   localparam logic [1:0] POLICY_REGION = 2'b01;  // 0x400 to 0x7FF
 
@@ -152,6 +153,9 @@ module hs_regs
   localparam logic [IRQ_W-1:0] IRQ_MASK = 9'h17F;
   localparam int unsigned ERR_SRC_W = 2;
   localparam int unsigned ERR_COUNT_W = 32;
+  localparam int unsigned ERR_KIND_W = 3;
+  localparam int unsigned ERR_ADD_W = $clog2(ERR_PORTS * 3 + 1);
+  localparam int unsigned ERR_KIND_ADD_W = $clog2(ERR_PORTS + 1);
 
   localparam int unsigned HALF_W = COUNTER_W / 2;
 
@@ -194,25 +198,32 @@ module hs_regs
   function automatic logic [31:0] policy_read(hs_policy_cfg_t cfg, logic [POLICY_WORD_W-1:0] word);
     logic [31:0] value;
     value = '0;
-    if (word < POLICY_WORD_W'(NUM_HASHED)) begin
-      value = feat_word(cfg.feat[word[3:0]]);
-    end else if (word >= POLICY_WORD_W'(WORD_PI_HIT_0) && word <= POLICY_WORD_W'(WORD_PI_HIT_3)) begin
-      value = yout_word(cfg.pi_hit[2'(word-POLICY_WORD_W'(WORD_PI_HIT_0))]);
-    end else if (word >= POLICY_WORD_W'(WORD_PI_INS_0) && word <= POLICY_WORD_W'(WORD_PI_INS_2)) begin
-      value = yout_word(cfg.pi_ins[2'(word-POLICY_WORD_W'(WORD_PI_INS_0))]);
-    end else begin
-      case (int'(word))
-        WORD_PC_TABLES:     value = {31'b0, cfg.pc_tables_en};
-        WORD_T_BYPASS:      value = yout_word(cfg.t_bypass);
-        WORD_T_REVIVE:      value = yout_word(cfg.t_revive);
-        WORD_THETA:         value = yout_word(cfg.theta);
-        WORD_F_INSERT:      value = yout_word(cfg.f_insert);
-        WORD_TAU_HIT:       value = tau_word(cfg.tau_hit);
-        WORD_TAU_INS:       value = tau_word(cfg.tau_ins);
-        WORD_SAMPLE_OFFSET: value = 32'(cfg.sample_offset);
-        default:            value = '0;
-      endcase
+    for (int unsigned f = 0; f < NUM_HASHED; f++) begin
+      if (int'(word) == f) begin
+        value = feat_word(cfg.feat[f]);
+      end
     end
+    for (int unsigned i = 0; i <= WORD_PI_HIT_3 - WORD_PI_HIT_0; i++) begin
+      if (int'(word) == WORD_PI_HIT_0 + i) begin
+        value = yout_word(cfg.pi_hit[i]);
+      end
+    end
+    for (int unsigned i = 0; i <= WORD_PI_INS_2 - WORD_PI_INS_0; i++) begin
+      if (int'(word) == WORD_PI_INS_0 + i) begin
+        value = yout_word(cfg.pi_ins[i]);
+      end
+    end
+    case (int'(word))
+      WORD_PC_TABLES:     value = {31'b0, cfg.pc_tables_en};
+      WORD_T_BYPASS:      value = yout_word(cfg.t_bypass);
+      WORD_T_REVIVE:      value = yout_word(cfg.t_revive);
+      WORD_THETA:         value = yout_word(cfg.theta);
+      WORD_F_INSERT:      value = yout_word(cfg.f_insert);
+      WORD_TAU_HIT:       value = tau_word(cfg.tau_hit);
+      WORD_TAU_INS:       value = tau_word(cfg.tau_ins);
+      WORD_SAMPLE_OFFSET: value = 32'(cfg.sample_offset);
+      default:            ;
+    endcase
     return value;
   endfunction
 
@@ -222,25 +233,32 @@ module hs_regs
       hs_policy_cfg_t cfg, logic [POLICY_WORD_W-1:0] word, logic [31:0] value);
     hs_policy_cfg_t next;
     next = cfg;
-    if (word < POLICY_WORD_W'(NUM_HASHED)) begin
-      next.feat[word[3:0]] = feat(value[2:0], value[13:8], value[19:16], value[27:24], value[31]);
-    end else if (word >= POLICY_WORD_W'(WORD_PI_HIT_0) && word <= POLICY_WORD_W'(WORD_PI_HIT_3)) begin
-      next.pi_hit[2'(word-POLICY_WORD_W'(WORD_PI_HIT_0))] = value[YOUT_W-1:0];
-    end else if (word >= POLICY_WORD_W'(WORD_PI_INS_0) && word <= POLICY_WORD_W'(WORD_PI_INS_2)) begin
-      next.pi_ins[2'(word-POLICY_WORD_W'(WORD_PI_INS_0))] = value[YOUT_W-1:0];
-    end else begin
-      case (int'(word))
-        WORD_PC_TABLES:     next.pc_tables_en = value[0];
-        WORD_T_BYPASS:      next.t_bypass = value[YOUT_W-1:0];
-        WORD_T_REVIVE:      next.t_revive = value[YOUT_W-1:0];
-        WORD_THETA:         next.theta = value[YOUT_W-1:0];
-        WORD_F_INSERT:      next.f_insert = value[YOUT_W-1:0];
-        WORD_TAU_HIT:       next.tau_hit = {value[20:16], value[12:8], value[4:0]};
-        WORD_TAU_INS:       next.tau_ins = {value[20:16], value[12:8], value[4:0]};
-        WORD_SAMPLE_OFFSET: next.sample_offset = value[SET_W-1:0];
-        default:            next = cfg;
-      endcase
+    for (int unsigned f = 0; f < NUM_HASHED; f++) begin
+      if (int'(word) == f) begin
+        next.feat[f] = feat(value[2:0], value[13:8], value[19:16], value[27:24], value[31]);
+      end
     end
+    for (int unsigned i = 0; i <= WORD_PI_HIT_3 - WORD_PI_HIT_0; i++) begin
+      if (int'(word) == WORD_PI_HIT_0 + i) begin
+        next.pi_hit[i] = value[YOUT_W-1:0];
+      end
+    end
+    for (int unsigned i = 0; i <= WORD_PI_INS_2 - WORD_PI_INS_0; i++) begin
+      if (int'(word) == WORD_PI_INS_0 + i) begin
+        next.pi_ins[i] = value[YOUT_W-1:0];
+      end
+    end
+    case (int'(word))
+      WORD_PC_TABLES:     next.pc_tables_en = value[0];
+      WORD_T_BYPASS:      next.t_bypass = value[YOUT_W-1:0];
+      WORD_T_REVIVE:      next.t_revive = value[YOUT_W-1:0];
+      WORD_THETA:         next.theta = value[YOUT_W-1:0];
+      WORD_F_INSERT:      next.f_insert = value[YOUT_W-1:0];
+      WORD_TAU_HIT:       next.tau_hit = {value[20:16], value[12:8], value[4:0]};
+      WORD_TAU_INS:       next.tau_ins = {value[20:16], value[12:8], value[4:0]};
+      WORD_SAMPLE_OFFSET: next.sample_offset = value[SET_W-1:0];
+      default:            ;
+    endcase
     return next;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -293,9 +311,11 @@ module hs_regs
     end else if (rec.resp != RESP_OKAY) begin
       events[CNT_ERROR_RESP] = 1'b1;
     end else if (rec.predicted) begin
-      events[CNT_PRED_HIT]     = (rec.outcome == OUT_HIT);
-      events[CNT_PRED_MISS]    = (rec.outcome == OUT_MISS);
-      events[CNT_PRED_BYPASS]  = (rec.outcome == OUT_BYPASS);
+      around = (rec.op == OP_ATOMIC) && !rec.from_fill &&
+          (rec.outcome inside {OUT_BYPASS, OUT_NOALLOC});
+      events[CNT_PRED_HIT] = (rec.outcome == OUT_HIT);
+      events[CNT_PRED_MISS] = (rec.outcome == OUT_MISS);
+      events[CNT_PRED_BYPASS] = (rec.outcome == OUT_BYPASS);
       events[CNT_PRED_NOALLOC] = (rec.outcome == OUT_NOALLOC);
     end else if (rec.op == OP_WRITE) begin
       around                   = (rec.outcome == OUT_NOALLOC);
@@ -332,9 +352,11 @@ module hs_regs
   logic                     aligned;
   logic                     in_part;
   logic                     in_cnt;
+  logic                     in_err_kind;
   logic                     in_policy;
   logic [       PART_W-1:0] part_index;
   logic [  CNT_INDEX_W-1:0] cnt_index;
+  logic [   ERR_KIND_W-1:0] err_kind_index;
   logic                     cnt_hi;
   logic [              1:0] policy_index;
   logic [POLICY_WORD_W-1:0] policy_word;
@@ -345,11 +367,13 @@ module hs_regs
   assign part_index = paddr_i[5:2];
   assign cnt_index = paddr_i[7:3];
   assign cnt_hi = paddr_i[2];
+  assign err_kind_index = paddr_i[4:2];
   assign policy_index = paddr_i[9:8];
   assign policy_word = paddr_i[7:2];
   assign policy_built = (32'(policy_index) < NUM_POLICIES);
   assign in_part = (paddr_i[11:6] == PART_REGION);
   assign in_cnt = (paddr_i[11:8] == CNT_REGION) && (32'(cnt_index) < NUM_COUNTERS);
+  assign in_err_kind = (paddr_i[11:5] == ERR_KIND_REGION) && (32'(err_kind_index) < ERR_KINDS);
   assign in_policy    = (paddr_i[11:10] == POLICY_REGION) &&
                         (policy_word <= POLICY_WORD_W'(WORD_SAMPLE_OFFSET));
 
@@ -362,7 +386,7 @@ module hs_regs
       ADDR_ERR_ADDR_HI, ADDR_MAINT_CTRL, ADDR_MAINT_ADDR_LO, ADDR_MAINT_ADDR_HI,
       ADDR_MAINT_SETWAY, ADDR_MAINT_STATUS:
       mapped = 1'b1;
-      default: mapped = aligned && (in_part || in_cnt || in_policy);
+      default: mapped = aligned && (in_part || in_cnt || in_err_kind || in_policy);
     endcase
   end
 
@@ -409,6 +433,7 @@ module hs_regs
   logic           [        IRQ_W-1:0]                   irq_status_d;
   logic           [        IRQ_W-1:0]                   irq_enable_q;
   logic           [  ERR_COUNT_W-1:0]                   err_count_q;
+  logic           [    ERR_KINDS-1:0][ ERR_COUNT_W-1:0] err_kind_count_q;
   logic                                                 err_valid_q;
   logic                                                 err_overflow_q;
   hs_err_evt_t                                          err_evt_q;
@@ -430,6 +455,53 @@ module hs_regs
     end
     return value;
   endfunction
+
+  // Counter selects by address. The loops keep every index inside its array,
+  // because an offset past the last entry decodes as unmapped.
+  function automatic half_t count_lo_read(logic [CNT_INDEX_W-1:0] index);
+    half_t value;
+    value = '0;
+    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
+      if (32'(index) == n) begin
+        value = count_lo_q[n];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic half_t count_hi_read(logic [CNT_INDEX_W-1:0] index);
+    half_t value;
+    value = '0;
+    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
+      if (32'(index) == n) begin
+        value = count_hi_q[n];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic carry_read(logic [CNT_INDEX_W-1:0] index);
+    logic value;
+    value = 1'b0;
+    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
+      if (32'(index) == n) begin
+        value = carry_q[n];
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] err_kind_read(logic [ERR_KIND_W-1:0] index);
+    logic [31:0] value;
+    value = '0;
+    for (int unsigned k = 0; k < ERR_KINDS; k++) begin
+      if (32'(index) == k) begin
+        value = err_kind_count_q[k];
+      end
+    end
+    return value;
+  endfunction
+
   logic [      31:0] err_info;
   logic [ADDR_W-1:0] err_addr;
 
@@ -440,6 +512,7 @@ module hs_regs
     err_info[8]     = err_evt_q.beat;
     err_info[15:12] = 4'(err_evt_q.way);
     err_info[26:16] = 11'(err_evt_q.set);
+    err_info[31:28] = 4'(err_evt_q.words);
     err_addr        = {err_evt_q.line, {OFFSET_W{1'b0}}};
   end
 
@@ -460,7 +533,9 @@ module hs_regs
     if (in_part) begin
       read_value = 32'(part_mask_shadow_q[part_index]);
     end else if (in_cnt) begin
-      read_value = cnt_hi ? cnt_hold_q : count_lo_q[cnt_index];
+      read_value = cnt_hi ? cnt_hold_q : count_lo_read(cnt_index);
+    end else if (in_err_kind) begin
+      read_value = err_kind_read(err_kind_index);
     end else if (in_policy) begin
       if (policy_built) begin
         read_value = policy_read(policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word);
@@ -677,8 +752,8 @@ module hs_regs
       cnt_hold_q       <= '0;
       cnt_hold_carry_q <= 1'b0;
     end else if (setup && !pwrite_i && aligned && in_cnt && !cnt_hi) begin
-      cnt_hold_q       <= count_hi_q[cnt_index];
-      cnt_hold_carry_q <= carry_q[cnt_index[$clog2(NUM_COUNTERS)-1:0]];
+      cnt_hold_q       <= count_hi_read(cnt_index);
+      cnt_hold_carry_q <= carry_read(cnt_index);
     end else begin
       cnt_hold_q       <= cnt_hold_q + HALF_W'(cnt_hold_carry_q);
       cnt_hold_carry_q <= 1'b0;
@@ -755,64 +830,126 @@ module hs_regs
 
   assign maint_start_o = maint_start_q;
 
-  // Error log
-  logic                   err_any;
-  logic [            2:0] err_events;
-  logic [  ERR_SRC_W-1:0] err_pick;
-  logic [      IRQ_W-1:0] irq_set;
-  logic [      IRQ_W-1:0] irq_clear;
-  logic [            1:0] err_clear;
-  logic                   err_overflow;
-  logic [  ERR_COUNT_W:0] err_count_sum;
-  logic [ERR_COUNT_W-1:0] err_count_next;
+  // Error log. Every kind of every event counts and raises its interrupt
+  // bit, and the log keeps the first event until software clears VALID.
+  logic                                                err_any;
+  logic                                                err_tag_seen;
+  logic          [  ERR_PORTS-1:0]                     err_pick_mask;
+  logic          [  ERR_ADD_W-1:0]                     err_events;
+  logic          [  ERR_KINDS-1:0]                     err_kinds;
+  logic          [  ERR_KINDS-1:0][ERR_KIND_ADD_W-1:0] err_kind_add;
+  hs_err_kinds_t [  ERR_PORTS-1:0]                     port_kinds;
+  hs_err_evt_t                                         err_pick_evt;
+  logic          [  ERR_SRC_W-1:0]                     err_pick_source;
+  logic                                                err_take;
+  logic          [      IRQ_W-1:0]                     irq_set;
+  logic          [      IRQ_W-1:0]                     irq_clear;
+  logic          [            1:0]                     err_clear;
+  logic                                                err_overflow;
+  logic          [ERR_COUNT_W-1:0]                     err_count_next;
+  logic          [  ERR_KINDS-1:0][   ERR_COUNT_W-1:0] err_kind_count_next;
 
+  function automatic logic [ERR_COUNT_W-1:0] saturate_add(logic [ERR_COUNT_W-1:0] count,
+                                                          logic [ERR_ADD_W-1:0] add);
+    logic [ERR_COUNT_W:0] sum;
+    sum = {1'b0, count} + (ERR_COUNT_W + 1)'(add);
+    return sum[ERR_COUNT_W] ? '1 : sum[ERR_COUNT_W-1:0];
+  endfunction
+
+  // Kinds of each port. The tag banks report lesser kinds of a commit beside
+  // the logged one.
   always_comb begin
-    err_any    = 1'b0;
-    err_events = '0;
-    err_pick   = '0;
-    irq_set    = '0;
-    for (int s = 0; s < ERR_SOURCES; s++) begin
-      if (err_valid_i[s]) begin
-        err_any    = 1'b1;
-        err_events = err_events + 1'b1;
-        err_pick   = ERR_SRC_W'(s);
-        if (err_i[s].kind != ERR_NONE) begin
-          irq_set[int'(err_i[s].kind)-1] = 1'b1;
+    for (int unsigned p = 0; p < ERR_PORTS; p++) begin
+      port_kinds[p] = '0;
+      if (err_valid_i[p]) begin
+        port_kinds[p] = err_i[p].others;
+        if (err_i[p].kind != ERR_NONE) begin
+          port_kinds[p][int'(err_i[p].kind)-1] = 1'b1;
         end
       end
     end
   end
 
+  always_comb begin
+    err_events   = '0;
+    err_kinds    = '0;
+    err_kind_add = '0;
+    for (int unsigned p = 0; p < ERR_PORTS; p++) begin
+      err_kinds = err_kinds | port_kinds[p];
+      for (int unsigned k = 0; k < ERR_KINDS; k++) begin
+        err_kind_add[k] = err_kind_add[k] + ERR_KIND_ADD_W'(port_kinds[p][k]);
+        err_events      = err_events + ERR_ADD_W'(port_kinds[p][k]);
+      end
+    end
+  end
+
+  // Pick for the log: the highest source, and tag bank 0 ahead of bank 1
+  always_comb begin
+    err_tag_seen  = 1'b0;
+    err_pick_mask = '0;
+    for (int unsigned p = 0; p < ERR_PORTS; p++) begin
+      if (err_valid_i[p] && ((p >= NUM_TAG_BANKS) || !err_tag_seen)) begin
+        err_pick_mask    = '0;
+        err_pick_mask[p] = 1'b1;
+      end
+      if (p < NUM_TAG_BANKS) begin
+        err_tag_seen = err_tag_seen || err_valid_i[p];
+      end
+    end
+  end
+
+  always_comb begin
+    err_pick_evt    = '0;
+    err_pick_source = '0;
+    for (int unsigned p = 0; p < ERR_PORTS; p++) begin
+      if (err_pick_mask[p]) begin
+        err_pick_evt    = err_i[p];
+        err_pick_source = (p < NUM_TAG_BANKS) ? '0 : ERR_SRC_W'(p - NUM_TAG_BANKS + 1);
+      end
+    end
+  end
+
+  assign err_any  = |err_valid_i;
+  assign err_take = err_any && !err_valid_q;
+
   // Count and clear are worked out side by side so that the register
   // decode meets only the final select
-  assign err_count_sum = {1'b0, err_count_q} + (ERR_COUNT_W + 1)'(err_events);
-  assign err_count_next = cnt_clear ? ERR_COUNT_W'(err_events) :
-      err_count_sum[ERR_COUNT_W] ? '1 : err_count_sum[ERR_COUNT_W-1:0];
+  always_comb begin
+    err_count_next = cnt_clear ? ERR_COUNT_W'(err_events) : saturate_add(err_count_q, err_events);
+    for (int unsigned k = 0; k < ERR_KINDS; k++) begin
+      err_kind_count_next[k] = cnt_clear ? ERR_COUNT_W'(err_kind_add[k]) :
+          saturate_add(err_kind_count_q[k], ERR_ADD_W'(err_kind_add[k]));
+    end
+  end
+
+  assign irq_set = IRQ_W'(err_kinds);
   assign irq_clear = (paddr_i == ADDR_IRQ_STATUS) ? clear_bits : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set | (IRQ_W'(maint_complete) << IRQ_MAINT_DONE);
   assign err_clear = (paddr_i == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
-  assign err_overflow = err_any && (err_valid_q || err_events > 3'd1);
+  assign err_overflow = err_any && (err_valid_q || (err_events > ERR_ADD_W'(1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q   <= '0;
-      irq_enable_q   <= '0;
-      err_count_q    <= '0;
-      err_valid_q    <= 1'b0;
-      err_overflow_q <= 1'b0;
-      err_evt_q      <= '0;
-      err_source_q   <= '0;
+      irq_status_q     <= '0;
+      irq_enable_q     <= '0;
+      err_count_q      <= '0;
+      err_kind_count_q <= '0;
+      err_valid_q      <= 1'b0;
+      err_overflow_q   <= 1'b0;
+      err_evt_q        <= '0;
+      err_source_q     <= '0;
     end else begin
       irq_status_q <= irq_status_d;
       if (write && paddr_i == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= merged[IRQ_W-1:0] & IRQ_MASK;
       end
-      err_count_q <= err_count_next;
-      if (err_any) begin
-        err_evt_q    <= err_i[err_pick];
-        err_source_q <= err_pick;
+      err_count_q      <= err_count_next;
+      err_kind_count_q <= err_kind_count_next;
+      if (err_take) begin
+        err_evt_q    <= err_pick_evt;
+        err_source_q <= err_pick_source;
       end
-      err_valid_q    <= (err_valid_q && !err_clear[0]) || err_any;
+      err_valid_q    <= (err_valid_q && !err_clear[0]) || err_take;
       err_overflow_q <= (err_overflow_q && !err_clear[1]) || err_overflow;
     end
   end
@@ -868,15 +1005,19 @@ module hs_regs
     `HS_ASSERT(carry_not_twice, carry_q[n] |-> !lo_sum[n][HALF_W])
   end
 
-  for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
+  `HS_ASSERT(log_kept, err_valid_q && $past(err_valid_q) |-> $stable(err_evt_q))
+  `HS_ASSERT(events_counted, err_any |-> err_events != '0)
+
+  for (genvar s = 0; s < ERR_PORTS; s++) begin : g_err_check
     `HS_ASSERT(err_kind_valid,
                err_valid_i[s] |-> err_i[s].kind inside {
                                  ERR_DATA_CE, ERR_DATA_UE, ERR_TAG_CE, ERR_TAG_UE,
                                  ERR_FILL, ERR_WRITEBACK, ERR_STATE})
   end
 
-  // PPROT carries no meaning here
+  // PPROT carries no meaning here, and the logged event's other kinds have
+  // been counted on arrival
   logic unused_pprot;
-  assign unused_pprot = ^pprot_i;
+  assign unused_pprot = ^{pprot_i, err_evt_q.others};
 
 endmodule

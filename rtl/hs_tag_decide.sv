@@ -324,7 +324,8 @@ module hs_tag_decide
     commit_o.train.yout         = yout;
 
     // Report the worst error of the set: an uncorrectable tag, a repaired
-    // state row, a correctable tag. Tag errors name their lowest way.
+    // state row, a correctable tag. Tag errors name their lowest way, and the
+    // lesser kinds go in others so that each of them is counted.
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (check_i.ce[w]) begin
         commit_o.err.kind = ERR_TAG_CE;
@@ -340,6 +341,10 @@ module hs_tag_decide
         commit_o.err.kind = ERR_TAG_UE;
         commit_o.err.way  = hs_way_t'(w);
       end
+    end
+    if ((check_i.ue != '0) || check_i.state_error) begin
+      commit_o.err.others[ERR_TAG_CE-1] = (check_i.ce != '0);
+      commit_o.err.others[ERR_STATE-1]  = check_i.state_error && (check_i.ue != '0);
     end
     commit_o.err_valid        = ((check_i.ce | check_i.ue) != '0) || check_i.state_error;
     commit_o.err.set          = set;

@@ -101,8 +101,8 @@ module hs_tag_pipe
     input  logic                            owner_init_done_i,
 
     // Error events and the commit record
-    output logic                            err_valid_o,
-    output hs_err_evt_t                     err_o,
+    output logic        [NUM_TAG_BANKS-1:0] err_valid_o,
+    output hs_err_evt_t [NUM_TAG_BANKS-1:0] err_o,
     output logic        [NUM_TAG_BANKS-1:0] commit_valid_o,
     output hs_commit_t  [NUM_TAG_BANKS-1:0] commit_o
 );
@@ -287,46 +287,9 @@ module hs_tag_pipe
   assign train_valid_o = |train_valid;
   assign train_o       = train_valid[0] ? train[0] : train[1];
 
-  // Error events: one buffered event per bank, drained alternately. An event
-  // that finds its bank's buffer still full is dropped.
-  logic        [NUM_TAG_BANKS-1:0] err_held_q;
-  hs_err_evt_t [NUM_TAG_BANKS-1:0] err_buf_q;
-  logic                            err_turn_q;
-  logic                            err_pick;
-  logic        [NUM_TAG_BANKS-1:0] err_drain;
-
-  always_comb begin
-    if (err_held_q[0] && err_held_q[1]) begin
-      err_pick = err_turn_q;
-    end else begin
-      err_pick = err_held_q[1];
-    end
-    err_drain           = '0;
-    err_drain[err_pick] = err_held_q[err_pick];
-  end
-
-  assign err_valid_o = |err_held_q;
-  assign err_o       = err_buf_q[err_pick];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_held_q <= '0;
-      err_buf_q  <= '0;
-      err_turn_q <= 1'b0;
-    end else begin
-      if (err_valid_o) begin
-        err_turn_q <= !err_pick;
-      end
-      for (int b = 0; b < NUM_TAG_BANKS; b++) begin
-        if (err_valid[b] && (!err_held_q[b] || err_drain[b])) begin
-          err_held_q[b] <= 1'b1;
-          err_buf_q[b]  <= err[b];
-        end else if (err_drain[b]) begin
-          err_held_q[b] <= 1'b0;
-        end
-      end
-    end
-  end
+  // Error events, both banks straight to the register file
+  assign err_valid_o   = err_valid;
+  assign err_o         = err;
 
   // Assertions
   `HS_ASSERT_INIT(two_banks, NUM_TAG_BANKS == 2)

@@ -57,9 +57,9 @@ module tb;
 
   typedef struct {
     bit       valid;
-    bit       check_data;
-    bit       poison;
-    hs_strb_t strb;
+    bit            check_data;
+    hs_words_t poison;
+    hs_strb_t      strb;
     hs_data_t data;
   } wbb_exp_t;
 
@@ -120,6 +120,9 @@ module tb;
   // Reference model
   hs_data_t        ref_mem              [int];
   int unsigned     ref_err              [int];
+  hs_words_t   ref_ue_words         [int];
+  hs_words_t   inj_ue_words         [int];
+  hs_words_t   inj_ce_words         [int];
   int unsigned     ce_min               [int];
   int unsigned     ce_max               [int];
   int unsigned     ce_seen              [int];
@@ -269,7 +272,7 @@ module tb;
         wbb_exp[d.wbb][b] = '{
             valid: 1'b1,
             check_data: !ue,
-            poison: ue,
+            poison: ue ? ref_ue_words[k] : '0,
             strb: '1,
             data: ref_mem[k]
         };
@@ -314,7 +317,7 @@ module tb;
           wbb_exp[d.wbb][b] = '{
               valid: 1'b1,
               check_data: 1'b1,
-              poison: 1'b0,
+              poison: '0,
               strb: wdb_strb[d.wslot][b],
               data: wdb_data[d.wslot][b]
           };
@@ -578,6 +581,12 @@ module tb;
         $error("error event of set %0d way %0d names line %h", err.set, err.way, err.line);
         errors++;
       end
+      if ((err.words == '0) || (err.words & ~((err.kind == ERR_DATA_UE) ?
+          inj_ue_words[k] : inj_ce_words[k])) != '0) begin
+        $error("error event of set %0d way %0d beat %0d names words %b", err.set, err.way,
+               err.beat, err.words);
+        errors++;
+      end
       if (err.kind == ERR_DATA_CE) begin
         ce_logged++;
         ce_seen[k]++;
@@ -613,6 +622,9 @@ module tb;
   function automatic void model_reset();
     ref_mem.delete();
     ref_err.delete();
+    ref_ue_words.delete();
+    inj_ue_words.delete();
+    inj_ce_words.delete();
     ce_min.delete();
     ce_max.delete();
     ce_seen.delete();
@@ -839,10 +851,18 @@ module tb;
       2: dut.g_bank[2].u_bank.u_ram.g_flops.mem_q[row] = dut.g_bank[2].u_bank.u_ram.g_flops.mem_q[row] ^ flip;
       default: dut.g_bank[3].u_bank.u_ram.g_flops.mem_q[row] = dut.g_bank[3].u_bank.u_ram.g_flops.mem_q[row] ^ flip;
     endcase
+    // A readout marks the double-bit words that the row holds now, while the
+    // log may name any word damaged since the row was last written
     if (double) begin
+      if (!ref_err.exists(k) || ref_err[k] != ROW_UE) begin
+        ref_ue_words[k] = '0;
+      end
+      ref_ue_words[k][word] = 1'b1;
+      inj_ue_words[k] = (inj_ue_words.exists(k) ? inj_ue_words[k] : '0) | (1 << word);
       ref_err[k] = ROW_UE;
       ue_injected++;
     end else begin
+      inj_ce_words[k] = (inj_ce_words.exists(k) ? inj_ce_words[k] : '0) | (1 << word);
       ref_err[k] = ROW_CE;
       ce_injected++;
     end

@@ -350,6 +350,7 @@ module tb;
   logic        [LINE_DATA_W-1:0] u_data                      [int];
   logic        [LINE_STRB_W-1:0] u_strb                      [int];
   bit                            u_poison                    [int];
+  hs_words_t                     u_poison_words              [int];
   int                            u_written                   [int];
   int                            u_done_cycle                [int];
   int                            u_state                     [int];
@@ -969,7 +970,7 @@ module tb;
         wbb_wr.beat  = BEAT_W'(beat);
         wbb_wr.strb  = u_strb[uid][beat*BEAT_BYTES+:BEAT_BYTES];
         wbb_wr.data  = u_data[uid][beat*DATA_W+:DATA_W];
-        wbb_wr.poison = u_poison[uid] && (beat == (uid % BEATS_PER_LINE));
+        wbb_wr.poison = poison_beat(uid, beat) ? u_poison_words[uid] : '0;
         ro_uid.delete(k);
         ro_idx.delete(k);
         ro_beat.delete(k);
@@ -1101,6 +1102,12 @@ module tb;
     end
   endfunction
 
+  // A poisoned readout damages some words of one beat, picked by the entry's
+  // number, and a forward answers SLVERR on that beat alone
+  function automatic bit poison_beat(int uid, int beat);
+    return u_poison[uid] && (beat == (uid % BEATS_PER_LINE));
+  endfunction
+
   // The copies of both fill beats for the served reads, queued ahead of the
   // second beat once it is known to be good
   function automatic void fill_arrive(int x);
@@ -1109,7 +1116,7 @@ module tb;
     hs_resp_e raw;
     beat = m_fill_in[x];
     held = m_list[x].size() - m_appended_now[x];
-    if (m_fwd[x]) raw = u_poison[m_fwd_uid[x]] ? RESP_SLVERR : RESP_OKAY;
+    if (m_fwd[x]) raw = poison_beat(m_fwd_uid[x], beat) ? RESP_SLVERR : RESP_OKAY;
     else raw = m_exp_resp[x][beat];
     if (beat == 0) begin
       m_fill_targets[x] = held;
@@ -1487,6 +1494,7 @@ module tb;
         u_data[uid]        = {rand_data(), rand_data()};
         u_strb[uid]        = op.around ? op.strb : '1;
         u_poison[uid]      = !op.around && chance(p_poison);
+        u_poison_words[uid] = hs_words_t'($urandom_range((1 << WORDS_PER_BEAT) - 1, 1));
         u_written[uid]     = 0;
         u_done_cycle[uid]  = -1;
         u_state[uid]       = 0;
@@ -1676,7 +1684,7 @@ module tb;
     end else if (rd_next[x] <= m_fill_in[x] && rd_active[x]) begin
       fail($sformatf("fill beat for MSHR %0d before memory returned it", x));
     end
-    if (m_fwd[x]) raw = u_poison[m_fwd_uid[x]] ? RESP_SLVERR : RESP_OKAY;
+    if (m_fwd[x]) raw = poison_beat(m_fwd_uid[x], m_fill_in[x]) ? RESP_SLVERR : RESP_OKAY;
     else raw = m_exp_resp[x][m_fill_in[x]];
     if (is_err(raw)) begin
       fill_log_line.push_back(m_line[x]);
@@ -1712,7 +1720,7 @@ module tb;
     row  = fq_row.pop_front();
     if (m_fwd[x]) begin
       uid  = m_fwd_uid[x];
-      raw  = u_poison[uid] ? RESP_SLVERR : RESP_OKAY;
+      raw  = poison_beat(uid, beat) ? RESP_SLVERR : RESP_OKAY;
       data = u_data[uid][beat*DATA_W+:DATA_W];
     end else begin
       raw  = m_exp_resp[x][beat];
@@ -2000,7 +2008,12 @@ module tb;
         strb = wq_strb.pop_front();
         if (wq_last.pop_front() != (b == BEATS_PER_LINE - 1))
           fail($sformatf("WLAST wrong on beat %0d of AWID %0d", b, id));
-        exp_strb = u_poison[uid] ? '0 : u_strb[uid][b*BEAT_BYTES+:BEAT_BYTES];
+        exp_strb = u_strb[uid][b*BEAT_BYTES+:BEAT_BYTES];
+        if (poison_beat(uid, b)) begin
+          for (int i = 0; i < BEAT_BYTES; i++) begin
+            if (u_poison_words[uid][i/8]) exp_strb[i] = 1'b0;
+          end
+        end
         if (strb !== exp_strb)
           fail($sformatf(
                "AWID %0d line %h beat %0d WSTRB %h, expected %h", id, u_line[uid], b, strb, exp_strb

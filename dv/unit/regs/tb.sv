@@ -30,8 +30,8 @@ module tb;
   logic                            init_done;
   logic        [NUM_TAG_BANKS-1:0] commit_valid;
   hs_commit_t  [NUM_TAG_BANKS-1:0] commit;
-  logic        [  ERR_SOURCES-1:0] err_valid;
-  hs_err_evt_t [  ERR_SOURCES-1:0] err;
+  logic        [    ERR_PORTS-1:0] err_valid;
+  hs_err_evt_t [    ERR_PORTS-1:0] err;
   logic                            irq;
   logic                            maint_start;
   hs_maint_cmd_t                   maint_cmd;
@@ -243,6 +243,9 @@ module tb;
     expect_reg(APB_ADDR_W'(H_ERR_INFO), 0);
     expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), 0);
     expect_reg(APB_ADDR_W'(H_ERR_ADDR_HI), 0);
+    for (int unsigned k = 1; k <= ERR_KINDS; k++) begin
+      expect_reg(APB_ADDR_W'(H_ERR_KIND_COUNT_0 + 4 * k), 0);
+    end
     expect_reg(APB_ADDR_W'(H_MAINT_CTRL), H_MAINT_RESET);
     expect_reg(APB_ADDR_W'(H_MAINT_ADDR_LO), H_MAINT_RESET);
     expect_reg(APB_ADDR_W'(H_MAINT_ADDR_HI), H_MAINT_RESET);
@@ -409,7 +412,8 @@ module tb;
     expect_slverr(1'b0, 12'h00C);
     expect_slverr(1'b0, 12'h06C);
     expect_slverr(1'b0, 12'h054);
-    expect_slverr(1'b0, 12'h0C0);
+    expect_slverr(1'b0, APB_ADDR_W'(H_ERR_KIND_COUNT_0 + 4 * (ERR_KINDS + 1)));
+    expect_slverr(1'b0, 12'h0E0);
     expect_slverr(1'b0, APB_ADDR_W'(H_CNT_LO_0 + H_CNT_COUNT * H_CNT_STRIDE));
     expect_slverr(1'b0, 12'h200);
     expect_slverr(1'b0, policy_reg(0, H_POL_SAMPLE_OFFSET + 4));
@@ -529,6 +533,9 @@ module tb;
     hs_commit_t write_miss_dirty;
     hs_commit_t write_around;
     hs_commit_t fill_inval;
+    hs_commit_t atomic_bypass;
+    hs_commit_t atomic_noalloc;
+    hs_commit_t atomic_hit;
     logic [31:0] first;
     logic [31:0] second;
 
@@ -541,6 +548,9 @@ module tb;
     write_miss_dirty = make_commit(OP_WRITE, 1'b0, OUT_MISS, 1'b1, RESP_OKAY);
     write_around     = make_commit(OP_WRITE, 1'b0, OUT_NOALLOC, 1'b0, RESP_OKAY);
     fill_inval       = make_commit(OP_FILL_INVAL, 1'b0, OUT_MISS, 1'b1, RESP_OKAY);
+    atomic_bypass    = make_commit(OP_ATOMIC, 1'b1, OUT_BYPASS, 1'b0, RESP_OKAY);
+    atomic_noalloc   = make_commit(OP_ATOMIC, 1'b1, OUT_NOALLOC, 1'b0, RESP_OKAY);
+    atomic_hit       = make_commit(OP_ATOMIC, 1'b1, OUT_HIT, 1'b0, RESP_OKAY);
 
     write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
     drive_commit(pred_hit, 1'b1, write_miss_dirty, 1'b1);
@@ -550,17 +560,19 @@ module tb;
     drive_commit(pred_bypass, 1'b1, write_hit, 1'b1);
     drive_commit(pred_noalloc, 1'b1, write_hit, 1'b0);
     drive_commit(fill_inval, 1'b1, write_hit, 1'b1);
+    drive_commit(atomic_bypass, 1'b1, atomic_noalloc, 1'b1);
+    drive_commit(atomic_hit, 1'b1, pred_error, 1'b0);
     repeat (3) @(negedge clk);
 
-    expect_counter(H_CNT_PRED_HIT, 3);
+    expect_counter(H_CNT_PRED_HIT, 4);
     expect_counter(H_CNT_PRED_MISS, 1);
-    expect_counter(H_CNT_PRED_BYPASS, 1);
-    expect_counter(H_CNT_PRED_NOALLOC, 1);
+    expect_counter(H_CNT_PRED_BYPASS, 2);
+    expect_counter(H_CNT_PRED_NOALLOC, 2);
     expect_counter(H_CNT_WRITE_HIT, 2);
     expect_counter(H_CNT_WRITE_MISS, 2);
     expect_counter(H_CNT_WRITE_AROUND, 1);
     expect_counter(H_CNT_DIRTY_VICTIM, 3);
-    expect_counter(H_CNT_WRITEBACK, 4);
+    expect_counter(H_CNT_WRITEBACK, 6);
     expect_counter(H_CNT_ERROR_RESP, 1);
     expect_counter(H_CNT_FILL_INVAL, 1);
 
@@ -633,13 +645,69 @@ module tb;
     expect_counter(H_CNT_PRED_HIT, 0);
   endtask
 
-  // Error log and interrupt
+  // Error log and interrupt. The register file's error ports are the two
+  // tag banks, then sources 1 to 3.
+  localparam int unsigned P_TAG0 = 0;
+  localparam int unsigned P_TAG1 = 1;
+  localparam int unsigned P_DATA = NUM_TAG_BANKS;
+  localparam int unsigned P_MSHR = NUM_TAG_BANKS + 1;
+  localparam int unsigned P_EVICT = NUM_TAG_BANKS + 2;
+
+  function automatic hs_err_evt_t event_of(hs_err_kind_e kind, int unsigned n);
+    hs_err_evt_t e;
+    e      = '0;
+    e.kind = kind;
+    e.set  = SET_W'(n * 3 + 1);
+    e.way  = WAY_W'(n);
+    e.beat = BEAT_W'(n);
+    e.line = LINE_W'(42'h155_0000_0000 + 42'(n));
+    return e;
+  endfunction
+
+  function automatic logic [31:0] info_of(hs_err_evt_t e, int unsigned source);
+    return (32'(e.kind) << H_ERR_INFO_KIND_SHIFT) | (32'(source) << H_ERR_INFO_SOURCE_SHIFT)
+        | (32'(e.beat) << H_ERR_INFO_BEAT_SHIFT) | (32'(e.way) << H_ERR_INFO_WAY_SHIFT)
+        | (32'(e.set) << H_ERR_INFO_SET_SHIFT) | (32'(e.words) << H_ERR_INFO_WORDS_SHIFT);
+  endfunction
+
+  task automatic expect_logged(string what, hs_err_evt_t e, int unsigned source);
+    logic [ADDR_W-1:0] addr;
+    addr = {e.line, 6'b0};
+    expect_reg(APB_ADDR_W'(H_ERR_INFO), info_of(e, source));
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), addr[31:0]);
+    expect_reg(APB_ADDR_W'(H_ERR_ADDR_HI), 32'(addr[47:32]));
+  endtask
+
+  task automatic expect_kind_counts(logic [31:0] expected[ERR_KINDS]);
+    for (int unsigned k = 0; k < ERR_KINDS; k++) begin
+      expect_reg(APB_ADDR_W'(H_ERR_KIND_COUNT_0 + 4 * (k + 1)), expected[k]);
+    end
+  endtask
+
+  task automatic pulse_errors(logic [ERR_PORTS-1:0] valid, hs_err_evt_t events[ERR_PORTS]);
+    @(negedge clk);
+    err_valid = valid;
+    for (int unsigned p = 0; p < ERR_PORTS; p++) begin
+      err[p] = events[p];
+    end
+    @(negedge clk);
+    err_valid = '0;
+  endtask
+
+  task automatic clear_log();
+    write_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), 0);
+  endtask
+
   task automatic check_errors();
+    hs_err_evt_t events[ERR_PORTS];
     hs_err_evt_t data_ce;
+    hs_err_evt_t data_ue;
     hs_err_evt_t writeback;
     hs_err_evt_t tag_ue;
-    logic [ADDR_W-1:0] addr;
+    hs_err_evt_t tag_ce;
     logic [31:0] info;
+    logic [31:0] counts[ERR_KINDS];
     hs_err_kind_e kinds[7] = '{
         ERR_DATA_CE, ERR_DATA_UE, ERR_TAG_CE, ERR_TAG_UE, ERR_FILL, ERR_WRITEBACK, ERR_STATE
     };
@@ -657,47 +725,33 @@ module tb;
         H_ERR_KIND_STATE
     };
 
-    data_ce = '{
-        kind: ERR_DATA_CE,
-        set: SET_W'(5),
-        way: WAY_W'(3),
-        beat: 1'b1,
-        line: LINE_W'(42'h123_4567_89AB)
-    };
-    writeback = '{
-        kind: ERR_WRITEBACK,
-        set: SET_W'(9),
-        way: WAY_W'(2),
-        beat: 1'b0,
-        line: LINE_W'(42'h2AB_CDEF_0123)
-    };
-    tag_ue = '{
-        kind: ERR_TAG_UE,
-        set: SET_W'(1),
-        way: WAY_W'(7),
-        beat: 1'b0,
-        line: LINE_W'(42'h000_0000_0042)
-    };
+    data_ce         = event_of(ERR_DATA_CE, 5);
+    data_ce.words   = 4'b0101;
+    data_ue         = event_of(ERR_DATA_UE, 6);
+    data_ue.words   = 4'b1010;
+    writeback       = event_of(ERR_WRITEBACK, 2);
+    tag_ue          = event_of(ERR_TAG_UE, 7);
+    tag_ue.others   = '0;
+    tag_ue.others[int'(ERR_STATE)-1] = 1'b1;
+    tag_ue.others[int'(ERR_TAG_CE)-1] = 1'b1;
+    tag_ce          = event_of(ERR_TAG_CE, 1);
+    foreach (events[p]) events[p] = '0;
+    foreach (counts[k]) counts[k] = 0;
 
     write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
+    expect_kind_counts(counts);
 
-    // Two sources in one cycle
-    @(negedge clk);
-    err_valid = 4'b1010;
-    err[1]    = data_ce;
-    err[3]    = writeback;
-    @(negedge clk);
-    err_valid = '0;
+    // Two sources in one cycle: the higher source is logged and both count
+    events[P_DATA]  = data_ce;
+    events[P_EVICT] = writeback;
+    pulse_errors(ERR_PORTS'(1 << P_DATA) | ERR_PORTS'(1 << P_EVICT), events);
     expect_reg(APB_ADDR_W'(H_ERR_COUNT), 2);
     expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
-    expect_reg(APB_ADDR_W'(H_ERR_INFO),
-               (32'(ERR_WRITEBACK) << H_ERR_INFO_KIND_SHIFT) | (32'd3 << H_ERR_INFO_SOURCE_SHIFT)
-               | (32'd0 << H_ERR_INFO_BEAT_SHIFT) | (32'(writeback.way) << H_ERR_INFO_WAY_SHIFT)
-               | (32'(writeback.set) << H_ERR_INFO_SET_SHIFT));
-    addr = {writeback.line, 6'b0};
-    expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), addr[31:0]);
-    expect_reg(APB_ADDR_W'(H_ERR_ADDR_HI), 32'(addr[47:32]));
+    expect_logged("writeback over a data error", writeback, 3);
     expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_DATA_CE | H_IRQ_WRITEBACK);
+    counts[H_ERR_KIND_DATA_CE-1]++;
+    counts[H_ERR_KIND_WRITEBACK-1]++;
+    expect_kind_counts(counts);
     check("irq with nothing enabled", 32'(irq), 0);
 
     write_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_WRITEBACK);
@@ -707,21 +761,84 @@ module tb;
     @(negedge clk);
     check("irq after clear", 32'(irq), 0);
     expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_DATA_CE);
-    write_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
-    expect_reg(APB_ADDR_W'(H_ERR_STATUS), 0);
 
-    // One event, then an event in the cycle of its status clear
-    @(negedge clk);
-    err_valid = 4'b0001;
-    err[0]    = tag_ue;
-    @(negedge clk);
-    err_valid = '0;
+    // The log keeps its first event: a later one only sets OVERFLOW
+    write_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_OVERFLOW);
     expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID);
+    foreach (events[p]) events[p] = '0;
+    events[P_DATA] = data_ue;
+    pulse_errors(ERR_PORTS'(1 << P_DATA), events);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_logged("first event kept", writeback, 3);
     expect_reg(APB_ADDR_W'(H_ERR_COUNT), 3);
-    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_DATA_CE | H_IRQ_TAG_UE);
-    addr = {tag_ue.line, 6'b0};
-    expect_reg(APB_ADDR_W'(H_ERR_ADDR_LO), addr[31:0]);
+    counts[H_ERR_KIND_DATA_UE-1]++;
+    expect_kind_counts(counts);
 
+    // A data event names its words
+    clear_log();
+    pulse_errors(ERR_PORTS'(1 << P_DATA), events);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID);
+    expect_logged("data event with its words", data_ue, 1);
+    read_reg(APB_ADDR_W'(H_ERR_INFO), info);
+    check("WORDS of a data event", (info & H_ERR_INFO_WORDS_MASK) >> H_ERR_INFO_WORDS_SHIFT, 4'b1010);
+    counts[H_ERR_KIND_DATA_UE-1]++;
+
+    // A tag commit with three kinds beside a bank 1 event: bank 0's worst kind
+    // is logged and every kind counts
+    clear_log();
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
+    foreach (events[p]) events[p] = '0;
+    events[P_TAG0] = tag_ue;
+    events[P_TAG1] = tag_ce;
+    pulse_errors(ERR_PORTS'(1 << P_TAG0) | ERR_PORTS'(1 << P_TAG1), events);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_logged("bank 0 ahead of bank 1", tag_ue, 0);
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 8);
+    expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_TAG_UE | H_IRQ_TAG_CE | H_IRQ_STATE);
+    counts[H_ERR_KIND_TAG_UE-1]++;
+    counts[H_ERR_KIND_STATE-1]++;
+    counts[H_ERR_KIND_TAG_CE-1] += 2;
+    expect_kind_counts(counts);
+
+    // Bank 1 alone is logged too, and from an empty log a commit's lesser
+    // kinds set OVERFLOW
+    clear_log();
+    foreach (events[p]) events[p] = '0;
+    events[P_TAG1] = tag_ue;
+    pulse_errors(ERR_PORTS'(1 << P_TAG1), events);
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_logged("bank 1", tag_ue, 0);
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 11);
+    counts[H_ERR_KIND_TAG_UE-1]++;
+    counts[H_ERR_KIND_STATE-1]++;
+    counts[H_ERR_KIND_TAG_CE-1]++;
+    expect_kind_counts(counts);
+
+    // An event in the access phase of a VALID clear is not kept, and one in
+    // the access phase of an IRQ_STATUS clear leaves its bit set
+    foreach (events[p]) events[p] = '0;
+    events[P_MSHR] = event_of(ERR_FILL, 3);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = APB_ADDR_W'(H_ERR_STATUS);
+    pwdata  = H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable   = 1'b1;
+    err_valid = ERR_PORTS'(1 << P_MSHR);
+    err       = '0;
+    err[P_MSHR] = events[P_MSHR];
+    @(negedge clk);
+    psel      = 1'b0;
+    penable   = 1'b0;
+    err_valid = '0;
+    expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_OVERFLOW);
+    counts[H_ERR_KIND_FILL-1]++;
+    expect_kind_counts(counts);
+
+    write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -731,42 +848,56 @@ module tb;
     pstrb   = 4'hF;
     @(negedge clk);
     penable   = 1'b1;
-    err_valid = 4'b0100;
-    err[2]    = '{kind: ERR_FILL, set: '0, way: '0, beat: 1'b0, line: '0};
+    err_valid = ERR_PORTS'(1 << P_MSHR);
     @(negedge clk);
     psel      = 1'b0;
     penable   = 1'b0;
     err_valid = '0;
     expect_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_FILL);
     expect_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
+    expect_logged("fill after the clear", events[P_MSHR], 2);
+    counts[H_ERR_KIND_FILL-1]++;
+    expect_kind_counts(counts);
 
-    // Every kind sets the header's IRQ bit and reads back as the header's
-    // kind number
+    // Every kind sets the header's IRQ bit, counts in its own register and
+    // reads back as the header's kind number
     write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
-    write_reg(APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW);
     foreach (kinds[i]) begin
-      @(negedge clk);
-      err_valid = 4'b0001;
-      err[0]    = '{kind: kinds[i], set: SET_W'(i), way: WAY_W'(i), beat: 1'b0, line: LINE_W'(i)};
-      @(negedge clk);
-      err_valid = '0;
+      clear_log();
+      foreach (events[p]) events[p] = '0;
+      events[P_TAG0] = event_of(kinds[i], i);
+      pulse_errors(ERR_PORTS'(1 << P_TAG0), events);
       expect_reg(APB_ADDR_W'(H_IRQ_STATUS), irq_bits[i]);
       read_reg(APB_ADDR_W'(H_ERR_INFO), info);
       check($sformatf("kind %0d in ERR_INFO", kind_numbers[i]),
             (info & H_ERR_INFO_KIND_MASK) >> H_ERR_INFO_KIND_SHIFT, kind_numbers[i]);
+      counts[kind_numbers[i]-1]++;
+      expect_kind_counts(counts);
       write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
     end
     write_reg(APB_ADDR_W'(H_IRQ_ENABLE), H_IRQ_STATE);
-    @(negedge clk);
-    err_valid = 4'b0001;
-    err[0]    = '{kind: ERR_STATE, set: '0, way: '0, beat: 1'b0, line: '0};
-    @(negedge clk);
-    err_valid = '0;
+    foreach (events[p]) events[p] = '0;
+    events[P_DATA] = event_of(ERR_STATE, 0);
+    pulse_errors(ERR_PORTS'(1 << P_DATA), events);
     @(negedge clk);
     check("irq from a state error", 32'(irq), 1);
 
+    // Saturation, from counts preset just short of it
+    @(negedge clk);
+    u_dut.err_count_q = 32'hFFFF_FFFE;
+    u_dut.err_kind_count_q[H_ERR_KIND_TAG_CE-1] = 32'hFFFF_FFFE;
+    foreach (events[p]) events[p] = '0;
+    events[P_TAG0] = tag_ue;
+    events[P_TAG1] = tag_ce;
+    pulse_errors(ERR_PORTS'(1 << P_TAG0) | ERR_PORTS'(1 << P_TAG1), events);
+    expect_reg(APB_ADDR_W'(H_ERR_COUNT), 32'hFFFF_FFFF);
+    expect_reg(APB_ADDR_W'(H_ERR_KIND_COUNT_0 + 4 * H_ERR_KIND_TAG_CE), 32'hFFFF_FFFF);
+
     write_reg(APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL);
     expect_reg(APB_ADDR_W'(H_ERR_COUNT), 0);
+    foreach (counts[k]) counts[k] = 0;
+    expect_kind_counts(counts);
+    clear_log();
     write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
     write_reg(APB_ADDR_W'(H_IRQ_ENABLE), 0);
   endtask
@@ -876,8 +1007,9 @@ module tb;
       do_reset();
       begin
         @(negedge clk);
-        err_valid = 4'b0001;
-        err[0]    = '{kind: ERR_TAG_CE, set: '0, way: '0, beat: 1'b0, line: '0};
+        err_valid         = '0;
+        err_valid[P_TAG0] = 1'b1;
+        err[P_TAG0]       = event_of(ERR_TAG_CE, 0);
       end
     join
     err_valid = '0;

@@ -95,8 +95,8 @@ module tb;
   hs_owner_t        [               1:0] owner;
   hs_policy_t       [DOMINANT_AHEAD-1:0] dominant;
   logic                                  owner_init_done;
-  logic                                  err_valid;
-  hs_err_evt_t                           err;
+  logic        [NUM_TAG_BANKS-1:0]       err_valid;
+  hs_err_evt_t [NUM_TAG_BANKS-1:0]       err;
   logic             [               1:0] commit_valid;
   hs_commit_t       [               1:0] commit;
 
@@ -1346,13 +1346,18 @@ module tb;
           fail("training request does not match the predicted commits");
         end
       end
-      if (err_valid) begin
-        if (err.kind == ERR_TAG_CE) begin
-          n_ce_seen++;
-        end else if (err.kind == ERR_TAG_UE) begin
-          n_ue_seen++;
-        end else begin
-          fail($sformatf("unexpected error kind %0d", err.kind));
+      for (int b = 0; b < 2; b++) begin
+        if (err_valid[b]) begin
+          if (err[b].kind == ERR_TAG_CE) begin
+            n_ce_seen++;
+          end else if (err[b].kind == ERR_TAG_UE) begin
+            n_ue_seen++;
+            if (err[b].others[ERR_TAG_CE-1]) begin
+              n_ce_seen++;
+            end
+          end else if (err[b].kind != ERR_STATE) begin
+            fail($sformatf("unexpected error kind %0d", err[b].kind));
+          end
         end
       end
       if (drain_req && (issue != '0)) begin
