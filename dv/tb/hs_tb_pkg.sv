@@ -335,8 +335,10 @@ package hs_tb_pkg;
     hs_line_t                         fetch_line[int];
     hs_wb_t                           wb_q               [hs_line_t]               [$];
 
-    // Line halves of a cached copy that hold an uncorrectable data error
+    // Line halves of a cached copy that hold an uncorrectable data error, and
+    // the damaged 64-bit words, word w of beat b at bit b * WORDS_PER_BEAT + w
     bit          [BEATS_PER_LINE-1:0] poison             [hs_line_t];
+    bit [BEATS_PER_LINE*WORDS_PER_BEAT-1:0] poison_words [hs_line_t];
 
     // Lines left clean by a clean whose writeback was poisoned: the cache
     // holds newer data than memory will
@@ -388,6 +390,7 @@ package hs_tb_pkg;
       answered_early = 0;
       wb_q.delete();
       poison.delete();
+      poison_words.delete();
       wb_pushed.delete();
       wb_answered.delete();
       wb_written.delete();
@@ -488,6 +491,37 @@ package hs_tb_pkg;
       return null;
     endfunction
 
+    // Double-bit damage to one word of a cached line
+    function void damage(hs_line_t line, int unsigned beat, int unsigned word);
+      if (!poison.exists(line)) poison[line] = '0;
+      if (!poison_words.exists(line)) poison_words[line] = '0;
+      poison[line][beat] = 1;
+      poison_words[line][beat*WORDS_PER_BEAT+word] = 1;
+    endfunction
+
+    function void undamage(hs_line_t line);
+      poison.delete(line);
+      poison_words.delete(line);
+    endfunction
+
+    // Strobes of a writeback read out of a damaged line: every byte but
+    // those of its damaged words
+    function line_strb_t good_strobes(hs_line_t line);
+      line_strb_t strb = '1;
+      if (poison_words.exists(line))
+        foreach (poison_words[line][w]) if (poison_words[line][w]) strb[w*8+:8] = '0;
+      return strb;
+    endfunction
+
+    // Beats of a writeback whose strobes show a damaged word
+    function bit [BEATS_PER_LINE-1:0] damaged_beats(hs_wb_t wb);
+      bit [BEATS_PER_LINE-1:0] bad = '0;
+      if (!wb.poisoned) return bad;
+      for (int b = 0; b < BEATS_PER_LINE; b++)
+        bad[b] = wb.strb[b*BEAT_BYTES+:BEAT_BYTES] != {BEAT_BYTES{1'b1}};
+      return bad;
+    endfunction
+
     function void push_writeback(hs_line_t line, line_data_t data, line_strb_t strb,
                                  bit poisoned = 0);
       hs_wb_t wb;
@@ -527,20 +561,20 @@ package hs_tb_pkg;
     // Maintenance commit, with the line's state before it as the reference
     // model holds it. A clean of a dirty line writes it back and keeps the
     // data; an invalidate drops dirty data, so the line falls back to what
-    // memory will hold. A poisoned line is written with no strobes, as a
-    // victim is.
+    // memory will hold. The damaged words of a poisoned line are written with
+    // no strobes, as a victim's are.
     function void maint(hs_maint_kind_e kind, bit valid, bit dirty, hs_line_t line);
       bit cleans = kind == MAINT_CLEAN || kind == MAINT_CINV;
       bit drops = kind == MAINT_INVAL || kind == MAINT_CINV;
       bit poisoned = poison.exists(line) && poison[line] != '0;
       if (!valid) return;
-      if (dirty && cleans && poisoned) push_writeback(line, '0, '0, 1);
+      if (dirty && cleans && poisoned) push_writeback(line, get_image(line), good_strobes(line), 1);
       else if (dirty && cleans) push_writeback(line, get_image(line), '1);
       if (dirty && poisoned && !drops) stale[line] = 1;
       if (drops && ((dirty && (poisoned || !cleans)) || stale.exists(line)))
         image[line] = memory_after_writebacks(line);
       if (drops) begin
-        poison.delete(line);
+        undamage(line);
         stale.delete(line);
       end
     endfunction
@@ -556,24 +590,26 @@ package hs_tb_pkg;
     endfunction
 
     // A dirty victim whose readout meets a double-bit error is written with
-    // no strobes, so the line falls back to what memory will hold.
+    // no strobes on its damaged words, so those fall back to what memory
+    // holds.
     function void evict(hs_commit_t rec);
       if (rec.outcome != OUT_MISS || !rec.victim_valid) return;
       // A clean line whose newer data never reached memory is dropped
       if (stale.exists(rec.victim_line)) begin
         stale.delete(rec.victim_line);
         if (!rec.victim_dirty) begin
-          poison.delete(rec.victim_line);
+          undamage(rec.victim_line);
           image[rec.victim_line] = memory_after_writebacks(rec.victim_line);
           return;
         end
       end
       if (poison.exists(rec.victim_line) && poison[rec.victim_line] != '0) begin
-        poison.delete(rec.victim_line);
         if (rec.victim_dirty) begin
-          push_writeback(rec.victim_line, '0, '0, 1);
+          push_writeback(rec.victim_line, get_image(rec.victim_line),
+                         good_strobes(rec.victim_line), 1);
           image[rec.victim_line] = memory_after_writebacks(rec.victim_line);
         end
+        undamage(rec.victim_line);
         return;
       end
       if (rec.victim_dirty) push_writeback(rec.victim_line, get_image(rec.victim_line), '1);
@@ -582,7 +618,7 @@ package hs_tb_pkg;
     // A line whose copy in the cache is lost falls back to memory's
     function void drop_line(hs_line_t line);
       image[line] = memory_after_writebacks(line);
-      poison.delete(line);
+      undamage(line);
     endfunction
 
     // Write hit on a line with poisoned halves: a half written with every
@@ -602,8 +638,10 @@ package hs_tb_pkg;
       for (int h = 0; h < BEATS_PER_LINE; h++) begin
         line_strb_t half = line_strb_t'({BEAT_BYTES{1'b1}}) << (h * BEAT_BYTES);
         if (!bad[h] || (t.line_strb & half) == '0) continue;
-        if ((t.line_strb & half) == half) bad[h] = 0;
-        else begin
+        if ((t.line_strb & half) == half) begin
+          bad[h] = 0;
+          for (int w = 0; w < WORDS_PER_BEAT; w++) poison_words[t.line][h*WORDS_PER_BEAT+w] = 0;
+        end else begin
           part.line_strb &= ~half;
           t.expect_error = 1;
         end
@@ -641,12 +679,13 @@ package hs_tb_pkg;
             fetch_owner[rec.mshr] = t;
             fetch_line[rec.mshr]  = rec.line;
             // The newest writeback of the line has not reached memory, so the
-            // fill is forwarded from its WBB entry, which is poisoned.
-            if (wb_q.exists(
-                    rec.line
-                ) && wb_q[rec.line].size() > 0 && wb_q[rec.line][$].poisoned &&
-                    rec.resp == RESP_OKAY)
-              t.error_half = '1;
+            // fill is forwarded from its WBB entry. A damaged beat fails, and
+            // so does every later beat of the fill.
+            if (wb_q.exists(rec.line) && wb_q[rec.line].size() > 0) begin
+              bit [BEATS_PER_LINE-1:0] bad = damaged_beats(wb_q[rec.line][$]);
+              if (bad[0]) t.error_half = '1;
+              else t.error_half |= bad;
+            end
           end
           check_early(rec, t);
         end
@@ -708,8 +747,9 @@ package hs_tb_pkg;
     // fetched line and writes the result around.
     function void commit_atomic(hs_commit_t rec);
       hs_txn t;
-      bit poisoned_forward = wb_q.exists(rec.line) && wb_q[rec.line].size() > 0 &&
-          wb_q[rec.line][$].poisoned;
+      bit [BEATS_PER_LINE-1:0] forward_bad = (wb_q.exists(rec.line) && wb_q[rec.line].size() > 0)
+          ? damaged_beats(wb_q[rec.line][$]) : '0;
+      bit poisoned_forward;
       if (rec.replay && !rec.merged) begin
         if (!held_atomic.exists(rec.mshr)) begin
           fail($sformatf(
@@ -736,6 +776,10 @@ package hs_tb_pkg;
         t.expect_error = 1;
         return;
       end
+      // An allocating atomic fails on any failed fill beat, one without a way
+      // only on a failure at or before its own half
+      poisoned_forward = (rec.outcome == OUT_MISS) ? (forward_bad != '0) :
+          (forward_bad[0] || forward_bad[t.addr[OFFSET_W-1]]);
       if (rec.outcome != OUT_HIT) begin
         fetch_owner[rec.mshr] = t;
         fetch_line[rec.mshr]  = rec.line;

@@ -40,6 +40,7 @@ package hs_tb_regs_pkg;
   localparam int unsigned ERR_INFO_BEAT = H_ERR_INFO_BEAT_SHIFT;
   localparam int unsigned ERR_INFO_WAY = H_ERR_INFO_WAY_SHIFT;
   localparam int unsigned ERR_INFO_SET = H_ERR_INFO_SET_SHIFT;
+  localparam int unsigned ERR_INFO_WORDS = H_ERR_INFO_WORDS_SHIFT;
   localparam bit [11:0] REG_ERR_ADDR_LO = 12'(H_ERR_ADDR_LO);
   localparam bit [11:0] REG_ERR_ADDR_HI = 12'(H_ERR_ADDR_HI);
   localparam bit [11:0] REG_PART_BASE = 12'(H_PART_MASK_0);

@@ -132,7 +132,7 @@ task automatic test_atomic_forward();
     if (poisoned) begin
       flip_data(set, 0, 0, 0);
       flip_data(set, 0, 0, 1);
-      sb.poison[x_line] = 2'b01;
+      sb.damage(x_line, 0, 0);
     end
     // Memory holds AWREADY low, and two writebacks of other lines wait at the
     // manager port ahead of X's. Then Y evicts X into the WBB, where it stays.
@@ -351,7 +351,7 @@ task automatic test_atomic_ecc();
     // Uncorrectable in the atomic's row: SLVERR, nothing written
     flip_data(set, way, beat, 0);
     flip_data(set, way, beat, 1);
-    sb.poison[line] = BEATS_PER_LINE'(1 << beat);
+    sb.damage(line, beat, 0);
     err_count(count);
     t = u_req.atomic(12'h703, addr, 2, atop_code(ATOP_CLASS_STORE, 0, AOP_EOR), make_user(16'h7f10),
                      random_bytes());
@@ -382,28 +382,30 @@ task automatic test_atomic_ecc();
     check_no_error($sformatf("atomic after the repair, beat %0d", beat), count);
   end
 
-  // An allocating atomic whose dirty victim has an uncorrectable row: the
-  // victim goes to memory with no strobes and the atomic is done
+  // An allocating atomic whose dirty victim has an uncorrectable word: the
+  // victim goes to memory without that word and the atomic is done
   begin
     int unsigned set = atomic_set(312);
     hs_addr_t victim = atomic_fresh(set);
     hs_txn t;
+    line_data_t newer;
     reg_write(reg_part(1), 32'h0000_0001);
     void'(write_line(victim, 12'h720, make_user(16'h7f12, 1)));
     wait_idle();
+    newer = sb.get_image(line_at(victim));
     check(model.find_way(line_at(victim)) == 0, "the victim is in way 0");
     flip_data(set, 0, 1, 0);
     flip_data(set, 0, 1, 1);
-    sb.poison[line_at(victim)] = 2'b10;
+    sb.damage(line_at(victim), 1, 0);
     err_count(count);
     t = u_req.atomic(12'h721, atomic_fresh(set) + 40, 3, atop_code(ATOP_CLASS_LOAD, 1, AOP_SMAX),
                      make_user(16'h7f12, 1), random_bytes());
     wait_idle();
     check(!t.expect_error, "the atomic that evicts a poisoned victim is done");
-    check(mem.read(line_at(victim)) == init_line(line_at(victim)),
-          "memory keeps its copy of the poisoned victim");
+    check(mem.read(line_at(victim)) == with_older_word(newer, init_line(line_at(victim)), 1, 0),
+          "memory keeps its copy of the damaged word of the poisoned victim");
     check_error_log("atomic evicts a poisoned victim", ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1,
-                    line_at(victim), count, 1, 0);
+                    line_at(victim), count, 1, 0, 1);
     void'(read_line(t.addr, 12'h722, make_user(16'h7f12, 1)));
     wait_idle();
   end

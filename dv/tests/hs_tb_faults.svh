@@ -101,6 +101,15 @@ function automatic bit [31:0] irq_bit(hs_err_kind_e kind);
   return 32'h1 << (int'(kind) - 1);
 endfunction
 
+// A line as memory holds it after a writeback that left out its damaged
+// words: the newer data, with the older copy in word w of beat b
+function automatic line_data_t with_older_word(line_data_t newer, line_data_t older, int unsigned b,
+                                               int unsigned w);
+  int unsigned byte0 = b * BEAT_BYTES + w * 8;
+  newer[byte0*8+:64] = older[byte0*8+:64];
+  return newer;
+endfunction
+
 task automatic err_count(output int unsigned count);
   bit [31:0] value;
   reg_read(REG_ERR_COUNT, value);
@@ -111,7 +120,8 @@ endtask
 // clears the status bits. A negative way, beat or count is not checked.
 task automatic check_error_log(string what, hs_err_kind_e kind, int unsigned source,
                                int unsigned set, int way, int beat, hs_line_t line,
-                               int unsigned count_before, int events, bit check_line = 1);
+                               int unsigned count_before, int events, bit check_line = 1,
+                               int words = -1);
   bit [31:0] status;
   bit [31:0] info;
   bit [31:0] addr_lo;
@@ -140,6 +150,10 @@ task automatic check_error_log(string what, hs_err_kind_e kind, int unsigned sou
   if (beat >= 0)
     check(info[ERR_INFO_BEAT] == 1'(beat), $sformatf(
           "%s: logged beat %0d, expected %0d", what, info[ERR_INFO_BEAT], beat));
+  if (words >= 0)
+    check(info[ERR_INFO_WORDS+:WORDS_PER_BEAT] == WORDS_PER_BEAT'(words), $sformatf(
+          "%s: logged words %b, expected %b", what, info[ERR_INFO_WORDS+:WORDS_PER_BEAT],
+          WORDS_PER_BEAT'(words)));
   if (check_line)
     check({addr_hi[15:0], addr_lo} == addr, $sformatf(
           "%s: logged address %h, expected %h", what, {addr_hi[15:0], addr_lo}, addr));
@@ -270,7 +284,7 @@ task automatic test_ecc_data_log();
   void'(read_line(line_addr, 12'h7d, make_user(16'hd010)));
   wait_scrub_queued(set);
   flip_data_now(set, way, 1, 1);
-  sb.poison[line] = 2'b10;
+  sb.damage(line, 1, 0);
   wait_idle();
   cycles(20);
   check_error_log("data UE found by a scrub", ERR_DATA_UE, ERR_SRC_DATA, set, way, 1, line, count,
@@ -292,7 +306,7 @@ task automatic test_ecc_data_log();
   err_count(count);
   flip_data(set, way, 0, 0);
   flip_data(set, way, 0, 1);
-  sb.poison[line] = 2'b01;
+  sb.damage(line, 0, 0);
   void'(read_line(other_addr, 12'h7f, make_user(16'hd011, 1)));
   wait_idle();
   check_error_log("data UE on a victim readout", ERR_DATA_UE, ERR_SRC_DATA, set, way, 0, line,
@@ -347,7 +361,7 @@ task automatic test_ecc_data_ue();
   way = model.find_way(line);
   flip_data(set, way, 0, 0);
   flip_data(set, way, 0, 1);
-  sb.poison[line] = 2'b01;
+  sb.damage(line, 0, 0);
 
   // Read: SLVERR on the beat from the damaged half only
   err_count(count);
@@ -382,8 +396,9 @@ task automatic test_ecc_data_ue();
   check_counters();
 endtask
 
-// A dirty victim with a double-bit error is written back with no strobes, and
-// a forward from its WBB entry answers SLVERR
+// A dirty victim with a double-bit error in one word is written back with
+// that word's strobes low, and a forward from its WBB entry answers SLVERR on
+// the damaged beat
 task automatic test_ecc_poison_victim();
   reg_write(reg_part(1), 32'h0000_0001);
   for (int round = 0; round < 2; round++) begin
@@ -393,13 +408,15 @@ task automatic test_ecc_poison_victim();
     int unsigned count;
     int unsigned writebacks = sb.writebacks_checked;
     int way;
+    line_data_t newer;
     void'(write_line(line_addr, 12'h90, make_user(16'hd300, 1)));
     wait_idle();
+    newer = sb.get_image(line);
     way = model.find_way(line);
     check(way == 0 && model.is_dirty(line), "line is dirty in way 0");
     flip_data(set, way, 1, 0);
     flip_data(set, way, 1, 1);
-    sb.poison[line] = 2'b10;
+    sb.damage(line, 1, 0);
     err_count(count);
     // The second round keeps the writeback's AW waiting so that the read of
     // the victim finds its WBB entry and is forwarded
@@ -414,12 +431,12 @@ task automatic test_ecc_poison_victim();
     end
     wait_idle();
     check(sb.writebacks_checked == writebacks + 1, "the poisoned victim was written back once");
-    check(mem.read(line) == init_line(line), "memory keeps its older copy of the poisoned line");
-    // A forward that fails also logs the failed fill after the data error
-    check_error_log($sformatf("poisoned victim, round %0d", round),
-                    (round == 0) ? ERR_DATA_UE : ERR_FILL,
-                    (round == 0) ? ERR_SRC_DATA : ERR_SRC_MSHR, set, (round == 0) ? way : -1,
-                    (round == 0) ? 1 : -1, line, count, -1);
+    check(mem.read(line) == with_older_word(newer, init_line(line), 1, 0),
+          "memory takes the good words and keeps its older copy of the damaged one");
+    // A forward that fails also logs the failed fill, after the data error
+    // that the log keeps
+    check_error_log($sformatf("poisoned victim, round %0d", round), ERR_DATA_UE, ERR_SRC_DATA, set,
+                    way, 1, line, count, (round == 0) ? 1 : 2, 1, 1);
     void'(read_line(line_addr, 12'h93, make_user(16'hd300)));
     wait_idle();
   end

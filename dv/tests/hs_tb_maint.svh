@@ -1322,9 +1322,10 @@ task automatic test_maint_errors(int unsigned count = 120);
   model.check_permutations();
 endtask
 
-// A clean whose readout meets a double-bit error: the writeback goes out
-// with no strobes and the line stays valid and clean, so its newer data is
-// lost at its eviction; a clean and invalidate, and a flush, lose it at once.
+// A clean whose readout meets a double-bit error in one word: the writeback
+// goes out with that word's strobes low and the line stays valid and clean,
+// so only the damaged word falls back to memory's older copy at its
+// eviction; a clean and invalidate, and a flush, drop the line at once.
 // DATA_UE is logged and the operation completes with ERROR.
 task automatic test_maint_poison();
   maint_irq_only();
@@ -1340,13 +1341,15 @@ task automatic test_maint_poison();
     int unsigned writebacks;
     bit error;
     bit [31:0] status;
+    line_data_t newer;
     void'(write_line(addr, 12'h340, make_user(16'hf800, 1)));
     wait_idle();
+    newer = sb.get_image(line);
     check(model.find_way(line) == 0 && model.is_dirty(line), $sformatf(
           "%s: the line is dirty in way 0", what));
     flip_data(set, 0, 1, 0);
     flip_data(set, 0, 1, 1);
-    sb.poison[line] = 2'b10;
+    sb.damage(line, 1, 0);
     err_count(count);
     writebacks = sb.writebacks_checked;
     case (round)
@@ -1359,14 +1362,16 @@ task automatic test_maint_poison();
     check(status[MAINT_STATUS_ERROR], $sformatf("%s: ERROR is set", what));
     maint_check_error(status, what);
     check(sb.writebacks_checked == writebacks + 1, $sformatf(
-          "%s: one writeback, with no strobes", what));
-    check(mem.read(line) == init_line(line), $sformatf("%s: memory keeps its older copy", what));
-    check_error_log(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, '0, count, 1, 0);
+          "%s: one writeback, without the damaged word", what));
+    check(mem.read(line) == with_older_word(newer, init_line(line), 1, 0), $sformatf(
+          "%s: memory takes the good words and keeps its older copy of the damaged one", what));
+    check_error_log(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, '0, count, 1, 0, 1);
     if (round == 2) flush_check_guarantees(what, 1);
     maint_clear(what);
 
     // After the clean the good half still reads the newer data and the bad
-    // half SLVERR; after the eviction both read memory's older copy
+    // half SLVERR; after the eviction the good words read the newer data and
+    // the damaged word memory's older copy
     if (round == 0) begin
       check(model.find_way(line) == 0 && !model.is_dirty(line), $sformatf(
             "%s: the line stays valid and clean", what));
