@@ -1088,9 +1088,9 @@ Every error event sets its kind's bit in ``IRQ_STATUS``, adds one to
 ``ERR_COUNT`` and to its kind's ``ERR_KIND_COUNT[k]``, and the completion of
 every maintenance operation sets bit 8 (``MAINT_DONE``). ``irq_o`` is high
 while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. No event is
-dropped: the units report up to five events in one cycle (one from each tag
-bank, one from each other source, and up to three kinds in one tag bank's
-commit), and each of them counts.
+dropped. In one cycle each tag bank can report up to three events, one for
+each kind that its commit met, and the data array, the MSHR file and the
+eviction unit one each, and every one of them counts.
 
 .. list-table:: Error kinds
    :header-rows: 1

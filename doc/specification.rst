@@ -791,9 +791,9 @@ A commit reports one event for each kind of error that its lookup met: an
 uncorrectable tag, a repaired state row and a correctable tag, so up to three
 events. A tag event names the lowest-numbered way with that kind, and several
 ways with the same kind in one row give one event. Both tag banks report
-their commits' events to the error log in the commit's cycle, and none is
-dropped. Each event counts and raises its interrupt bit, and the log keeps
-the first (``interface.rst``, "Interrupt and error log").
+the events of every commit to the register file, and none is dropped. Each
+event counts and raises its interrupt bit, and the log keeps the first
+(``interface.rst``, "Interrupt and error log").
 
 Configuration drain and epoch
 -----------------------------

@@ -57,8 +57,10 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
   indivisible read-modify-write below a row, and correct-and-scrub.
   Uncorrectable tags are contained: the way never matches, is never evicted
   and is never written back. Every data error is logged with the address of
-  its line. The replacement state has parity per way and a permutation check,
-  and a damaged row is reset, written back and logged.
+  its line and its words, and a dirty line with an uncorrectable word is
+  written back without that word. The replacement state has parity per way
+  and a permutation check, and a damaged row is reset, written back and
+  logged.
 * A 16-entry writeback buffer that forwards to later misses, a 64-entry
   outstanding-write table, and writebacks of one line sent in commit order.
 * Four perceptron policies, each with ten hashed tables, seven per-PC tables
@@ -76,8 +78,9 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
   the B response of every writeback the operation covers, and an invalidate
   by set and way clears a way held by an uncorrectable tag.
 * APB registers for every threshold, feature descriptor, partition mask and
-  leader count, applied at a configuration drain, plus event counters, an
-  error log and an interrupt. The software header is `sw/hs_llc_regs.h`.
+  leader count, applied at a configuration drain, plus event counters, error
+  counts per kind, an error log that keeps the first event, and an interrupt.
+  The software header is `sw/hs_llc_regs.h`.
 
 ## Measured results
 
@@ -166,26 +169,18 @@ and their versions are in `tools/README.rst`.
   gives -126 ps on ideal clocks, in the decide stage from the check
   register to the commit register (the sum of the partial predictor sums,
   the threshold compares and the victim choice).
-* A clean of a dirty line whose readout meets a double-bit data error leaves
-  the line valid and clean while its writeback goes out with no strobes. The
-  clean completes with `MAINT_STATUS.ERROR`, but the line's newer good half
-  is later dropped without a further error when the line is evicted.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
   maintenance and queued requests take turns in each bank, so traffic gets
   about half of the issue slots.
 * A full flush covers every writeback in flight while it runs, including
-  evictions of other traffic, so a writeback error or a poisoned writeback on
-  any of them sets `MAINT_STATUS.ERROR`.
+  evictions of other traffic, so a writeback error or a damaged word in any of
+  them sets `MAINT_STATUS.ERROR`.
 * Each data bank has one ALU result register, so a second atomic in a bank
   waits until the first one's write has issued. Atomics to one bank run at
   one per five cycles at best, while other accesses of the bank pass them.
-* The write to memory of an atomic without allocation is not counted by the
-  `WRITEBACK` event counter, which counts from the commit record.
-* A tag error and a state repair in the same commit give one error event, the
-  worse one, and the other is neither counted nor raised. Two flipped bits
-  among one way's reuse and lastmiss bits are not detected; the row is still
-  a permutation, so only predictions are affected.
+* Two flipped bits among one way's reuse and lastmiss bits are not
+  detected. The row is still a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
 * Formal proofs of the tag pipeline and the writeback path are bounded at
