@@ -827,6 +827,11 @@ package hs_model_pkg;
         predicted_commits++;
       end
 
+      // An atomic without a way owes its write-around to memory
+      if (rec.op == OP_ATOMIC && resp == RESP_OKAY &&
+          (res.outcome == OUT_BYPASS || res.outcome == OUT_NOALLOC))
+        count(CNT_WRITEBACK);
+
       steal_step(rec, set, p, res.outcome);
       commit_number++;
 

@@ -107,6 +107,10 @@ package hs_tb_regs_pkg;
     return REG_PART_BASE + 12'(4 * n);
   endfunction
 
+  function automatic bit [11:0] reg_err_kind_count(int unsigned kind);
+    return 12'(H_ERR_KIND_COUNT_0 + 4 * kind);
+  endfunction
+
   function automatic bit [11:0] reg_cnt_lo(int unsigned n);
     return REG_CNT_BASE + 12'(8 * n);
   endfunction

@@ -278,7 +278,8 @@ task automatic test_ecc_data_log();
                   count, 1);
 
   // Scrub: the read logs the single-bit error, a second flip in the same word
-  // lands before the scrub's read, and the scrub logs the double-bit error
+  // lands before the scrub's read, and the scrub logs the double-bit error.
+  // The log keeps the first of the two.
   err_count(count);
   flip_data(set, way, 1, 0);
   void'(read_line(line_addr, 12'h7d, make_user(16'hd010)));
@@ -287,7 +288,7 @@ task automatic test_ecc_data_log();
   sb.damage(line, 1, 0);
   wait_idle();
   cycles(20);
-  check_error_log("data UE found by a scrub", ERR_DATA_UE, ERR_SRC_DATA, set, way, 1, line, count,
+  check_error_log("data UE found by a scrub", ERR_DATA_CE, ERR_SRC_DATA, set, way, 1, line, count,
                   2);
   void'(write_half(line_addr + 32, 12'h7e, make_user(16'hd010)));
   wait_idle();
