@@ -712,17 +712,8 @@ package hs_tb_pkg;
             apply(t);
             return;
           end
-          t = take_write(rec.line, 0);
-          if (t == null) begin
-            fail($sformatf("write commit of line %h with no write waiting", rec.line));
-            return;
-          end
-          t.committed = 1;
-          check_offset(rec, t);
-          if (rec.resp != RESP_OKAY) begin
-            t.expect_error = 1;
-            return;
-          end
+          t = first_commit(rec, 0);
+          if (t == null) return;
           case (rec.outcome)
             OUT_HIT: apply_hit(t);
             OUT_MISS: begin
@@ -749,6 +740,24 @@ package hs_tb_pkg;
       endcase
     endfunction
 
+    // First commit of a write or atomic, taken from its line's queue. It is
+    // null when nothing waits or when the commit answers with an error.
+    function hs_txn first_commit(hs_commit_t rec, bit atomic);
+      hs_txn t = take_write(rec.line, atomic);
+      if (t == null) begin
+        fail($sformatf("%s commit of line %h with no %s waiting", atomic ? "atomic" : "write",
+                       rec.line, atomic ? "atomic" : "write"));
+        return null;
+      end
+      t.committed = 1;
+      check_offset(rec, t);
+      if (rec.resp != RESP_OKAY) begin
+        t.expect_error = 1;
+        return null;
+      end
+      return t;
+    endfunction
+
     // Atomic commit. A hit computes in the line at once, an allocating miss
     // when its replay hits, and one that allocates nothing computes on the
     // fetched line and writes the result around.
@@ -772,17 +781,8 @@ package hs_tb_pkg;
         else fail($sformatf("atomic replay of line %h missed", rec.line));
         return;
       end
-      t = take_write(rec.line, 1);
-      if (t == null) begin
-        fail($sformatf("atomic commit of line %h with no atomic waiting", rec.line));
-        return;
-      end
-      t.committed = 1;
-      check_offset(rec, t);
-      if (rec.resp != RESP_OKAY) begin
-        t.expect_error = 1;
-        return;
-      end
+      t = first_commit(rec, 1);
+      if (t == null) return;
       // An allocating atomic fails on any failed fill beat, one without a way
       // only on a failure at or before its own half
       poisoned_forward = (rec.outcome == OUT_MISS) ? (forward_bad != '0) :

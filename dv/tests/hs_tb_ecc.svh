@@ -54,52 +54,6 @@ task automatic check_err_counts(string what, err_counts_t earlier, int unsigned 
         "%s: ERR_COUNT grew by %0d, expected %0d", what, later.total - earlier.total, sum));
 endtask
 
-// The log holds the first event, with OVERFLOW as given. A negative way or
-// beat is not checked, and words only for data events. The status and
-// interrupt bits are cleared afterwards.
-task automatic check_first_event(string what, hs_err_kind_e kind, int unsigned source,
-                                 int unsigned set, int way, int beat, bit [3:0] words,
-                                 bit overflow, hs_line_t line, bit check_line = 1);
-  bit [31:0] status;
-  bit [31:0] info;
-  bit [31:0] addr_lo;
-  bit [31:0] addr_hi;
-  reg_read(REG_ERR_STATUS, status);
-  reg_read(REG_ERR_INFO, info);
-  reg_read(REG_ERR_ADDR_LO, addr_lo);
-  reg_read(REG_ERR_ADDR_HI, addr_hi);
-  $display("%s: ERR_STATUS %h ERR_INFO %h ERR_ADDR %h_%h", what, status, info, addr_hi[15:0],
-           addr_lo);
-  check((status & ERR_STATUS_VALID) != 0, $sformatf("%s: ERR_STATUS.VALID is set", what));
-  check(((status & ERR_STATUS_OVERFLOW) != 0) == overflow, $sformatf(
-        "%s: ERR_STATUS.OVERFLOW is %0d, expected %0d", what, (status & ERR_STATUS_OVERFLOW) != 0,
-        overflow));
-  check(info[ERR_INFO_KIND+:3] == 3'(kind), $sformatf(
-        "%s: logged kind %0d, expected %0d", what, info[ERR_INFO_KIND+:3], kind));
-  check(info[ERR_INFO_SOURCE+:2] == 2'(source), $sformatf(
-        "%s: logged source %0d, expected %0d", what, info[ERR_INFO_SOURCE+:2], source));
-  check(info[ERR_INFO_SET+:SET_W] == SET_W'(set), $sformatf(
-        "%s: logged set %0d, expected %0d", what, info[ERR_INFO_SET+:SET_W], set));
-  if (way >= 0)
-    check(info[ERR_INFO_WAY+:WAY_W] == WAY_W'(way), $sformatf(
-          "%s: logged way %0d, expected %0d", what, info[ERR_INFO_WAY+:WAY_W], way));
-  if (beat >= 0)
-    check(info[ERR_INFO_BEAT] == 1'(beat), $sformatf(
-          "%s: logged beat %0d, expected %0d", what, info[ERR_INFO_BEAT], beat));
-  if (kind == ERR_DATA_CE || kind == ERR_DATA_UE)
-    check(info[ERR_INFO_WORDS+:4] == words, $sformatf(
-          "%s: logged WORDS %h, expected %h", what, info[ERR_INFO_WORDS+:4], words));
-  else
-    check(info[ERR_INFO_WORDS+:4] == 0, $sformatf(
-          "%s: WORDS %h of a non-data event", what, info[ERR_INFO_WORDS+:4]));
-  if (check_line)
-    check({addr_hi[15:0], addr_lo} == hs_addr_t'(line) << OFFSET_W, $sformatf(
-          "%s: logged address %h, expected %h", what, {addr_hi[15:0], addr_lo},
-          hs_addr_t'(line) << OFFSET_W));
-  u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
-  u_apb.write(REG_IRQ_STATUS, IRQ_ERRORS);
-endtask
-
 // Memory's copy of a line, word by word: each damaged word as memory held
 // it before, every other word as the cache held it
 task automatic check_memory_words(string what, hs_line_t line, line_data_t newer,
@@ -199,9 +153,9 @@ task automatic words_case(words_op_e op, int unsigned set, damage_t pattern);
         "%s: %0d writebacks of the line, expected one", what, sb.writebacks_checked - writebacks));
   check_memory_words(what, line, newer, older, words);
   check_err_counts(what, earlier, events);
-  check_first_event(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, first_beat,
-                    first_beat == 0 ? pattern.beat0 : pattern.beat1,
-                    damaged_beats + events[ERR_FILL] > 1, line);
+  check_error_log(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, first_beat, line, 0, -1, 1,
+                  first_beat == 0 ? pattern.beat0 : pattern.beat1,
+                  damaged_beats + events[ERR_FILL] > 1);
   if (op == WORDS_FORWARD) begin
     check(forwarded.error_half == (pattern.beat0 != 0 ? 2'b11 : 2'b10), $sformatf(
           "%s: the forwarded read expects SLVERR on halves %b", what, forwarded.error_half));
@@ -305,8 +259,8 @@ task automatic tag_state_case(string what, int unsigned set, bit tag_ue, bit sta
     first_kind = ERR_TAG_CE;
     first_way  = model.find_way(line_at(make_addr(72, set)));
   end
-  check_first_event(what, first_kind, ERR_SRC_TAG, set, first_way, -1, 0,
-                    int'(tag_ue) + int'(state) + int'(tag_ce) > 1, '0, 0);
+  check_error_log(what, first_kind, ERR_SRC_TAG, set, first_way, -1, '0, 0, -1, 0, 0,
+                  int'(tag_ue) + int'(state) + int'(tag_ce) > 1);
 endtask
 
 // Error counting: events of one commit, events of both tag banks in one
@@ -359,14 +313,14 @@ task automatic test_ecc_counts();
     if (commit0 < 0 || commit1 < 0) continue;
     if (commit_cycle[commit0] == commit_cycle[commit1]) begin
       same_cycle++;
-      check_first_event(what, ERR_TAG_CE, ERR_SRC_TAG, set0, model.find_way(line_at(a0)), -1, 0,
-                        1, line_at(a0));
+      check_error_log(what, ERR_TAG_CE, ERR_SRC_TAG, set0, model.find_way(line_at(a0)), -1,
+                      line_at(a0), 0, -1, 1, 0, 1);
     end else if (commit_cycle[commit0] < commit_cycle[commit1])
-      check_first_event(what, ERR_TAG_CE, ERR_SRC_TAG, set0, model.find_way(line_at(a0)), -1, 0,
-                        1, line_at(a0));
+      check_error_log(what, ERR_TAG_CE, ERR_SRC_TAG, set0, model.find_way(line_at(a0)), -1,
+                      line_at(a0), 0, -1, 1, 0, 1);
     else
-      check_first_event(what, ERR_TAG_CE, ERR_SRC_TAG, set1, model.find_way(line_at(a1)), -1, 0,
-                        1, line_at(a1));
+      check_error_log(what, ERR_TAG_CE, ERR_SRC_TAG, set1, model.find_way(line_at(a1)), -1,
+                      line_at(a1), 0, -1, 1, 0, 1);
   end
   $display("tag CE in both banks: %0d of 12 rounds committed both in one cycle", same_cycle);
   check(same_cycle > 0, "both banks reported in one cycle at least once");
@@ -395,8 +349,8 @@ task automatic test_ecc_counts();
     events[ERR_DATA_CE] = 1;
     events[ERR_TAG_CE] = 1;
     check_err_counts("corrected beat, then a tag CE", earlier, events);
-    check_first_event("corrected words 1 and 3, then a later event", ERR_DATA_CE, ERR_SRC_DATA, set,
-                      way, 0, 4'b1010, 1, line);
+    check_error_log("corrected words 1 and 3, then a later event", ERR_DATA_CE, ERR_SRC_DATA, set,
+                    way, 0, line, 0, -1, 1, 4'b1010, 1);
   end
 
   // An atomic without allocation counts in WRITEBACK, also when its fill

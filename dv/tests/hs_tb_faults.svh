@@ -117,11 +117,12 @@ task automatic err_count(output int unsigned count);
 endtask
 
 // Checks the logged event and that the count grew by the given number, then
-// clears the status bits. A negative way, beat or count is not checked.
+// clears the status bits. A negative way, beat, count, word mask or overflow
+// flag is not checked.
 task automatic check_error_log(string what, hs_err_kind_e kind, int unsigned source,
                                int unsigned set, int way, int beat, hs_line_t line,
                                int unsigned count_before, int events, bit check_line = 1,
-                               int words = -1);
+                               int words = -1, int overflow = -1);
   bit [31:0] status;
   bit [31:0] info;
   bit [31:0] addr_lo;
@@ -150,6 +151,10 @@ task automatic check_error_log(string what, hs_err_kind_e kind, int unsigned sou
   if (beat >= 0)
     check(info[ERR_INFO_BEAT] == 1'(beat), $sformatf(
           "%s: logged beat %0d, expected %0d", what, info[ERR_INFO_BEAT], beat));
+  if (overflow >= 0)
+    check(((status & ERR_STATUS_OVERFLOW) != 0) == overflow, $sformatf(
+          "%s: ERR_STATUS.OVERFLOW is %0d, expected %0d", what, (status & ERR_STATUS_OVERFLOW) != 0,
+          overflow));
   if (words >= 0)
     check(info[ERR_INFO_WORDS+:WORDS_PER_BEAT] == WORDS_PER_BEAT'(words), $sformatf(
           "%s: logged words %b, expected %b", what, info[ERR_INFO_WORDS+:WORDS_PER_BEAT],
