@@ -1192,6 +1192,29 @@ task automatic test_fig_flush();
   check_counters();
 endtask
 
+// Random bursts to a few tags of six sets, from three partitions, until stop
+// is set
+task automatic set_traffic(ref bit stop, input int unsigned sets[6], int unsigned tags,
+                           int unsigned write_pct, bit [15:0] pc);
+  while (!stop) begin
+    hs_addr_t addr = make_addr($urandom_range(tags), sets[$urandom_range(5)]);
+    void'(random_burst(
+        $urandom_range(
+            99
+        ) < write_pct,
+        addr,
+        sid_t'($urandom_range(
+            15
+        )),
+        make_user(
+            pc + $urandom_range(3) * 16'h0111, $urandom_range(2)
+        ),
+        0
+    ));
+    wait_transfers(24);
+  end
+endtask
+
 // Operations by address and by set and way, of every kind, started back to
 // back under random traffic on a few sets, so that they meet accesses to
 // their lines, fills, evictions and write-arounds
@@ -1207,23 +1230,7 @@ task automatic test_maint_random(int unsigned count = 200);
   reg_write(reg_part(2), 32'h0000_0000);
   for (int i = 0; i < 6; i++) sets[i] = (i * 53 + 9) % NUM_SETS;
   fork
-    while (!stop) begin
-      hs_addr_t addr = make_addr($urandom_range(20), sets[$urandom_range(5)]);
-      void'(random_burst(
-          $urandom_range(
-              99
-          ) < 50,
-          addr,
-          sid_t'($urandom_range(
-              15
-          )),
-          make_user(
-              16'hf600 + $urandom_range(3) * 16'h0111, $urandom_range(2)
-          ),
-          0
-      ));
-      wait_transfers(24);
-    end
+    set_traffic(stop, sets, 20, 50, 16'hf600);
     begin
       for (int i = 0; i < count; i++) begin
         bit error;
@@ -1273,23 +1280,7 @@ task automatic test_maint_errors(int unsigned count = 120);
   reg_write(reg_part(2), 32'h0000_0000);
   for (int i = 0; i < 6; i++) sets[i] = (i * 41 + 14) % NUM_SETS;
   fork
-    while (!stop) begin
-      hs_addr_t addr = make_addr($urandom_range(16), sets[$urandom_range(5)]);
-      void'(random_burst(
-          $urandom_range(
-              99
-          ) < 60,
-          addr,
-          sid_t'($urandom_range(
-              15
-          )),
-          make_user(
-              16'hf700 + $urandom_range(3) * 16'h0111, $urandom_range(2)
-          ),
-          0
-      ));
-      wait_transfers(24);
-    end
+    set_traffic(stop, sets, 16, 60, 16'hf700);
     begin
       for (int i = 0; i < count; i++) begin
         bit error;
