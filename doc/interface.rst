@@ -1154,7 +1154,9 @@ The line in ``ERR_ADDR_*`` depends on the source:
    * - Data error on a read hit or under a partial write
      - the line that was read or written
    * - Data error on a victim readout
-     - the evicted line, not the line that replaces it
+     - the line read out: the evicted line, not the line that replaces it,
+       or the line that a clean or a clean and invalidate writes back, also
+       by set and way or in a flush
    * - Data error found by a scrub
      - the line of the read or readout that queued the scrub
    * - Fill error

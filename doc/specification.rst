@@ -723,9 +723,10 @@ handled as for any writeback.
        way is then invalidated.
    * - Written back (its writeback sent or done), or dropped clean after a
        clean wrote it back
-     - The read waits for the writeback's B, then fetches the line from
-       memory. Good words return the data the cache held, a damaged word
-       returns memory's older copy, and every beat answers OKAY.
+     - The read issues only once the writeback has its B, and it fetches
+       the line from memory. Good words return the data the cache held, a
+       damaged word returns memory's older copy, and every beat answers
+       OKAY.
 
 For example, a dirty line with a double-bit error in word 2 of beat 0 is
 evicted. The readout logs ``DATA_UE`` for beat 0 with ``WORDS`` = 0x4, the

@@ -154,7 +154,7 @@ module hs_regs
   localparam int unsigned ERR_SRC_W = 2;
   localparam int unsigned ERR_COUNT_W = 32;
   localparam int unsigned ERR_KIND_W = 3;
-  localparam int unsigned ERR_ADD_W = $clog2(ERR_PORTS * 3 + 1);
+  localparam int unsigned ERR_ADD_W = $clog2(ERR_PORTS * ERR_KINDS + 1);
   localparam int unsigned ERR_KIND_ADD_W = $clog2(ERR_PORTS + 1);
 
   localparam int unsigned HALF_W = COUNTER_W / 2;

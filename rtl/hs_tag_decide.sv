@@ -232,7 +232,7 @@ module hs_tag_decide
     dop         = '0;
     dop.set     = set;
     dop.way     = way;
-    dop.tag     = dirty_victim ? victim.tag : line_tag(req.line);
+    dop.tag     = (dirty_victim || maint_writeback) ? victim.tag : line_tag(req.line);
     dop.wbb     = op_i.wbb_rsv;
     dop.beats   = req.beats;
     dop.rdb_row = req.rdb_row;
