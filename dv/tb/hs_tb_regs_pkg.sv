@@ -43,6 +43,8 @@ package hs_tb_regs_pkg;
   localparam int unsigned ERR_INFO_WORDS = H_ERR_INFO_WORDS_SHIFT;
   localparam bit [11:0] REG_ERR_ADDR_LO = 12'(H_ERR_ADDR_LO);
   localparam bit [11:0] REG_ERR_ADDR_HI = 12'(H_ERR_ADDR_HI);
+  // ERR_KIND_COUNT[k] is at this offset plus 4k
+  localparam bit [11:0] REG_ERR_KIND_COUNT_0 = 12'(H_ERR_KIND_COUNT_0);
   localparam bit [11:0] REG_PART_BASE = 12'(H_PART_MASK_0);
   localparam bit [31:0] PART_MASK_RESET = H_PART_MASK_RESET;
 

@@ -110,6 +110,12 @@ function automatic line_data_t with_older_word(line_data_t newer, line_data_t ol
   return newer;
 endfunction
 
+task automatic kind_count(hs_err_kind_e kind, output int unsigned count);
+  bit [31:0] value;
+  reg_read(REG_ERR_KIND_COUNT_0 + 12'(4 * int'(kind)), value);
+  count = value;
+endtask
+
 task automatic err_count(output int unsigned count);
   bit [31:0] value;
   reg_read(REG_ERR_COUNT, value);
@@ -256,6 +262,9 @@ task automatic test_ecc_data_log();
   hs_line_t line = line_at(line_addr);
   int way;
   int unsigned count;
+  int unsigned ue_count;
+  int unsigned ue_after;
+  bit [31:0] status;
   reg_write(reg_part(1), 32'h0000_0001);
   void'(write_line(line_addr, 12'h79, make_user(16'hd010, 1)));
   wait_idle();
@@ -278,8 +287,11 @@ task automatic test_ecc_data_log();
                   count, 1);
 
   // Scrub: the read logs the single-bit error, a second flip in the same word
-  // lands before the scrub's read, and the scrub logs the double-bit error
+  // lands before the scrub's read, and the scrub reports the double-bit
+  // error. The log keeps the read's event, so the scrub's shows in its
+  // kind's count, its interrupt bit and OVERFLOW.
   err_count(count);
+  kind_count(ERR_DATA_UE, ue_count);
   flip_data(set, way, 1, 0);
   void'(read_line(line_addr, 12'h7d, make_user(16'hd010)));
   wait_scrub_queued(set);
@@ -287,8 +299,14 @@ task automatic test_ecc_data_log();
   sb.damage(line, 1, 0);
   wait_idle();
   cycles(20);
-  check_error_log("data UE found by a scrub", ERR_DATA_UE, ERR_SRC_DATA, set, way, 1, line, count,
-                  2);
+  reg_read(REG_ERR_STATUS, status);
+  check((status & ERR_STATUS_OVERFLOW) != 0, "data UE found by a scrub: OVERFLOW is set");
+  reg_read(REG_IRQ_STATUS, status);
+  check((status & irq_bit(ERR_DATA_UE)) != 0, "data UE found by a scrub: its IRQ_STATUS bit");
+  kind_count(ERR_DATA_UE, ue_after);
+  check(ue_after == ue_count + 1, "data UE found by a scrub: counted as DATA_UE");
+  check_error_log("data UE found by a scrub", ERR_DATA_CE, ERR_SRC_DATA, set, way, 1, line, count,
+                  2, 1, 1);
   void'(write_half(line_addr + 32, 12'h7e, make_user(16'hd010)));
   wait_idle();
   check(sb.poison[line] == '0, "the full-row write replaced the row the scrub left");

@@ -1365,7 +1365,7 @@ task automatic test_maint_poison();
           "%s: one writeback, without the damaged word", what));
     check(mem.read(line) == with_older_word(newer, init_line(line), 1, 0), $sformatf(
           "%s: memory takes the good words and keeps its older copy of the damaged one", what));
-    check_error_log(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, '0, count, 1, 0, 1);
+    check_error_log(what, ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, line, count, 1, 1, 1);
     if (round == 2) flush_check_guarantees(what, 1);
     maint_clear(what);
 
@@ -1378,8 +1378,8 @@ task automatic test_maint_poison();
       err_count(count);
       void'(read_line(addr, 12'h341, make_user(16'hf800)));
       wait_idle();
-      check_error_log($sformatf("%s, read", what), ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, '0, count,
-                      1, 0);
+      check_error_log($sformatf("%s, read", what), ERR_DATA_UE, ERR_SRC_DATA, set, 0, 1, line, count,
+                      1, 1, 1);
       writebacks = sb.writebacks_checked;
       void'(read_line(make_addr(6, set), 12'h342, make_user(16'hf801, 1)));
       wait_idle();
