@@ -717,7 +717,8 @@ handled as for any writeback.
        not specified), and the other half returns its data with OKAY. A
        partial write to the damaged half is refused with SLVERR, and a write
        with every strobe of that half set replaces the row and repairs it.
-   * - Evicted, its writeback still in the WBB and its AW not yet queued
+   * - Evicted, or cleaned and invalidated, with its writeback still in the
+       WBB and its AW not yet queued
      - The read is forwarded from the entry, so it gets SLVERR from the
        damaged beat on and OKAY before it, by the rule above. An allocated
        way is then invalidated.
