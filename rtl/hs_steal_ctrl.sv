@@ -218,16 +218,36 @@ module hs_steal_ctrl
   count_t                         placed_next;
   logic                           last_policy;
 
+  // Leader registers of the walk, taken at its first step. A drain's copy
+  // may land while the walk runs, and later steps must not see it.
+  count_t [NUM_POLICIES-1:0] walk_reset_q;
+  count_t                    walk_min_q;
+  count_t                    walk_min;
+  logic                      walk_first;
+
+  assign walk_first = (walk_state_q == WALK_COUNT) && (walk_policy_q == '0);
+  assign walk_min   = walk_first ? cfg_i.leader_min : walk_min_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_reset_q <= '0;
+      walk_min_q   <= '0;
+    end else if (walk_first) begin
+      walk_reset_q <= cfg_i.leader_reset;
+      walk_min_q   <= cfg_i.leader_min;
+    end
+  end
+
   always_comb begin
     reset_count = cfg_i.leader_reset[0];
     for (int unsigned p = 1; p < NUM_POLICIES; p++) begin
       if (walk_policy_q == hs_policy_t'(p)) begin
-        reset_count = cfg_i.leader_reset[p];
+        reset_count = walk_reset_q[p];
       end
     end
   end
 
-  assign wanted = (reset_count < cfg_i.leader_min) ? cfg_i.leader_min : reset_count;
+  assign wanted = (reset_count < walk_min) ? walk_min : reset_count;
   assign room = count_t'(NUM_SETS) - placed_q;
   assign taken = (wanted < room) ? wanted : room;
   assign last_policy = walk_policy_q == hs_policy_t'(NUM_POLICIES - 1);
@@ -695,17 +715,21 @@ module hs_steal_ctrl
       end
 
       WALK_DONE: begin
-        if (reseed_i) begin
-          walk_state_d  = WALK_COUNT;
-          walk_policy_d = '0;
-          placed_d      = '0;
-        end
       end
 
       default: begin
         walk_state_d = WALK_COUNT;
       end
     endcase
+
+    // A re-seed copied while a walk runs starts it again, so that the walk
+    // places the counts of that copy rather than dropping the re-seed
+    if (reseed_i) begin
+      walk_state_d  = WALK_COUNT;
+      walk_policy_d = '0;
+      walk_row_d    = '0;
+      placed_d      = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
