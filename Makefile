@@ -70,7 +70,7 @@ coverage-build coverage-runs: gen
 # that runs past 30 minutes of wall time fails. The tag pipeline's bounded
 # run, with atomics and maintenance in its harness, took from 9 to over 15
 # minutes beside the other checks of make ci.
-FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \
+FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.prove steal.cover mshr.prove mshr.bound \
   mshr.cover evict.bmc evict.cover tag.cover
 
 formal:

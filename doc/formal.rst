@@ -99,19 +99,22 @@ further.
      - ``hs_fv_evict``
      - abc bmc3
      - bounded, 15 cycles
-   * - In the first cycle after the leader walk each policy holds the count
-       the walk rule gives and the map holds exactly those leader sets
+   * - After every walk (at reset or at a re-seed) each policy holds the
+       count that the walk rule gives for the leader registers of the walk's
+       first step, and the map holds exactly those leader sets
      - ``hs_fv_steal``
-     - smtbmc (Yices)
-     - bounded, 36 cycles
-   * - After the walk, with steals moving sets, the total number of leader
-       sets never changes and stays within the sets, the map agrees with the
-       live counts once a steal's map write is done, every policy keeps at
-       least the minimum when the raised counts fit, and ``init_done_o``
-       stays high
+     - abc pdr
+     - proved
+   * - While ``init_done_o`` stays high the total number of leader sets never
+       changes and stays within the sets, the map agrees with the live counts
+       once a steal's map write is done, and every policy keeps the minimum
+       of its walk (or a lower one written later) when the walk's raised
+       counts fit. Re-seeds, minimum writes and copies of the leader
+       registers may come at any time the drain allows, including while a
+       walk runs or a steal is pending
      - ``hs_fv_steal``
-     - smtbmc (Yices)
-     - bounded, 36 cycles
+     - abc pdr
+     - proved
 
 Each harness also has cover statements, run as their own task, which show
 that the interesting states are reached within the depth. The recency
@@ -126,7 +129,9 @@ a merged replay into the filled way and an error completion in cycle 12, a
 served read in cycle 15, and a re-arm's commit and an invalidate after a
 failed fill in cycle 16. The eviction harness completes the writeback of a dirty victim and of a
 write-around and holds two WBB entries of one line. The leader harness reaches
-both a fitting and a clamped walk, and its first steal in cycle 30.
+both a fitting and a clamped walk by cycle 6, a re-seed with a steal pending
+in cycle 12 and the end of its walk in cycle 17, a copy of new leader
+registers while a walk runs, and an executed steal in cycle 29.
 
 Assumptions
 -----------
@@ -195,13 +200,19 @@ Anything not listed here is a free input, including the whole configuration
 
 ``hs_fv_steal`` (``hs_steal_ctrl``)
    Owner reads and commits follow the tag pipeline: each bank reads only sets
-   of its own bank and only after the walk, a commit comes exactly 3 cycles
-   after its read with the same set, and a set is not read again until 2
-   cycles after its commit. The other commit fields (operation, outcome) are
-   free, as are the steal threshold and the score-clear input. The leader
-   count and minimum registers hold their values, and there is no re-seed.
-   With the build's reset values (2 leader sets per policy, minimum 1) the
-   raised counts fit, so every policy keeps its minimum.
+   of its own bank and only while ``init_done_o`` is high, a commit comes
+   exactly 3 cycles after its read with the same set, and a set is not read
+   again until 2 cycles after its commit. The other commit fields (operation,
+   outcome) are free. The leader count, minimum and threshold registers
+   change only in the cycle after a drain's copy, and a copy needs an empty
+   pipeline with no read in its cycle. A re-seed and a score clear come only
+   in the cycle after a copy, and a changed minimum always brings a score
+   clear. Copies, re-seeds, register values and the threshold are otherwise
+   free, so a re-seed or a copy may land while a walk runs or a steal is
+   pending. Helper invariants (nothing in flight during a walk, the walk's
+   running sums and written rows, owners carried down the pipeline equal to
+   the map, and a steal's map write replacing a leader set of its loser)
+   are proved with the properties.
 
 Not proved
 ----------
@@ -257,9 +268,15 @@ Not proved
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
   the WBB are not exercised.
-* The leader proofs are bounded at 36 cycles, and the first steal happens
-  in cycle 30, so only the first few steals are checked. Re-seeds and writes
-  of the leader registers after reset are not covered.
+* Two faults of the leader walk were found by the re-seed proof and are
+  fixed in ``hs_steal_ctrl``. A re-seed whose copy landed while a walk ran
+  was dropped, and a copy of new leader registers during a walk changed the
+  counts of the policies not yet placed. The walk now starts again at every
+  re-seed and takes the leader registers at its first step.
+* A policy whose minimum is raised by a ``LEADERS_MIN`` write without a
+  re-seed may hold fewer sets than the new minimum until the next re-seed,
+  as the specification allows. The minimum property therefore holds from a
+  walk whose raised counts fit until the minimum is next raised.
 
 Properties in simulation
 ------------------------

@@ -383,7 +383,7 @@ module hs_evict_props
 
 endmodule
 
-// Leader walk and set stealing
+// Leader walk, set stealing and re-seeds
 module hs_steal_ctrl_props
   import hs_pkg::*;
 (
@@ -392,6 +392,10 @@ module hs_steal_ctrl_props
     input logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_reset,
     input logic [LEADER_CNT_W-1:0]                   leader_min,
     input logic                                      init_done_o,
+    input logic [                               1:0] walk_state_q,
+    input hs_policy_t                                walk_policy_q,
+    input logic [LEADER_CNT_W-1:0]                   wanted,
+    input logic [LEADER_CNT_W-1:0]                   taken,
     input logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_count_q
 );
 
@@ -400,72 +404,104 @@ module hs_steal_ctrl_props
   typedef logic [LEADER_CNT_W-1:0] count_t;
   typedef logic [LEADER_CNT_W+1:0] sum_t;
 
-  // Counts the walk must place, from the registers it reads
-  count_t [NUM_POLICIES-1:0] model_count;
-  sum_t                      model_total;
-  logic                      model_fits;
+  localparam logic [1:0] WALK_COUNT = 2'd0;
+
+  // Counts the walk must place, from the leader registers at its first step
+  logic                                      walk_start;
+  logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders;
+  logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders_q;
+  count_t                                    walk_min;
+  count_t                                    walk_min_q;
+  count_t [NUM_POLICIES-1:0]                 model_count;
+
+  assign walk_start   = (walk_state_q == WALK_COUNT) && (walk_policy_q == '0);
+  assign walk_leaders = walk_start ? leader_reset : walk_leaders_q;
+  assign walk_min     = walk_start ? leader_min : walk_min_q;
 
   always_comb begin
-    sum_t wanted_total;
-    model_total  = '0;
-    wanted_total = '0;
+    sum_t placed;
+    placed = '0;
     for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
-      sum_t wanted;
+      sum_t want;
       sum_t room;
-      wanted = (leader_reset[p] < leader_min) ? sum_t'(leader_min) : sum_t'(leader_reset[p]);
-      room = sum_t'(NUM_SETS) - model_total;
-      model_count[p] = count_t'((wanted < room) ? wanted : room);
-      model_total = model_total + sum_t'(model_count[p]);
-      wanted_total = wanted_total + wanted;
+      want = (walk_leaders[p] < walk_min) ? sum_t'(walk_min) : sum_t'(walk_leaders[p]);
+      room = sum_t'(NUM_SETS) - placed;
+      model_count[p] = count_t'((want < room) ? want : room);
+      placed = placed + sum_t'(model_count[p]);
     end
-    model_fits = wanted_total <= sum_t'(NUM_SETS);
   end
 
-  count_t [NUM_POLICIES-1:0] expect_count_q;
-  sum_t                      expect_total_q;
-  logic                      expect_fits_q;
-  count_t                    expect_min_q;
+  // Each walk step gives its policy a floor of the walk's minimum unless the
+  // sets run out, and a lowered minimum lowers the floor. A raised minimum
+  // applies only from the next walk.
+  count_t                    leader_min_q;
+  logic                      min_known_q;
+  logic                      walk_fits_q;
+  logic                      min_raised;
+  logic                      min_raised_q;
+  count_t [NUM_POLICIES-1:0] floor_now;
+  count_t [NUM_POLICIES-1:0] floor_q;
+  sum_t                      live_total;
+  sum_t                      total_before_q;
   logic                      done_before_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      expect_count_q <= '0;
-      expect_total_q <= '0;
-      expect_fits_q  <= 1'b0;
-      expect_min_q   <= '0;
-      done_before_q  <= 1'b0;
-    end else begin
-      done_before_q <= init_done_o;
-      if (!init_done_o) begin
-        expect_count_q <= model_count;
-        expect_total_q <= model_total;
-        expect_fits_q  <= model_fits;
-        expect_min_q   <= leader_min;
-      end
-    end
-  end
-
-  // A later write of the minimum may lower it, and steals then go down to
-  // the new value, so the check takes the lower of the two.
-  count_t floor_min;
-  sum_t   live_total;
-
-  assign floor_min = (leader_min < expect_min_q) ? leader_min : expect_min_q;
+  assign min_raised = min_raised_q || (min_known_q && (leader_min > leader_min_q) && !walk_start);
 
   always_comb begin
     live_total = '0;
     for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
-      live_total = live_total + sum_t'(leader_count_q[p]);
+      floor_now[p] = (leader_min < floor_q[p]) ? leader_min : floor_q[p];
+      live_total   = live_total + sum_t'(leader_count_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_leaders_q <= '0;
+      walk_min_q     <= '0;
+      leader_min_q   <= '0;
+      min_known_q    <= 1'b0;
+      walk_fits_q    <= 1'b1;
+      min_raised_q   <= 1'b0;
+      floor_q        <= '0;
+      total_before_q <= '0;
+      done_before_q  <= 1'b0;
+    end else begin
+      walk_leaders_q <= walk_leaders;
+      walk_min_q     <= walk_min;
+      leader_min_q   <= leader_min;
+      min_known_q    <= 1'b1;
+      total_before_q <= live_total;
+      done_before_q  <= init_done_o;
+      for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
+        if ((walk_state_q == WALK_COUNT) && (walk_policy_q == hs_policy_t'(p))) begin
+          floor_q[p] <= (taken < walk_min) ? taken : walk_min;
+        end else begin
+          floor_q[p] <= floor_now[p];
+        end
+      end
+      if (walk_start) begin
+        walk_fits_q  <= taken == wanted;
+        min_raised_q <= 1'b0;
+      end else begin
+        if (walk_state_q == WALK_COUNT) begin
+          walk_fits_q <= walk_fits_q && (taken == wanted);
+        end
+        min_raised_q <= min_raised;
+      end
     end
   end
 
   for (genvar p = 0; p < NUM_POLICIES; p++) begin : g_policy
     `HS_ASSERT(leader_count_walk,
-               (init_done_o && !done_before_q) |-> (leader_count_q[p] == expect_count_q[p]))
-    `HS_ASSERT(leader_minimum, (init_done_o && expect_fits_q) |-> (leader_count_q[p] >= floor_min))
+               (init_done_o && !done_before_q) |-> (leader_count_q[p] == model_count[p]))
+    `HS_ASSERT(leader_floor, init_done_o |-> (leader_count_q[p] >= floor_now[p]))
+    `HS_ASSERT(leader_minimum,
+               (init_done_o && walk_fits_q && !min_raised) |-> (leader_count_q[p] >= leader_min))
   end
 
-  `HS_ASSERT(leader_total_fixed, init_done_o |-> (live_total == expect_total_q))
+  `HS_ASSERT(leader_total_fixed, (init_done_o && done_before_q) |-> (live_total == total_before_q))
+  `HS_ASSERT(leader_total_fits, init_done_o |-> (live_total <= sum_t'(NUM_SETS)))
 
 endmodule
 
@@ -556,6 +592,10 @@ bind hs_steal_ctrl hs_steal_ctrl_props u_steal_ctrl_props (
     .leader_reset  (cfg_i.leader_reset),
     .leader_min    (cfg_i.leader_min),
     .init_done_o   (init_done_o),
+    .walk_state_q  (walk_state_q),
+    .walk_policy_q (walk_policy_q),
+    .wanted        (wanted),
+    .taken         (taken),
     .leader_count_q(leader_count_q)
 );
 

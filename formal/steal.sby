@@ -1,17 +1,16 @@
-# Leader walk, set stealing and the ownership map (hs_steal_ctrl)
+# Leader walk, set stealing, re-seeds and the ownership map (hs_steal_ctrl)
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 36
+prove: mode prove
 cover: mode cover
-cover: depth 36
+cover: depth 40
 
 [engines]
-bmc: smtbmc yices
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
