@@ -66,12 +66,23 @@ coverage: gen
 coverage-build coverage-runs: gen
 	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
-# Formal proofs on the proof build: every task must end in PASS. A task
-# that runs past 30 minutes of wall time fails. The tag pipeline's bounded
-# run, with atomics and maintenance in its harness, took from 9 to over 15
-# minutes beside the other checks of make ci.
+# Formal proofs on the proof build: every task must end in PASS within its
+# own wall-time limit in seconds, and a time-out fails. The limits leave room
+# for a loaded two-core machine over the processor times in doc/formal.rst.
 FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.prove steal.cover mshr.prove mshr.bound \
   mshr.cover evict.bmc evict.cover tag.cover
+
+FORMAL_LIMIT.tag.bmc     := 1200
+FORMAL_LIMIT.tag.cover   := 600
+FORMAL_LIMIT.evict.bmc   := 900
+FORMAL_LIMIT.evict.cover := 600
+FORMAL_LIMIT.mshr.bound  := 600
+FORMAL_LIMIT.mshr.prove  := 300
+FORMAL_LIMIT.mshr.cover  := 600
+FORMAL_LIMIT.steal.prove := 300
+FORMAL_LIMIT.steal.cover := 300
+FORMAL_LIMIT.repl.prove  := 120
+FORMAL_LIMIT.repl.cover  := 120
 
 formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) formal-runs
@@ -82,7 +93,8 @@ formal-runs: $(addprefix formal-,$(FORMAL_RUNS))
 formal-%: force
 	@mkdir -p $(BUILD)/formal
 	@job=$(basename $*); task=$(subst .,,$(suffix $*)); dir=$(BUILD)/formal/$${job}_$${task}; \
-	( cd formal && TMPDIR=/tmp timeout 1800 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
+	rm -rf $$dir; \
+	( cd formal && TMPDIR=/tmp timeout $(FORMAL_LIMIT.$*) sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
 	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
 	if [ "$$status" = PASS ]; then echo "PASS formal $$job $$task"; \
 	else echo "FAIL formal $$job $$task: $${status:-no status} ($$dir.log)"; exit 1; fi
