@@ -1475,6 +1475,73 @@ dirty bits clear, every predictor counter is cleared, every sampler entry is
 invalidated and the leader sets are placed. AWREADY and ARREADY stay low until
 every walk is done. APB works from the first cycle after reset.
 
+Completion bound of the proof build
+-----------------------------------
+
+Every accepted request completes within a bound that is the sum of the
+budgets of the steps it passes through. The bound is stated for the proof
+build, where the proofs check its parts, and it holds only while the
+environment keeps its own bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Symbol
+     - Environment bound
+   * - A
+     - AWREADY, WREADY and ARREADY are low for at most A cycles in a row
+       while the slice holds the matching valid high
+   * - L\ :sub:`R`
+     - each R beat of a fetch arrives within L\ :sub:`R` cycles of the AR
+       handshake or of the fetch's previous beat
+   * - L\ :sub:`B`
+     - B arrives within L\ :sub:`B` cycles of the last W beat of its burst
+   * - U
+     - the requester holds RREADY and BREADY low for at most U cycles in a
+       row while the slice holds the matching valid high
+
+No configuration drain, re-seed or maintenance operation is started while
+the request is outstanding, because software may start them at any rate.
+
+A read that misses passes through the steps below, and its bound is their
+sum, T = 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + T\ :sub:`O`. A read hit
+replaces T\ :sub:`M` by the data array's read, a merged request adds
+T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Budget in cycles
+   * - AR handshake, or last W beat, to the bank queue
+     - 2
+   * - Bank queue to issue (T\ :sub:`Q`)
+     - not yet bounded
+   * - Issue to commit
+     - PIPE_STAGES - 1 = 4, exactly
+   * - MSHR allocation to its free (T\ :sub:`M`), with A = 0 and
+       L\ :sub:`R` = 2
+     - 2 R + 4 = 100, where one round R = 2 + 4 + (NUM_MSHRS + 1) +
+       2 L\ :sub:`R` + 8 (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 = 48
+   * - An appended target's wait in its list (T\ :sub:`T`), with the same
+       bounds
+     - R + 2 = 50
+   * - Writeback buffer allocation to B (T\ :sub:`WB`)
+     - not yet bounded
+   * - Last RDB row written, or a write slot's response in, to the last R
+       beat or to B (T\ :sub:`O`)
+     - not yet bounded
+
+The round R counts the replay stage and register (2), the pipeline to a
+re-arm's commit (4), the fetch behind the other MSHRs' fetches
+(NUM_MSHRS + 1), its two fill beats, each passed by the two beats of every
+other MSHR's fill holding the port for 4 cycles, the fill queue and entry update (2), the
+other MSHRs' replays picked first (NUM_MSHRS - 1) and a walk holding the
+target RAM's port (4). Which budgets the proofs have checked, and to what
+depth, is listed in the formal proof document.
+
 Performance targets
 -------------------
 
