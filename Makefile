@@ -67,20 +67,21 @@ coverage-build coverage-runs: gen
 	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
 # Formal proofs on the proof build: every task must end in PASS within its
-# own wall-time limit in seconds, and a time-out fails. The limits leave room
-# for a loaded two-core machine over the processor times in doc/formal.rst.
+# own wall-time limit in seconds, and a time-out fails. Each limit is three
+# to four times the task's processor time in doc/formal.rst, and at least two
+# minutes, to leave room for a machine shared with the other checks.
 FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.prove steal.cover mshr.prove mshr.bound \
   mshr.cover evict.bmc evict.cover tag.cover
 
-FORMAL_LIMIT.tag.bmc     := 1200
-FORMAL_LIMIT.tag.cover   := 600
-FORMAL_LIMIT.evict.bmc   := 900
-FORMAL_LIMIT.evict.cover := 600
-FORMAL_LIMIT.mshr.bound  := 600
-FORMAL_LIMIT.mshr.prove  := 300
-FORMAL_LIMIT.mshr.cover  := 600
-FORMAL_LIMIT.steal.prove := 300
-FORMAL_LIMIT.steal.cover := 300
+FORMAL_LIMIT.tag.bmc     := 1500
+FORMAL_LIMIT.tag.cover   := 450
+FORMAL_LIMIT.evict.bmc   := 1000
+FORMAL_LIMIT.evict.cover := 120
+FORMAL_LIMIT.mshr.bound  := 900
+FORMAL_LIMIT.mshr.prove  := 120
+FORMAL_LIMIT.mshr.cover  := 300
+FORMAL_LIMIT.steal.prove := 120
+FORMAL_LIMIT.steal.cover := 120
 FORMAL_LIMIT.repl.prove  := 120
 FORMAL_LIMIT.repl.cover  := 120
 

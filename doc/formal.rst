@@ -254,7 +254,7 @@ Not proved
   harness from the file's latencies and the environment above, one round of
   a list taking at most 48 cycles. The 20-cycle run is shorter than either
   bound, so it never follows a target or an MSHR for a whole bound and does
-  not check the bounds at all. The 20-cycle run takes about three minutes
+  not check the bounds at all. The 20-cycle run takes about four minutes
   of processor time, and each cycle takes about 1.4 times as long as the
   one before, so a run of 55 cycles does not fit.
 * The MSHR environment takes every fetch, fill operation and replay in the
@@ -268,6 +268,33 @@ Not proved
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
   the WBB are not exercised.
+* Neither the tag pipeline nor the writeback properties close by induction
+  yet. On the tag harness, k-induction at depth 6 (smtbmc, Yices) fails
+  after six minutes on ``mshr_alloc_banks_differ`` from a pipeline state
+  that no reset reaches, and PDR had proved 2 of its outputs when it was
+  stopped after five minutes. On the eviction harness, PDR proves 6 of its 7
+  outputs within three minutes but had not decided the last after twelve,
+  and k-induction at depth 24 fails on ``writeback_issued_before_release``
+  from a W burst left over from an earlier life of the entry. With first
+  helper invariants over the FIFOs, the W path and the AW queue, the
+  induction step still failed on two of the helpers after five minutes, and
+  its base case (a 24-cycle bounded run with smtbmc) had reached only cycle
+  11 after two and a half minutes, so induction at that depth would not fit
+  in the time either. These helpers are not kept.
+* A bounded run that covers a whole miss, fill, replay and writeback cycle
+  would need these depths. In the tag harness the earliest miss commits in
+  cycle 9, its AR is presented 3 cycles later, memory may return both beats
+  in the next two cycles, and the replay of a partial-write primary issues
+  about 2 cycles after the second beat and commits 4 cycles after that, so
+  its commit falls in cycle 21 at the earliest (the victim's writeback is
+  outside this harness). In the eviction harness one writeback takes up to
+  6 cycles for its readout, 1 to issue its AW, 1 in the AW queue, 2 of
+  AWREADY low, 2 beats with up to 2 cycles of WREADY low each and 3 more
+  until B, about 19 cycles, and a second write of the same line waits for
+  the first one's B, so two chained writebacks need about 38. With each
+  cycle past 12 costing about three times the one before, neither depth
+  fits in the processor time ``make formal`` is given, so both runs stay at
+  15 cycles.
 * Two faults of the leader walk were found by the re-seed proof and are
   fixed in ``hs_steal_ctrl``. A re-seed whose copy landed while a walk ran
   was dropped, and a copy of new leader registers during a walk changed the
@@ -277,6 +304,65 @@ Not proved
   re-seed may hold fewer sets than the new minimum until the next re-seed,
   as the specification allows. The minimum property therefore holds from a
   walk whose raised counts fit until the minimum is next raised.
+
+Completion bound
+----------------
+
+The specification states the completion bound of the proof build as a sum
+of step budgets (see its section "Completion bound of the proof build"). A
+step's budget is proved when a harness follows one item through the step
+with an age counter and asserts that the age never passes the budget, for
+every reachable state. The parts stand as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 22 30
+
+   * - Step
+     - Budget
+     - Harness
+     - Status
+   * - AR handshake or last W beat to the bank queue
+     - 2
+     - none
+     - not proved
+   * - Bank queue to issue
+     - not yet bounded
+     - none
+     - not proved
+   * - Issue to commit
+     - 4, exactly
+     - ``hs_fv_tag`` (``commit_after_issue``)
+     - bounded, 15 cycles
+   * - MSHR allocation or last append to free
+     - 100
+     - ``hs_fv_mshr`` (``mshr_free_bound``)
+     - stated, not checked (the 20-cycle run is shorter)
+   * - Appended target to its replay
+     - 50
+     - ``hs_fv_mshr`` (``mshr_target_bound``)
+     - stated, not checked (the 20-cycle run is shorter)
+   * - WBB allocation to B
+     - not yet bounded
+     - ``hs_fv_evict`` follows the item, with no age
+     - not proved
+   * - Response to the port under the requester's ready bound
+     - not yet bounded
+     - none
+     - not proved
+
+The parts add up along the request's path: the 2 cycles to the queue, the
+queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
+lifetime (which contains the fetch, the fill and every replay of its list,
+so an appended target's 50 cycles lie inside it), and last the response's
+way out. A write-around adds its writeback's B before the write's own B, and
+a dirty victim's writeback adds nothing to the request that evicted it.
+
+The composed bound is not yet checked in the slice testbench either. The
+testbench memory model and requester drop their ready signals by a
+percentage per cycle, so they keep no bound of their own on a run of low
+ready cycles, and a composed bound would first need such a bound in both
+models and the missing parts above.
 
 Properties in simulation
 ------------------------
@@ -295,6 +381,12 @@ bind added, the full build passed ``smoke``, ``random``,
 ``steal_reseed``, ``steal_inflight``, ``steal_random``, ``fill_error``,
 ``writeback_race``, ``partial_writes``, ``seq_wb_aw``,
 ``reprogram_inflight`` and ``reset_traffic`` (seed 1 each, four policies).
+With the re-seed proof's floors in the leader bind and the walk fix, the
+full build passed ``steal_reseed`` (seeds 1 and 2), ``steal_inflight``,
+``steal_random`` (seeds 1 and 2), ``steal_sampled``, ``desc_extremes``,
+``reprogram``, ``reprogram_inflight``, ``smoke``, ``maint_flush_steal`` and
+``merge_steal``, the 256-set build passed ``steal_reseed`` and ``smoke``, and
+the recency unit test passed.
 A planted assertion that fails on every recency write stopped ``smoke``,
 which shows that the binds reach the banks. Slang and Verilator's lint
 (``-Wall``, assertions on) read the file with each of the three builds.
@@ -304,9 +396,11 @@ assertions already give in any build with assertions on.
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and, after the check stage's
 repair, at every state read, which covers every row that is used. The row as
-stored is not checked, because the fault tests change it. The leader checks leave out the map, and the
-minimum is the lower of the value at the walk and the live register, because
-software may lower it later and steals then follow the new value. The MSHR
+stored is not checked, because the fault tests change it. The leader checks
+leave out the map, which is too large to count every cycle in the full
+build. They keep the same per-policy floor as the proof, taken at each walk
+step and lowered with the live minimum, and they check the minimum itself
+only until a ``LEADERS_MIN`` write raises it without a re-seed. The MSHR
 lifetime and the wait of every listed target use the parameters
 ``FREE_BOUND`` and ``TARGET_BOUND`` (4,096 cycles each by default), because
 the proof's bounds hold only under its environment. A testbench with a
@@ -329,9 +423,73 @@ Running the proofs
 ``engine_0/``. One task is run by hand from ``formal/``, for example
 ``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.
 
-The tag pipeline's bounded run is the longest, at six to eight minutes of
-processor time, followed by the eviction run at four to six and the MSHR
-bound at about three. Every other task takes
-less than three minutes. ``make formal`` gives each task 15 minutes of wall
-time, so on a machine loaded well past its processor count the two longest
-runs can be stopped before they finish, and the target then fails.
+Every task has its own wall-time limit in the Makefile, and a task that runs
+past it fails. The processor times below are from one ``make formal
+JOBS=2`` on a shared 8-core machine whose load average was near 50 from
+other work. The whole run took 21.6 minutes of processor time (21 m 15 s
+user, 19 s system) and 27 minutes of wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 24 20 20
+
+   * - Task
+     - Engine
+     - Mode
+     - Processor time
+     - Wall-time limit
+   * - ``tag.bmc``
+     - abc bmc3
+     - bounded, 15 cycles
+     - 462 s
+     - 1,500 s
+   * - ``tag.cover``
+     - smtbmc (Yices)
+     - cover, up to 12 cycles
+     - 136 s
+     - 450 s
+   * - ``evict.bmc``
+     - abc bmc3
+     - bounded, 15 cycles
+     - 309 s
+     - 1,000 s
+   * - ``evict.cover``
+     - smtbmc (Yices)
+     - cover, up to 40 cycles
+     - 8 s
+     - 120 s
+   * - ``mshr.prove``
+     - smtbmc (Yices)
+     - k-induction, depth 4
+     - 5 s
+     - 120 s
+   * - ``mshr.bound``
+     - abc bmc3
+     - bounded, 20 cycles
+     - 242 s
+     - 900 s
+   * - ``mshr.cover``
+     - smtbmc (Yices)
+     - cover, up to 24 cycles
+     - 75 s
+     - 300 s
+   * - ``steal.prove``
+     - abc pdr
+     - induction (PDR)
+     - 17 s
+     - 120 s
+   * - ``steal.cover``
+     - smtbmc (Yices)
+     - cover, up to 40 cycles
+     - 23 s
+     - 120 s
+   * - ``repl.prove``
+     - smtbmc (Yices)
+     - k-induction, depth 2
+     - 1 s
+     - 120 s
+   * - ``repl.cover``
+     - smtbmc (Yices)
+     - cover, up to 2 cycles
+     - 1 s
+     - 120 s
