@@ -66,8 +66,8 @@ further.
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
      - ``hs_fv_tag``
-     - abc bmc3
-     - bounded, 15 cycles
+     - abc pdr (``prove`` task, which leaves out the other properties)
+     - proved
    * - A merged replay always belongs to a target appended to its MSHR, a
        followed target is replayed, served, failed or re-armed at most once
        and only from its own MSHR, and no MSHR frees while a target is listed or a
@@ -219,8 +219,8 @@ Not proved
 
 * The whole slice is not run through a proof. The ingress, data array,
   prediction engine and register file have no formal harness.
-* The recency rows, MSHR uniqueness at the pipeline level and the commit
-  timing are bounded at 15 cycles, with atomics, maintenance operations and
+* The recency rows and MSHR uniqueness at the pipeline level are bounded
+  at 15 cycles, with atomics, maintenance operations and
   appends to the MSHR file in the run. The 15-cycle run takes six to eight
   minutes of processor time (5.5 without atomics and maintenance), and each
   of its last three cycles takes about three times as long as the one
@@ -268,11 +268,12 @@ Not proved
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
   the WBB are not exercised.
-* Neither the tag pipeline nor the writeback properties close by induction
-  yet. On the tag harness, k-induction at depth 6 (smtbmc, Yices) fails
-  after six minutes on ``mshr_alloc_banks_differ`` from a pipeline state
-  that no reset reaches, and PDR had proved 2 of its outputs when it was
-  stopped after five minutes. On the eviction harness, PDR proves 6 of its 7
+* Apart from the commit timing, neither the tag pipeline nor the writeback
+  properties close by induction yet. On the tag harness, k-induction at
+  depth 6 (smtbmc, Yices) fails after six minutes on
+  ``mshr_alloc_banks_differ`` from a pipeline state that no reset reaches,
+  and PDR over all its properties had proved 2 outputs when it was stopped
+  after five minutes. On the eviction harness, PDR proves 6 of its 7
   outputs within three minutes but had not decided the last after twelve,
   and k-induction at depth 24 fails on ``writeback_issued_before_release``
   from a W burst left over from an earlier life of the entry. With first
@@ -333,7 +334,8 @@ every reachable state. The parts stand as follows:
    * - Issue to commit
      - 4, exactly
      - ``hs_fv_tag`` (``commit_after_issue``)
-     - bounded, 15 cycles
+     - proved (the pipeline never stalls after issue, so no age counter is
+       needed)
    * - MSHR allocation or last append to free
      - 100
      - ``hs_fv_mshr`` (``mshr_free_bound``)
@@ -426,8 +428,11 @@ Running the proofs
 Every task has its own wall-time limit in the Makefile, and a task that runs
 past it fails. The processor times below are from one ``make formal
 JOBS=2`` on a shared 8-core machine whose load average was near 50 from
-other work. The whole run took 21.6 minutes of processor time (21 m 15 s
-user, 19 s system) and 27 minutes of wall time.
+other work. The whole run, before ``tag.prove`` was added, took 21.6
+minutes of processor time (21 m 15 s user, 19 s system) and 27 minutes of
+wall time. ``tag.prove`` adds about three minutes (166 s and 179 s in two
+runs), of which the front end and the AIG conversion of the tag harness
+take about 90 s, so the whole target now needs about 24.6 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -443,6 +448,11 @@ user, 19 s system) and 27 minutes of wall time.
      - bounded, 15 cycles
      - 462 s
      - 1,500 s
+   * - ``tag.prove``
+     - abc pdr
+     - induction (PDR), commit timing only
+     - 179 s
+     - 600 s
    * - ``tag.cover``
      - smtbmc (Yices)
      - cover, up to 12 cycles

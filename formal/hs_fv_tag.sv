@@ -369,11 +369,14 @@ module hs_fv_tag
     end
   end
 
-  // Properties
+  // Properties. The induction task (HS_FV_TIMING) keeps only the commit
+  // timing, because the other properties do not close by induction yet.
 
   // No two MSHRs hold one line
+`ifndef HS_FV_TIMING
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
+`endif
 
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
     logic [NUM_MSHRS-1:0] held;
@@ -391,9 +394,11 @@ module hs_fv_tag
       end
     end
 
+`ifndef HS_FV_TIMING
     mshr_alloc_line_free :
     assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || mshr_alloc[b].rearm
                      || (held == '0));
+`endif
 
     // Recency rows, with good parity, once the bank's walk has written them.
     // A state write lands a cycle after its commit, so the walk's last row is
@@ -408,8 +413,10 @@ module hs_fv_tag
       end
     end
 
+`ifndef HS_FV_TIMING
     state_rows_permutation :
     assert property (@(posedge clk_i) !rst_ni || !walk_written_q || (row_ok == '1));
+`endif
 
     // Issue to commit takes exactly PIPE_STAGES - 1 cycles
     logic    [HOLD_STAGES-1:0] issued_q;
@@ -432,9 +439,11 @@ module hs_fv_tag
                      || (commit[b].line == issued_line_q[HOLD_STAGES-1]));
   end
 
+`ifndef HS_FV_TIMING
   mshr_alloc_banks_differ :
   assert property (@(posedge clk_i) !rst_ni || (mshr_alloc_valid != '1)
                    || (mshr_alloc[0].line != mshr_alloc[1].line));
+`endif
 
   // Reachability
   two_mshrs_reached :
