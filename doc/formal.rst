@@ -87,9 +87,15 @@ further.
      - ``hs_fv_mshr``
      - abc bmc3
      - bounded, 20 cycles, which is shorter than either bound
-   * - Every WBB allocation (dirty victim or write-around) sends exactly one AW
-       from its entry, before the entry is released, and that AW leaves the
-       manager port exactly once, with the victim's line, before its B
+   * - Every WBB allocation (dirty victim or write-around) sends at most one
+       AW from its entry, and that AW leaves the manager port exactly once,
+       with the victim's line, before its B
+     - ``hs_fv_evict``
+     - abc pdr (``prove`` task)
+     - proved
+   * - The entry sends its AW before it is released
+       (``writeback_issued_before_release``), so every allocation sends
+       exactly one
      - ``hs_fv_evict``
      - abc bmc3
      - bounded, 15 cycles
@@ -97,8 +103,8 @@ further.
        (``owt_alloc_*``) is free, its WBB entry is live, and from the next
        cycle the OWT entry holds that WBB entry's line
      - ``hs_fv_evict``
-     - abc bmc3
-     - bounded, 15 cycles
+     - abc pdr (``prove`` task)
+     - proved
    * - After every walk (at reset or at a re-seed) each policy holds the
        count that the walk rule gives for the leader registers of the walk's
        first step, and the map holds exactly those leader sets
@@ -268,16 +274,16 @@ Not proved
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
   the WBB are not exercised.
-* Apart from the commit timing, neither the tag pipeline nor the writeback
-  properties close by induction yet. On the tag harness, k-induction at
-  depth 6 (smtbmc, Yices) fails after six minutes on
-  ``mshr_alloc_banks_differ`` from a pipeline state that no reset reaches,
-  and PDR over all its properties had proved 2 outputs when it was stopped
-  after five minutes. On the eviction harness, PDR proves 6 of its 7
-  outputs within three minutes but had not decided the last after twelve,
-  and k-induction at depth 24 fails on ``writeback_issued_before_release``
-  from a W burst left over from an earlier life of the entry. With first
-  helper invariants over the FIFOs, the W path and the AW queue, the
+* The recency rows and MSHR uniqueness of the tag harness, and the release
+  check of the eviction harness, do not close by induction yet. On the tag
+  harness, k-induction at depth 6 (smtbmc, Yices) fails after six minutes
+  on ``mshr_alloc_banks_differ`` from a pipeline state that no reset
+  reaches, and PDR over all its properties had proved 2 outputs when it was
+  stopped after five minutes. On the eviction harness, PDR had not decided
+  ``writeback_issued_before_release`` after twelve minutes, nor after nine
+  with helper invariants on the entry flags, and k-induction at depth 24
+  fails on it from a W burst left over from an earlier life of the entry.
+  With first helper invariants over the FIFOs, the W path and the AW queue, the
   induction step still failed on two of the helpers after five minutes, and
   its base case (a 24-cycle bounded run with smtbmc) had reached only cycle
   11 after two and a half minutes, so induction at that depth would not fit
@@ -430,9 +436,10 @@ past it fails. The processor times below are from one ``make formal
 JOBS=2`` on a shared 8-core machine whose load average was near 50 from
 other work. The whole run, before ``tag.prove`` was added, took 21.6
 minutes of processor time (21 m 15 s user, 19 s system) and 27 minutes of
-wall time. ``tag.prove`` adds about three minutes (166 s and 179 s in two
-runs), of which the front end and the AIG conversion of the tag harness
-take about 90 s, so the whole target now needs about 24.6 minutes.
+wall time. ``tag.prove`` and ``evict.prove`` were added after it and took
+179 s and 104 s alone (the front end and the AIG conversion of the tag
+harness take about 90 s of the first), so the whole target needs about 26
+minutes of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -463,6 +470,11 @@ take about 90 s, so the whole target now needs about 24.6 minutes.
      - bounded, 15 cycles
      - 309 s
      - 1,000 s
+   * - ``evict.prove``
+     - abc pdr
+     - induction (PDR), six properties
+     - 104 s
+     - 360 s
    * - ``evict.cover``
      - smtbmc (Yices)
      - cover, up to 40 cycles
