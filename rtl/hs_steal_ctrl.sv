@@ -220,10 +220,10 @@ module hs_steal_ctrl
 
   // Leader registers of the walk, taken at its first step. A drain's copy
   // may land while the walk runs, and later steps must not see it.
-  count_t [NUM_POLICIES-1:0] walk_reset_q;
-  count_t                    walk_min_q;
-  count_t                    walk_min;
-  logic                      walk_first;
+  count_t      [NUM_POLICIES-1:0] walk_reset_q;
+  count_t                         walk_min_q;
+  count_t                         walk_min;
+  logic                           walk_first;
 
   assign walk_first = (walk_state_q == WALK_COUNT) && (walk_policy_q == '0);
   assign walk_min   = walk_first ? cfg_i.leader_min : walk_min_q;
