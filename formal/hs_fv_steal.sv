@@ -173,13 +173,13 @@ module hs_fv_steal
 
   // Walk model: the leader registers at the walk's first step, counts raised
   // to the minimum and placed in policy order until the sets run out
-  logic                                      walk_start;
-  logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders;
-  logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders_q;
-  count_t                                    walk_min;
-  count_t                                    walk_min_q;
-  count_t [NUM_POLICIES-1:0]                 model_count;
-  count_t [NUM_POLICIES-1:0]                 model_start;
+  logic                                        walk_start;
+  logic   [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders;
+  logic   [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders_q;
+  count_t                                      walk_min;
+  count_t                                      walk_min_q;
+  count_t [NUM_POLICIES-1:0]                   model_count;
+  count_t [NUM_POLICIES-1:0]                   model_start;
 
   assign walk_start   = (u_dut.walk_state_q == WALK_COUNT) && (u_dut.walk_policy_q == '0);
   assign walk_leaders = walk_start ? cfg_i.leader_reset : walk_leaders_q;
@@ -229,7 +229,7 @@ module hs_fv_steal
   logic first_done;
   logic done_before_q;
 
-  assign walking    = u_dut.walk_state_q != WALK_DONE;
+  assign walking = u_dut.walk_state_q != WALK_DONE;
   assign first_done = rst_ni && init_done && !done_before_q;
   assign leaders_changed = copy_q && ((cfg_i.leader_reset != cfg_q.leader_reset)
                                       || (cfg_i.leader_min != cfg_q.leader_min));
@@ -273,8 +273,7 @@ module hs_fv_steal
       min_raised_q <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
-        if ((u_dut.walk_state_q == WALK_COUNT) && (u_dut.walk_policy_q == hs_policy_t'(p)))
-        begin
+        if ((u_dut.walk_state_q == WALK_COUNT) && (u_dut.walk_policy_q == hs_policy_t'(p))) begin
           floor_q[p] <= (step_taken < walk_min) ? step_taken : walk_min;
         end else begin
           floor_q[p] <= floor_now[p];
@@ -321,8 +320,7 @@ module hs_fv_steal
     assert property (@(posedge clk_i) !rst_ni || !init_done || !walk_fits_q || min_raised
                      || (live_count[p] >= cfg_i.leader_min));
     leader_count_walk :
-    assert property (@(posedge clk_i) !first_done
-                     || (live_count[p] == model_count[p]));
+    assert property (@(posedge clk_i) !first_done || (live_count[p] == model_count[p]));
     leader_count_in_map :
     assert property (@(posedge clk_i) !rst_ni || walking || (u_dut.steal_we_q != '0)
                      || (map_count[p] == live_count[p]));
@@ -330,8 +328,9 @@ module hs_fv_steal
 
   for (genvar s = 0; s < NUM_SETS; s++) begin : g_set
     leader_map_walk :
-    assert property (@(posedge clk_i) !first_done
-                     || (map[s] == walk_owner(model_start, model_count, hs_set_t'(s))));
+    assert property (@(posedge clk_i) !first_done || (map[s] == walk_owner(
+        model_start, model_count, hs_set_t'(s)
+    )));
   end
 
   leader_map_total_fixed :
@@ -401,7 +400,9 @@ module hs_fv_steal
     walk_row_written :
     assert property (@(posedge clk_i) !rst_ni || (u_dut.walk_state_q != WALK_MAP)
                      || (32'(s / 2) >= 32'(u_dut.walk_row_q))
-                     || (map[s] == walk_owner(count_start, live_count, hs_set_t'(s))));
+                     || (map[s] == walk_owner(
+        count_start, live_count, hs_set_t'(s)
+    )));
     map_owner_built :
     assert property (@(posedge clk_i) !rst_ni || walking || !map[s].leader
                      || (32'(map[s].owner) < NUM_POLICIES));
@@ -441,8 +442,7 @@ module hs_fv_steal
                          && (!stage_valid_q[b][2] || !stage_valid_q[b][3]
                              || (stage_set_q[b][2] != stage_set_q[b][3]))));
     check_owner_is_map :
-    assert property (@(posedge clk_i) !rst_ni || !stage_valid_q[b][0]
-                     || (owner[b] == check_entry));
+    assert property (@(posedge clk_i) !rst_ni || !stage_valid_q[b][0] || (owner[b] == check_entry));
     decide_owner_is_map :
     assert property (@(posedge clk_i) !rst_ni || !stage_valid_q[b][1]
                      || (u_dut.decide_owner_q[b] == decide_entry));

@@ -387,16 +387,16 @@ endmodule
 module hs_steal_ctrl_props
   import hs_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_reset,
-    input logic [LEADER_CNT_W-1:0]                   leader_min,
-    input logic                                      init_done_o,
-    input logic [                               1:0] walk_state_q,
-    input hs_policy_t                                walk_policy_q,
-    input logic [LEADER_CNT_W-1:0]                   wanted,
-    input logic [LEADER_CNT_W-1:0]                   taken,
-    input logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_count_q
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic       [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_reset,
+    input logic       [LEADER_CNT_W-1:0]                   leader_min,
+    input logic                                            init_done_o,
+    input logic       [             1:0]                   walk_state_q,
+    input hs_policy_t                                      walk_policy_q,
+    input logic       [LEADER_CNT_W-1:0]                   wanted,
+    input logic       [LEADER_CNT_W-1:0]                   taken,
+    input logic       [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] leader_count_q
 );
 
   `include "hs_assert.svh"
@@ -407,12 +407,12 @@ module hs_steal_ctrl_props
   localparam logic [1:0] WALK_COUNT = 2'd0;
 
   // Counts the walk must place, from the leader registers at its first step
-  logic                                      walk_start;
-  logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders;
-  logic [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders_q;
-  count_t                                    walk_min;
-  count_t                                    walk_min_q;
-  count_t [NUM_POLICIES-1:0]                 model_count;
+  logic                                        walk_start;
+  logic   [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders;
+  logic   [NUM_POLICIES-1:0][LEADER_CNT_W-1:0] walk_leaders_q;
+  count_t                                      walk_min;
+  count_t                                      walk_min_q;
+  count_t [NUM_POLICIES-1:0]                   model_count;
 
   assign walk_start   = (walk_state_q == WALK_COUNT) && (walk_policy_q == '0);
   assign walk_leaders = walk_start ? leader_reset : walk_leaders_q;
