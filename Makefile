@@ -67,16 +67,17 @@ coverage-build coverage-runs: gen
 	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
 # Formal proofs on the proof build: every task must end in PASS within its
-# own wall-time limit in seconds, and a time-out fails. Each limit is three
-# to four times the task's processor time in doc/formal.rst, and at least two
-# minutes, to leave room for a machine shared with the other checks.
+# own wall-time limit in seconds, and a time-out fails. Each limit is at
+# least three times the longest processor time seen for the task (see
+# doc/formal.rst) and at least two minutes, to leave room for a machine
+# shared with the other checks.
 FORMAL_RUNS := tag.bmc tag.prove repl.prove repl.cover steal.prove steal.cover mshr.prove mshr.bound \
   mshr.cover evict.bmc evict.prove evict.cover tag.cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
-FORMAL_LIMIT.evict.bmc   := 1000
+FORMAL_LIMIT.evict.bmc   := 1050
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 360
 FORMAL_LIMIT.mshr.bound  := 900

@@ -433,13 +433,12 @@ Running the proofs
 
 Every task has its own wall-time limit in the Makefile, and a task that runs
 past it fails. The processor times below are from one ``make formal
-JOBS=2`` on a shared 8-core machine whose load average was near 50 from
-other work. The whole run, before ``tag.prove`` was added, took 21.6
-minutes of processor time (21 m 15 s user, 19 s system) and 27 minutes of
-wall time. ``tag.prove`` and ``evict.prove`` were added after it and took
-179 s and 104 s alone (the front end and the AIG conversion of the tag
-harness take about 90 s of the first), so the whole target needs about 26
-minutes of processor time.
+JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
+40 from other work. The whole run took 25.9 minutes of processor time (25 m
+28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
+from run to run (``evict.prove`` took 104 s in an earlier run and
+``tag.prove`` 166 s and 179 s), so each limit is at least three times the
+longest time seen and at least two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -453,57 +452,57 @@ minutes of processor time.
    * - ``tag.bmc``
      - abc bmc3
      - bounded, 15 cycles
-     - 462 s
+     - 455 s
      - 1,500 s
    * - ``tag.prove``
      - abc pdr
      - induction (PDR), commit timing only
-     - 179 s
+     - 190 s
      - 600 s
    * - ``tag.cover``
      - smtbmc (Yices)
      - cover, up to 12 cycles
-     - 136 s
+     - 141 s
      - 450 s
    * - ``evict.bmc``
      - abc bmc3
      - bounded, 15 cycles
-     - 309 s
-     - 1,000 s
+     - 339 s
+     - 1,050 s
    * - ``evict.prove``
      - abc pdr
      - induction (PDR), six properties
-     - 104 s
+     - 43 s
      - 360 s
    * - ``evict.cover``
      - smtbmc (Yices)
      - cover, up to 40 cycles
-     - 8 s
+     - 9 s
      - 120 s
    * - ``mshr.prove``
      - smtbmc (Yices)
      - k-induction, depth 4
-     - 5 s
+     - 8 s
      - 120 s
    * - ``mshr.bound``
      - abc bmc3
      - bounded, 20 cycles
-     - 242 s
+     - 228 s
      - 900 s
    * - ``mshr.cover``
      - smtbmc (Yices)
      - cover, up to 24 cycles
-     - 75 s
+     - 77 s
      - 300 s
    * - ``steal.prove``
      - abc pdr
      - induction (PDR)
-     - 17 s
+     - 16 s
      - 120 s
    * - ``steal.cover``
      - smtbmc (Yices)
      - cover, up to 40 cycles
-     - 23 s
+     - 27 s
      - 120 s
    * - ``repl.prove``
      - smtbmc (Yices)
