@@ -66,8 +66,8 @@ further.
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
      - ``hs_fv_tag``
-     - abc bmc3
-     - bounded, 15 cycles
+     - abc pdr (``prove`` task, which leaves out the other properties)
+     - proved
    * - A merged replay always belongs to a target appended to its MSHR, a
        followed target is replayed, served, failed or re-armed at most once
        and only from its own MSHR, and no MSHR frees while a target is listed or a
@@ -87,9 +87,15 @@ further.
      - ``hs_fv_mshr``
      - abc bmc3
      - bounded, 20 cycles, which is shorter than either bound
-   * - Every WBB allocation (dirty victim or write-around) sends exactly one AW
-       from its entry, before the entry is released, and that AW leaves the
-       manager port exactly once, with the victim's line, before its B
+   * - Every WBB allocation (dirty victim or write-around) sends at most one
+       AW from its entry, and that AW leaves the manager port exactly once,
+       with the victim's line, before its B
+     - ``hs_fv_evict``
+     - abc pdr (``prove`` task)
+     - proved
+   * - The entry sends its AW before it is released
+       (``writeback_issued_before_release``), so every allocation sends
+       exactly one
      - ``hs_fv_evict``
      - abc bmc3
      - bounded, 15 cycles
@@ -97,21 +103,24 @@ further.
        (``owt_alloc_*``) is free, its WBB entry is live, and from the next
        cycle the OWT entry holds that WBB entry's line
      - ``hs_fv_evict``
-     - abc bmc3
-     - bounded, 15 cycles
-   * - In the first cycle after the leader walk each policy holds the count
-       the walk rule gives and the map holds exactly those leader sets
+     - abc pdr (``prove`` task)
+     - proved
+   * - After every walk (at reset or at a re-seed) each policy holds the
+       count that the walk rule gives for the leader registers of the walk's
+       first step, and the map holds exactly those leader sets
      - ``hs_fv_steal``
-     - smtbmc (Yices)
-     - bounded, 36 cycles
-   * - After the walk, with steals moving sets, the total number of leader
-       sets never changes and stays within the sets, the map agrees with the
-       live counts once a steal's map write is done, every policy keeps at
-       least the minimum when the raised counts fit, and ``init_done_o``
-       stays high
+     - abc pdr
+     - proved
+   * - While ``init_done_o`` stays high the total number of leader sets never
+       changes and stays within the sets, the map agrees with the live counts
+       once a steal's map write is done, and every policy keeps the minimum
+       of its walk (or a lower one written later) when the walk's raised
+       counts fit. Re-seeds, minimum writes and copies of the leader
+       registers may come at any time the drain allows, including while a
+       walk runs or a steal is pending
      - ``hs_fv_steal``
-     - smtbmc (Yices)
-     - bounded, 36 cycles
+     - abc pdr
+     - proved
 
 Each harness also has cover statements, run as their own task, which show
 that the interesting states are reached within the depth. The recency
@@ -126,7 +135,9 @@ a merged replay into the filled way and an error completion in cycle 12, a
 served read in cycle 15, and a re-arm's commit and an invalidate after a
 failed fill in cycle 16. The eviction harness completes the writeback of a dirty victim and of a
 write-around and holds two WBB entries of one line. The leader harness reaches
-both a fitting and a clamped walk, and its first steal in cycle 30.
+both a fitting and a clamped walk by cycle 6, a re-seed with a steal pending
+in cycle 12 and the end of its walk in cycle 17, a copy of new leader
+registers while a walk runs, and an executed steal in cycle 29.
 
 Assumptions
 -----------
@@ -195,21 +206,27 @@ Anything not listed here is a free input, including the whole configuration
 
 ``hs_fv_steal`` (``hs_steal_ctrl``)
    Owner reads and commits follow the tag pipeline: each bank reads only sets
-   of its own bank and only after the walk, a commit comes exactly 3 cycles
-   after its read with the same set, and a set is not read again until 2
-   cycles after its commit. The other commit fields (operation, outcome) are
-   free, as are the steal threshold and the score-clear input. The leader
-   count and minimum registers hold their values, and there is no re-seed.
-   With the build's reset values (2 leader sets per policy, minimum 1) the
-   raised counts fit, so every policy keeps its minimum.
+   of its own bank and only while ``init_done_o`` is high, a commit comes
+   exactly 3 cycles after its read with the same set, and a set is not read
+   again until 2 cycles after its commit. The other commit fields (operation,
+   outcome) are free. The leader count, minimum and threshold registers
+   change only in the cycle after a drain's copy, and a copy needs an empty
+   pipeline with no read in its cycle. A re-seed and a score clear come only
+   in the cycle after a copy, and a changed minimum always brings a score
+   clear. Copies, re-seeds, register values and the threshold are otherwise
+   free, so a re-seed or a copy may land while a walk runs or a steal is
+   pending. Helper invariants (nothing in flight during a walk, the walk's
+   running sums and written rows, owners carried down the pipeline equal to
+   the map, and a steal's map write replacing a leader set of its loser)
+   are proved with the properties.
 
 Not proved
 ----------
 
 * The whole slice is not run through a proof. The ingress, data array,
   prediction engine and register file have no formal harness.
-* The recency rows, MSHR uniqueness at the pipeline level and the commit
-  timing are bounded at 15 cycles, with atomics, maintenance operations and
+* The recency rows and MSHR uniqueness at the pipeline level are bounded
+  at 15 cycles, with atomics, maintenance operations and
   appends to the MSHR file in the run. The 15-cycle run takes six to eight
   minutes of processor time (5.5 without atomics and maintenance), and each
   of its last three cycles takes about three times as long as the one
@@ -243,7 +260,7 @@ Not proved
   harness from the file's latencies and the environment above, one round of
   a list taking at most 48 cycles. The 20-cycle run is shorter than either
   bound, so it never follows a target or an MSHR for a whole bound and does
-  not check the bounds at all. The 20-cycle run takes about three minutes
+  not check the bounds at all. The 20-cycle run takes about four minutes
   of processor time, and each cycle takes about 1.4 times as long as the
   one before, so a run of 55 cycles does not fit.
 * The MSHR environment takes every fetch, fill operation and replay in the
@@ -257,9 +274,103 @@ Not proved
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
   the WBB are not exercised.
-* The leader proofs are bounded at 36 cycles, and the first steal happens
-  in cycle 30, so only the first few steals are checked. Re-seeds and writes
-  of the leader registers after reset are not covered.
+* The recency rows and MSHR uniqueness of the tag harness, and the release
+  check of the eviction harness, do not close by induction yet. On the tag
+  harness, k-induction at depth 6 (smtbmc, Yices) fails after six minutes
+  on ``mshr_alloc_banks_differ`` from a pipeline state that no reset
+  reaches, and PDR over all its properties had proved 2 outputs when it was
+  stopped after five minutes. On the eviction harness, PDR had not decided
+  ``writeback_issued_before_release`` after twelve minutes, nor after nine
+  with helper invariants on the entry flags, and k-induction at depth 24
+  fails on it from a W burst left over from an earlier life of the entry.
+  With first helper invariants over the FIFOs, the W path and the AW queue, the
+  induction step still failed on two of the helpers after five minutes, and
+  its base case (a 24-cycle bounded run with smtbmc) had reached only cycle
+  11 after two and a half minutes, so induction at that depth would not fit
+  in the time either. These helpers are not kept.
+* A bounded run that covers a whole miss, fill, replay and writeback cycle
+  would need these depths. In the tag harness the earliest miss commits in
+  cycle 9, its AR is presented 3 cycles later, memory may return both beats
+  in the next two cycles, and the replay of a partial-write primary issues
+  about 2 cycles after the second beat and commits 4 cycles after that, so
+  its commit falls in cycle 21 at the earliest (the victim's writeback is
+  outside this harness). In the eviction harness one writeback takes up to
+  6 cycles for its readout, 1 to issue its AW, 1 in the AW queue, 2 of
+  AWREADY low, 2 beats with up to 2 cycles of WREADY low each and 3 more
+  until B, about 19 cycles, and a second write of the same line waits for
+  the first one's B, so two chained writebacks need about 38. With each
+  cycle past 12 costing about three times the one before, neither depth
+  fits in the processor time ``make formal`` is given, so both runs stay at
+  15 cycles.
+* Two faults of the leader walk were found by the re-seed proof and are
+  fixed in ``hs_steal_ctrl``. A re-seed whose copy landed while a walk ran
+  was dropped, and a copy of new leader registers during a walk changed the
+  counts of the policies not yet placed. The walk now starts again at every
+  re-seed and takes the leader registers at its first step.
+* A policy whose minimum is raised by a ``LEADERS_MIN`` write without a
+  re-seed may hold fewer sets than the new minimum until the next re-seed,
+  as the specification allows. The minimum property therefore holds from a
+  walk whose raised counts fit until the minimum is next raised.
+
+Completion bound
+----------------
+
+The specification states the completion bound of the proof build as a sum
+of step budgets (see its section "Completion bound of the proof build"). A
+step's budget is proved when a harness follows one item through the step
+with an age counter and asserts that the age never passes the budget, for
+every reachable state. The parts stand as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 22 30
+
+   * - Step
+     - Budget
+     - Harness
+     - Status
+   * - AR handshake or last W beat to the bank queue
+     - 2
+     - none
+     - not proved
+   * - Bank queue to issue
+     - not yet bounded
+     - none
+     - not proved
+   * - Issue to commit
+     - 4, exactly
+     - ``hs_fv_tag`` (``commit_after_issue``)
+     - proved (the pipeline never stalls after issue, so no age counter is
+       needed)
+   * - MSHR allocation or last append to free
+     - 100
+     - ``hs_fv_mshr`` (``mshr_free_bound``)
+     - stated, not checked (the 20-cycle run is shorter)
+   * - Appended target to its replay
+     - 50
+     - ``hs_fv_mshr`` (``mshr_target_bound``)
+     - stated, not checked (the 20-cycle run is shorter)
+   * - WBB allocation to B
+     - not yet bounded
+     - ``hs_fv_evict`` follows the item, with no age
+     - not proved
+   * - Response to the port under the requester's ready bound
+     - not yet bounded
+     - none
+     - not proved
+
+The parts add up along the request's path: the 2 cycles to the queue, the
+queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
+lifetime (which contains the fetch, the fill and every replay of its list,
+so an appended target's 50 cycles lie inside it), and last the response's
+way out. A write-around adds its writeback's B before the write's own B, and
+a dirty victim's writeback adds nothing to the request that evicted it.
+
+The composed bound is not yet checked in the slice testbench either. The
+testbench memory model and requester drop their ready signals by a
+percentage per cycle, so they keep no bound of their own on a run of low
+ready cycles, and a composed bound would first need such a bound in both
+models and the missing parts above.
 
 Properties in simulation
 ------------------------
@@ -278,6 +389,12 @@ bind added, the full build passed ``smoke``, ``random``,
 ``steal_reseed``, ``steal_inflight``, ``steal_random``, ``fill_error``,
 ``writeback_race``, ``partial_writes``, ``seq_wb_aw``,
 ``reprogram_inflight`` and ``reset_traffic`` (seed 1 each, four policies).
+With the re-seed proof's floors in the leader bind and the walk fix, the
+full build passed ``steal_reseed`` (seeds 1 and 2), ``steal_inflight``,
+``steal_random`` (seeds 1 and 2), ``steal_sampled``, ``desc_extremes``,
+``reprogram``, ``reprogram_inflight``, ``smoke``, ``maint_flush_steal`` and
+``merge_steal``, the 256-set build passed ``steal_reseed`` and ``smoke``, and
+the recency unit test passed.
 A planted assertion that fails on every recency write stopped ``smoke``,
 which shows that the binds reach the banks. Slang and Verilator's lint
 (``-Wall``, assertions on) read the file with each of the three builds.
@@ -287,9 +404,11 @@ assertions already give in any build with assertions on.
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and, after the check stage's
 repair, at every state read, which covers every row that is used. The row as
-stored is not checked, because the fault tests change it. The leader checks leave out the map, and the
-minimum is the lower of the value at the walk and the live register, because
-software may lower it later and steals then follow the new value. The MSHR
+stored is not checked, because the fault tests change it. The leader checks
+leave out the map, which is too large to count every cycle in the full
+build. They keep the same per-policy floor as the proof, taken at each walk
+step and lowered with the live minimum, and they check the minimum itself
+only until a ``LEADERS_MIN`` write raises it without a re-seed. The MSHR
 lifetime and the wait of every listed target use the parameters
 ``FREE_BOUND`` and ``TARGET_BOUND`` (4,096 cycles each by default), because
 the proof's bounds hold only under its environment. A testbench with a
@@ -312,9 +431,86 @@ Running the proofs
 ``engine_0/``. One task is run by hand from ``formal/``, for example
 ``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.
 
-The tag pipeline's bounded run is the longest, at six to eight minutes of
-processor time, followed by the eviction run at four to six and the MSHR
-bound at about three. Every other task takes
-less than three minutes. ``make formal`` gives each task 15 minutes of wall
-time, so on a machine loaded well past its processor count the two longest
-runs can be stopped before they finish, and the target then fails.
+Every task has its own wall-time limit in the Makefile, and a task that runs
+past it fails. The processor times below are from one ``make formal
+JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
+40 from other work. The whole run took 25.9 minutes of processor time (25 m
+28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
+from run to run (``evict.prove`` took 104 s in an earlier run and
+``tag.prove`` 166 s and 179 s), so each limit is at least three times the
+longest time seen and at least two minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 24 20 20
+
+   * - Task
+     - Engine
+     - Mode
+     - Processor time
+     - Wall-time limit
+   * - ``tag.bmc``
+     - abc bmc3
+     - bounded, 15 cycles
+     - 455 s
+     - 1,500 s
+   * - ``tag.prove``
+     - abc pdr
+     - induction (PDR), commit timing only
+     - 190 s
+     - 600 s
+   * - ``tag.cover``
+     - smtbmc (Yices)
+     - cover, up to 12 cycles
+     - 141 s
+     - 450 s
+   * - ``evict.bmc``
+     - abc bmc3
+     - bounded, 15 cycles
+     - 339 s
+     - 1,050 s
+   * - ``evict.prove``
+     - abc pdr
+     - induction (PDR), six properties
+     - 43 s
+     - 360 s
+   * - ``evict.cover``
+     - smtbmc (Yices)
+     - cover, up to 40 cycles
+     - 9 s
+     - 120 s
+   * - ``mshr.prove``
+     - smtbmc (Yices)
+     - k-induction, depth 4
+     - 8 s
+     - 120 s
+   * - ``mshr.bound``
+     - abc bmc3
+     - bounded, 20 cycles
+     - 228 s
+     - 900 s
+   * - ``mshr.cover``
+     - smtbmc (Yices)
+     - cover, up to 24 cycles
+     - 77 s
+     - 300 s
+   * - ``steal.prove``
+     - abc pdr
+     - induction (PDR)
+     - 16 s
+     - 120 s
+   * - ``steal.cover``
+     - smtbmc (Yices)
+     - cover, up to 40 cycles
+     - 27 s
+     - 120 s
+   * - ``repl.prove``
+     - smtbmc (Yices)
+     - k-induction, depth 2
+     - 1 s
+     - 120 s
+   * - ``repl.cover``
+     - smtbmc (Yices)
+     - cover, up to 2 cycles
+     - 1 s
+     - 120 s
