@@ -10,11 +10,13 @@ RTL_F      := rtl/hs_llc.f
 TB_F       := dv/tb.f
 TEST_LIST  := dv/tests.list
 TEST_LIST_PNR := dv/tests_pnr.list
+REGRESS_LIST := dv/regress.list
+REGRESS_LIST_PNR := dv/regress_pnr.list
 
 # Jobs at once in test, mutants, coverage and formal; each job runs on one core
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
+.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test regress elab mutants coverage formal formal-runs force model gen synth synth-unit clean
 
 all: ci
 
@@ -105,26 +107,40 @@ $(GEN)/hs_llc_regs_hdr.svh: sw/hs_llc_regs.h dv/unit/regs/regs_header_dump.c
 # runs and reports but does not fail. Each test is its own target, so they
 # run in parallel, and each leaves one result line. A unit testbench runs on
 # seed 1 as unit.NAME, and on each further seed of its own list
-# (dv/unit/NAME/seeds, one a line) as unit.NAME.SEED.
+# (dv/unit/NAME/seeds, one a line) as unit.NAME.SEED. make regress runs all
+# of make test and the further seeds and repeats of the regression lists.
 RESULTS     := $(BUILD)/test/results
 UNIT_TESTS  := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 UNIT_SEEDS   = $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null | awk 'NF && $$1 != 1 { print $$1 }')
 UNIT_RUNS   := $(foreach u,$(UNIT_TESTS),unit.$(u) $(addprefix unit.$(u).,$(call UNIT_SEEDS,$(u))))
-LIST_TESTS  := $(shell awk '!/^\#/ && NF { b = (FILENAME ~ /_pnr/) ? "pnr" : "full"; \
-                 print b "." $$1 "." $$2 }' $(TEST_LIST) $(TEST_LIST_PNR))
+LIST_IDS     = $(shell awk '!/^\#/ && NF { b = (FILENAME ~ /_pnr/) ? "pnr" : "full"; \
+                 print b "." $$1 "." $$2 }' $(1))
+LIST_TESTS  := $(call LIST_IDS,$(TEST_LIST) $(TEST_LIST_PNR))
 ALL_RESULTS := $(addprefix $(RESULTS)/,$(UNIT_RUNS)) $(addprefix $(RESULTS)/,$(LIST_TESTS))
+REGRESS_RESULTS := $(ALL_RESULTS) \
+  $(addprefix $(RESULTS)/,$(call LIST_IDS,$(REGRESS_LIST) $(REGRESS_LIST_PNR)))
+
+# check_results(RESULT FILES, SUMMARY)
+define check_results
+	@cat $(1) | sort -k1,1 -s > $(2); \
+	pass=$$(grep -c '^PASS' $(2)); \
+	fail=$$(grep -c '^FAIL' $(2)); \
+	known=$$(grep -c '^KNOWN-ISSUE' $(2)); \
+	grep -v '^PASS' $(2); \
+	echo "known issues: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$((pass + known)) -eq $(words $(1)) ]
+endef
 
 test: gen
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
 	@$(MAKE) --no-print-directory -j$(JOBS) $(ALL_RESULTS)
-	@cat $(ALL_RESULTS) | sort -k1,1 -s > $(BUILD)/test/summary.txt; \
-	pass=$$(grep -c '^PASS' $(BUILD)/test/summary.txt); \
-	fail=$$(grep -c '^FAIL' $(BUILD)/test/summary.txt); \
-	known=$$(grep -c '^KNOWN-ISSUE' $(BUILD)/test/summary.txt); \
-	grep -v '^PASS' $(BUILD)/test/summary.txt; \
-	echo "known issues: $$known"; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ] && [ $$((pass + known)) -eq $(words $(ALL_RESULTS)) ]
+	$(call check_results,$(ALL_RESULTS),$(BUILD)/test/summary.txt)
+
+regress: gen
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(REGRESS_RESULTS)
+	$(call check_results,$(REGRESS_RESULTS),$(BUILD)/test/regress.txt)
 
 $(RESULTS)/unit.%:
 	@id=$*; name=$${id%%.*}; seed=1; run=unit_$$name; \
@@ -146,10 +162,10 @@ define list_test
 endef
 
 $(RESULTS)/full.%:
-	$(call list_test,$(TEST_LIST),)
+	$(call list_test,$(TEST_LIST) $(REGRESS_LIST),)
 
 $(RESULTS)/pnr.%:
-	$(call list_test,$(TEST_LIST_PNR),+define+HS_CFG_PNR)
+	$(call list_test,$(TEST_LIST_PNR) $(REGRESS_LIST_PNR),+define+HS_CFG_PNR)
 
 # Synthesis of the full slice, or of one module with UNIT=name. A unit run
 # gives its ports a smaller share of the period, because they are inner nets
