@@ -68,12 +68,15 @@ coverage: gen
 coverage-build coverage-runs: gen
 	@JOBS=$(JOBS) dv/coverage/run.sh $(BUILD)/coverage $(GEN) $(subst coverage-,,$@)
 
-# Formal proofs on the proof build: every task must end in PASS. A task
-# that runs past 30 minutes of wall time fails. The tag pipeline's bounded
-# run, with atomics and maintenance in its harness, took from 9 to over 15
-# minutes beside the other checks of make ci.
-FORMAL_RUNS := tag.bmc repl.prove repl.cover steal.bmc steal.cover mshr.prove mshr.bound \
-  mshr.cover evict.bmc evict.cover tag.cover
+# Formal proofs on the proof build: every task must end in PASS. A task fails
+# when one of its processes has used FORMAL_CPU seconds of processor time, a
+# limit that holds alike on an idle and on a loaded machine, or when it is
+# still running after FORMAL_WALL seconds, which only catches a hang. The
+# longest tasks start first.
+FORMAL_CPU  ?= 1200
+FORMAL_WALL ?= 3600
+FORMAL_RUNS := tag.bmc evict.bmc mshr.bound steal.bmc mshr.cover steal.cover tag.cover \
+  evict.cover mshr.prove repl.prove repl.cover
 
 formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) formal-runs
@@ -84,7 +87,7 @@ formal-runs: $(addprefix formal-,$(FORMAL_RUNS))
 formal-%: force
 	@mkdir -p $(BUILD)/formal
 	@job=$(basename $*); task=$(subst .,,$(suffix $*)); dir=$(BUILD)/formal/$${job}_$${task}; \
-	( cd formal && TMPDIR=/tmp timeout 1800 sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
+	( cd formal && ulimit -t $(FORMAL_CPU) && TMPDIR=/tmp timeout $(FORMAL_WALL) sby -f $$job.sby -d $$dir $$task ) > $$dir.log 2>&1; \
 	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
 	if [ "$$status" = PASS ]; then echo "PASS formal $$job $$task"; \
 	else echo "FAIL formal $$job $$task: $${status:-no status} ($$dir.log)"; exit 1; fi
