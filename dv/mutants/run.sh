@@ -43,17 +43,27 @@ make_copy() {
   cp -r Makefile tools rtl dv sw formal "$1"/
 }
 
-# Run one test in a copy through the Makefile's own target for that test
-run_test() {
-  local dir=$1 test=$2 seed target log
+# The Makefile's target of a test: unit.NAME, or full.NAME.SEED with the seed
+# that dv/tests.list gives it
+test_target() {
+  local test=$1 seed
   if [[ $test == unit_* ]]; then
-    [ -f "$dir/dv/unit/${test#unit_}/files.f" ] || return 3
-    target=unit.${test#unit_}
-    log=$dir/build/test/$test.log
+    [ -f "dv/unit/${test#unit_}/files.f" ] || return 3
+    echo "unit.${test#unit_}"
   else
     seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests.list)
     [ -n "$seed" ] || return 3
-    target=full.$test.$seed
+    echo "full.$test.$seed"
+  fi
+}
+
+# Run one test in a copy through the Makefile's own target for that test
+run_test() {
+  local dir=$1 test=$2 target log
+  target=$(test_target "$test") || return 3
+  if [[ $test == unit_* ]]; then
+    log=$dir/build/test/$test.log
+  else
     log=$dir/build/test/$target.log
   fi
   echo "$log" >"$dir/log_path"
@@ -82,9 +92,20 @@ verdict() {
   fi
 }
 
-# Each test once without a mutant: a failing test can kill nothing
+# Each test once without a mutant: a failing test can kill nothing. A pass
+# that make test left in build/test/results is taken instead of a second run,
+# unless a file that the test reads has changed since.
 check_base() {
-  local test=$1 dir=$out/baseline/$1 rc
+  local test=$1 dir=$out/baseline/$1 target result rc
+  if target=$(test_target "$test"); then
+    result=$root/build/test/results/$target
+    if [ -f "$result" ] && grep -q '^PASS ' "$result" &&
+      [ -z "$(find Makefile tools rtl dv sw formal -newer "$result" ! -path 'dv/mutants/*' \
+        ! -path 'dv/coverage/*' -print -quit)" ]; then
+      echo pass >"$out/baseline/$test.result"
+      return
+    fi
+  fi
   make_copy "$dir"
   run_test "$dir" "$test"
   rc=$?
