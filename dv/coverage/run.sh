@@ -20,8 +20,9 @@ start=$(date +%s)
 mkdir -p "$OUT/logs"
 
 # Builds: the top level with the cover points bound in, then each unit. The
-# top level takes longest, so it compiles on every core while the units are
-# built beside it two compiles at a time.
+# top level is the 256-set build, and runs each test of its two lists once.
+# It takes longest, so it compiles on every core while the units are built
+# beside it two compiles at a time.
 build() {
   local name=$1 jobs=$2
   shift 2
@@ -46,7 +47,7 @@ if [ "$STEPS" != runs ]; then
   rm -rf "$OUT"/logs/build_*.log
   # Each generated file of the top level compiles on its own. Grouped, the
   # evaluation code of the RTL filled one file that took 20 minutes on one core.
-  build top "$JOBS" --output-groups 0 dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+  build top "$JOBS" --output-groups 0 +define+HS_CFG_PNR dv/coverage/testbench.vlt -f dv/coverage/cover.f &
   top_build=$!
   status=0
   for unit in "${units[@]}"; do
@@ -66,10 +67,10 @@ mkdir -p "$OUT/data"
 # name seed tag plusargs".
 jobs_file="$OUT/logs/jobs"
 : > "$jobs_file"
-while read -r name seed tag; do
-  case "$name" in '' | \#*) continue ;; esac
-  echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
-done < dv/tests.list
+awk '!/^#/ && NF && !seen[$1]++' dv/tests_pnr.list dv/regress_pnr.list |
+  while read -r name seed tag; do
+    echo "top $name $seed ${tag:--} +TEST=$name +SEED=$seed" >> "$jobs_file"
+  done
 for unit in "${units[@]}"; do
   tag=-
   grep -qx "unit_$unit" dv/coverage/known.txt && tag=known
