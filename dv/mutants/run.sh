@@ -7,7 +7,11 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 out=$root/build/mutants
 jobs=${MUTANT_JOBS:-4}
+# Each process of a run may use MUTANT_TIMEOUT seconds of processor time,
+# which means the same on a loaded machine as on an idle one. The wall-clock
+# limit only catches a hang.
 limit=${MUTANT_TIMEOUT:-300}
+wall_limit=${MUTANT_WALL:-1800}
 
 record=0
 if [ "${1:-}" = --record ]; then
@@ -68,9 +72,12 @@ run_test() {
   fi
   echo "$log" >"$dir/log_path"
   mkdir -p "$dir/build/test/results"
-  env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
-    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" \
-    gen "$dir/build/test/results/$target" >"$dir/make.log" 2>&1
+  (
+    ulimit -t "$limit"
+    env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
+      timeout -k 10 "$wall_limit" make -C "$dir" --no-print-directory BUILD="$dir/build" \
+      gen "$dir/build/test/results/$target" >"$dir/make.log" 2>&1
+  )
 }
 
 # Verdict of a finished run: result and a short note
@@ -80,7 +87,9 @@ verdict() {
   if [ "$rc" -eq 3 ]; then
     echo -e "not-run\tno such test"
   elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
-    echo -e "not-run\ttime-out after ${limit} s"
+    echo -e "not-run\ttime-out after ${wall_limit} s of wall time"
+  elif grep -Eq '[0-9]+ (CPU time limit exceeded|Killed) ' "$dir/make.log"; then
+    echo -e "not-run\tstopped by a signal, such as the limit of ${limit} s of processor time"
   elif grep -q '^PASS ' "$dir/make.log"; then
     echo -e "survived\ttest passed"
   elif [ -f "$log" ] && grep -Eq '^[^ ]+:[0-9]+: error:' "$log" && ! grep -q 'Time:' "$log"; then
