@@ -97,25 +97,75 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
-build with a 20-cycle memory write latency. Coverage is measured in Verilator over every
-top-level and unit test.
+build with a 20-cycle memory write latency. The coverage figures were measured
+in Verilator over every top-level test of the full build and every unit test.
+`make coverage` now measures the 256-set build's tests and the unit tests
+instead, and has not been run in that form.
 
 ## Using it
 
 | Command | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full, 256-set and proof builds |
-| `make test` | unit testbenches (seed 1 and the seeds in a unit's own `seeds` file), the top-level list `dv/tests.list` on the full build and `dv/tests_pnr.list` on the 256-set build |
+| `make test` | unit testbenches (seed 1 and the seeds in a unit's own `seeds` file), the top-level list `dv/tests.list` on the full build and `dv/tests_pnr.list` on the 256-set build: every figure test, every directed test and one seed of each random test |
+| `make regress` | all of `make test`, and the further seeds and repeats of `dv/regress.list` (full build) and `dv/regress_pnr.list` (256-set build), outside CI |
 | `make elab` | synthesis reads the whole slice and refuses latches, loops and undriven or multiply driven nets |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its catching test |
-| `make coverage` | line and branch coverage of `rtl/` in Verilator, and the test plan's cover points |
+| `make coverage` | line and branch coverage of `rtl/` in Verilator over the 256-set build's list and the unit testbenches, and the test plan's cover points |
 | `make formal` | SymbiYosys proofs on the proof build (`doc/formal.rst`) |
 | `make model` | the Murphi models of the line protocol (`doc/models.rst`, outside CI) |
 | `make synth` | synthesis of the full slice at the slow corner, with a timing report (outside CI) |
 
 `make ci` (lint, test, elab, mutants, coverage and formal) is the test
-command, and `.ci/run` runs it on a clean clone. The tools behind each step
-and their versions are in `tools/README.rst`.
+command, and `.ci/run` runs it on a clean clone. The proofs and the coverage
+build run beside lint, test, elab and mutants, which keep their order, and the
+coverage runs follow. `JOBS` sets how many runs each stage starts at once and
+is the machine's core count unless given. The tools behind each step and their
+versions are in `tools/README.rst`.
+
+### CI time
+
+CI allows 120 minutes for one `.ci/run` and should finish on a two-core
+machine with a wide margin, so we budget processor time rather than wall
+time. The table gives the processor time (user plus system) of each stage,
+measured on a shared 8-core machine while other work loaded it, with our runs
+held to two cores (`taskset -c 0,1`, `JOBS=2`). Wall time on that machine
+said little, because the load of others ran from 30 to 60.
+
+| Stage | Make target | Before, core-minutes | Now, core-minutes | Budget |
+| --- | --- | --- | --- | --- |
+| Lint, three builds | `make lint` | 1.2 | 1.2 | 5 with elab |
+| Elaboration | `make elab` | under 0.1 | under 0.1 | |
+| Unit testbenches, 28 runs | `make test` | 2.2 | 2.2 | 25 |
+| Full build, top-level list | `make test` | 60 (192 runs) | 27.1 (102 runs) | |
+| 256-set build, top-level list | `make test` | 23.5 (88 runs) | 2.7 (8 runs) | |
+| Mutants, 49 rows | `make mutants` | 10.6 | about 9 | 15 |
+| Coverage, top-level conversion | `make coverage-build` | about 10 (full build) | 14 (256-set build) | 25 |
+| Coverage, top-level compile | `make coverage-build` | not measured | 14 for the first 25 of 104 MB, unfinished | |
+| Coverage, unit builds | `make coverage-build` | 14.1 for six of eight units | same | |
+| Coverage runs | `make coverage-runs` | not measured | not measured | |
+| Proofs | `make formal` | 17.4 for ten of eleven tasks, all but `tag.bmc` | same | 20 |
+
+The test figures are the sums of the processor time of each simulator run.
+All but three of the 138 runs of the present lists were timed, and 223 of the
+308 runs of the former lists. The others are estimated from the timed runs of
+the same test on other seeds or the other build. The further seeds and
+repeats now in `make regress` account for the difference
+(about 53 core-minutes). `make regress` has not been run as a whole: 88 of
+its 170 further runs passed in the timing runs above, 4 were stopped by hand
+and 78 were not run.
+
+The mutant run took its baselines again, because the tree had changed after
+`make test`. In CI they come from `make test` (3.2 core-minutes less), and
+each run may use 300 seconds of processor time per process
+(`MUTANT_TIMEOUT`) instead of 300 seconds of wall time, which cut off the
+baseline of `maint_flush_random` in that run, so m60 was not run. The proofs
+are limited the same way, to 1,200 seconds per process (`FORMAL_CPU`). The
+largest proofs timed are `evict.bmc` (6.5 core-minutes), `mshr.bound` (4.1),
+`tag.cover` (2.4) and `steal.bmc` (2.2). The coverage build is the largest cost left: the top
+level's generated C++ has 106 files of 104 MB, over a third of it in the files
+of the testbench's forked test dispatch, and the coverage runs have not been
+timed yet.
 
 | Folder | Contents |
 | --- | --- |
@@ -130,15 +180,10 @@ and their versions are in `tools/README.rst`.
 
 ## Known issues
 
-* `make ci` runs past the half hour aimed at. In one `.ci/run` on an 8-core
-  machine, lint, test, elab, mutants and the proofs were done 24 minutes
-  after the start, while Verilator's conversion of the top-level coverage
-  testbench took 30 minutes of wall time beside them. Its compile and the
-  coverage runs took about ten minutes more when finished by hand; a whole
-  `make ci` with the coverage build's job-pool change has not been run. A
-  second `.ci/run` lost `tag.bmc` to the proofs' former 15-minute wall-time
-  limit at depth 13 of 15 while the tests ran beside it, so the limit per
-  task is now 30 minutes; `tag.bmc` took 9 minutes in the first run.
+* `make ci` is still over its processor budget of about 90 core-minutes,
+  so a two-core machine would take over an hour. `make test` takes about 32
+  core-minutes against 25, and the coverage build is far over its share
+  (see CI time). A whole `make ci` on two cores has not been run.
 * The MSHR file has one replay port for all 64 MSHRs. A re-arm that waits
   at issue for a write-around of its line to retire holds the replays of
   every other MSHR behind it until that write's B response.
