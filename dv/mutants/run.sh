@@ -7,7 +7,11 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 out=$root/build/mutants
 jobs=${MUTANT_JOBS:-4}
+# Each process of a run may use MUTANT_TIMEOUT seconds of processor time,
+# which means the same on a loaded machine as on an idle one. The wall-clock
+# limit only catches a hang.
 limit=${MUTANT_TIMEOUT:-300}
+wall_limit=${MUTANT_WALL:-1800}
 
 record=0
 if [ "${1:-}" = --record ]; then
@@ -43,24 +47,37 @@ make_copy() {
   cp -r Makefile tools rtl dv sw formal "$1"/
 }
 
-# Run one test in a copy through the Makefile's own target for that test
-run_test() {
-  local dir=$1 test=$2 seed target log
+# The Makefile's target of a test: unit.NAME, or full.NAME.SEED with the seed
+# that dv/tests.list gives it
+test_target() {
+  local test=$1 seed
   if [[ $test == unit_* ]]; then
-    [ -f "$dir/dv/unit/${test#unit_}/files.f" ] || return 3
-    target=unit.${test#unit_}
-    log=$dir/build/test/$test.log
+    [ -f "dv/unit/${test#unit_}/files.f" ] || return 3
+    echo "unit.${test#unit_}"
   else
     seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests.list)
     [ -n "$seed" ] || return 3
-    target=full.$test.$seed
+    echo "full.$test.$seed"
+  fi
+}
+
+# Run one test in a copy through the Makefile's own target for that test
+run_test() {
+  local dir=$1 test=$2 target log
+  target=$(test_target "$test") || return 3
+  if [[ $test == unit_* ]]; then
+    log=$dir/build/test/$test.log
+  else
     log=$dir/build/test/$target.log
   fi
   echo "$log" >"$dir/log_path"
   mkdir -p "$dir/build/test/results"
-  env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
-    timeout -k 10 "$limit" make -C "$dir" --no-print-directory BUILD="$dir/build" \
-    gen "$dir/build/test/results/$target" >"$dir/make.log" 2>&1
+  (
+    ulimit -t "$limit"
+    env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
+      timeout -k 10 "$wall_limit" make -C "$dir" --no-print-directory BUILD="$dir/build" \
+      gen "$dir/build/test/results/$target" >"$dir/make.log" 2>&1
+  )
 }
 
 # Verdict of a finished run: result and a short note
@@ -70,7 +87,9 @@ verdict() {
   if [ "$rc" -eq 3 ]; then
     echo -e "not-run\tno such test"
   elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
-    echo -e "not-run\ttime-out after ${limit} s"
+    echo -e "not-run\ttime-out after ${wall_limit} s of wall time"
+  elif grep -Eq '[0-9]+ (CPU time limit exceeded|Killed) ' "$dir/make.log"; then
+    echo -e "not-run\tstopped by a signal, such as the limit of ${limit} s of processor time"
   elif grep -q '^PASS ' "$dir/make.log"; then
     echo -e "survived\ttest passed"
   elif [ -f "$log" ] && grep -Eq '^[^ ]+:[0-9]+: error:' "$log" && ! grep -q 'Time:' "$log"; then
@@ -82,9 +101,20 @@ verdict() {
   fi
 }
 
-# Each test once without a mutant: a failing test can kill nothing
+# Each test once without a mutant: a failing test can kill nothing. A pass
+# that make test left in build/test/results is taken instead of a second run,
+# unless a file that the test reads has changed since.
 check_base() {
-  local test=$1 dir=$out/baseline/$1 rc
+  local test=$1 dir=$out/baseline/$1 target result rc
+  if target=$(test_target "$test"); then
+    result=$root/build/test/results/$target
+    if [ -f "$result" ] && grep -q '^PASS ' "$result" &&
+      [ -z "$(find Makefile tools rtl dv sw formal -newer "$result" ! -path 'dv/mutants/*' \
+        ! -path 'dv/coverage/*' -print -quit)" ]; then
+      echo pass >"$out/baseline/$test.result"
+      return
+    fi
+  fi
   make_copy "$dir"
   run_test "$dir" "$test"
   rc=$?
