@@ -30,6 +30,7 @@ package hs_model_pkg;
     hs_epoch_t epoch;
     hs_cfg_t   cfg;
     bit        reseed;
+    bit        restart;
     bit        min_written;
   } hs_cfg_step_t;
 
@@ -88,6 +89,7 @@ package hs_model_pkg;
     int unsigned steal_winner;
     longint unsigned steal_scheduled_at;
     bit dominant_waiting;
+    int unsigned walk_base;
     int unsigned dominant_next;
     longint unsigned dominant_from;
 
@@ -102,6 +104,7 @@ package hs_model_pkg;
     int unsigned dominant_changes;
     int unsigned reseeds;
     int unsigned last_steal_set;
+    int unsigned walk_placed[NUM_POLICIES];
 
     // Predictor
     int hashed[NUM_POLICIES][NUM_HASHED][HASHED_ENTRIES];
@@ -201,6 +204,7 @@ package hs_model_pkg;
       dominant_changes = 0;
       reseeds = 0;
       dominant = 0;
+      walk_base = 0;
       dominant_waiting = 0;
       place_leaders();
     endfunction
@@ -216,9 +220,37 @@ package hs_model_pkg;
         step.epoch       = queued_epoch;
         step.cfg         = shadow;
         step.reseed      = addr == REG_CTRL && data[CTRL_RESEED];
+        step.restart     = 0;
         step.min_written = addr == REG_LEADERS_MIN;
         cfg_steps.push_back(step);
       end
+    endfunction
+
+    // The last re-seed written was copied while the previous walk ran
+    function void mark_restart();
+      cfg_steps[$].restart = 1;
+    endfunction
+
+    // Writes that the testbench saw land in one copy become one step
+    function void merge_steps(hs_epoch_t copy_epoch);
+      hs_cfg_step_t merged;
+      bit found = 0;
+      hs_cfg_step_t kept[$];
+      foreach (cfg_steps[i]) begin
+        if (cfg_steps[i].epoch < copy_epoch) kept.push_back(cfg_steps[i]);
+        else if (!found) begin
+          merged = cfg_steps[i];
+          merged.epoch = copy_epoch;
+          found = 1;
+        end else begin
+          merged.cfg = cfg_steps[i].cfg;
+          merged.reseed |= cfg_steps[i].reseed;
+          merged.min_written |= cfg_steps[i].min_written;
+        end
+      end
+      if (found) kept.push_back(merged);
+      cfg_steps = kept;
+      queued_epoch = copy_epoch;
     endfunction
 
     // Drain copy: pending training first, then the new configuration, then a
@@ -231,6 +263,10 @@ package hs_model_pkg;
       if (step.reseed) begin
         if (dominant_waiting) dominant = dominant_next;
         dominant_waiting = 0;
+        // A walk started again never finished, so the tie rule starts from
+        // the dominant policy it started from
+        if (step.restart) dominant = walk_base;
+        walk_base = dominant;
         place_leaders();
         reseeds++;
       end
@@ -275,6 +311,7 @@ package hs_model_pkg;
           live_leaders[p]++;
           k++;
         end
+        walk_placed[p] = live_leaders[p];
       end
       dominant = pick_dominant(dominant);
     endfunction

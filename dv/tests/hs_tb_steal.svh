@@ -215,6 +215,207 @@ task automatic test_steal_reseed();
   check(model.steals >= 4, $sformatf("%0d steals executed", model.steals));
 endtask
 
+// Write one register and wait for its own drain's copy, but not for a
+// re-seed walk. Returns whether a walk was running at the copy.
+task automatic write_to_copy(bit [11:0] addr, bit [31:0] data, output bit walking);
+  bit [31:0] status;
+  int unsigned polls = 0;
+  u_apb.write(addr, data);
+  model.reg_write(addr, data);
+  do begin
+    u_apb.read(REG_STATUS, status);
+    polls++;
+  end while (status[STATUS_DRAIN] && polls < 20000);
+  check(!status[STATUS_DRAIN], $sformatf("drain of the write to %h ended", addr));
+  walking = !status[STATUS_INIT_DONE];
+endtask
+
+task automatic wait_walk_end();
+  bit [31:0] status;
+  int unsigned polls = 0;
+  do begin
+    u_apb.read(REG_STATUS, status);
+    polls++;
+  end while ((status[STATUS_DRAIN] || !status[STATUS_INIT_DONE]) && polls < 20000);
+  check(status[STATUS_INIT_DONE] && !status[STATUS_DRAIN], "walk ended");
+endtask
+
+// Leader counts that a walk places from the given counts and minimum
+function automatic void walk_counts(int unsigned count[4], int unsigned minimum,
+                                    output int unsigned placed[NUM_POLICIES]);
+  int unsigned left = NUM_SETS;
+  if (minimum > NUM_SETS) minimum = NUM_SETS;
+  for (int p = 0; p < NUM_POLICIES; p++) begin
+    int unsigned want = (count[p] > NUM_SETS) ? NUM_SETS : count[p];
+    if (want < minimum) want = minimum;
+    placed[p] = (want < left) ? want : left;
+    left -= placed[p];
+  end
+endfunction
+
+// Reads of every set that a walk with up to the given number of leaders
+// touches, so each one commits and the model checks its policy
+task automatic sweep_walk_sets(int unsigned leaders);
+  int unsigned sets = (leaders + 8 < NUM_SETS) ? leaders + 8 : NUM_SETS;
+  int unsigned waited = 0;
+  for (int unsigned k = 0; k < sets; k++) begin
+    void'(read_line(
+        make_addr(
+            7, model.bitrev(k)
+        ),
+        sid_t'($urandom_range(
+            15
+        )),
+        make_user(
+            16'h5a00 + k[3:0] * 16'h0101)
+    ));
+    // Above the traffic thread's limit, which would otherwise always win
+    wait_transfers(48);
+  end
+  while (model.epoch != model.queued_epoch && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(model.epoch == model.queued_epoch, "every copy reached the model");
+endtask
+
+// The model's last walk placed what the rule gives for these counts
+task automatic check_walk(int unsigned count[4], int unsigned minimum, string what);
+  int unsigned placed[NUM_POLICIES];
+  walk_counts(count, minimum, placed);
+  for (int p = 0; p < NUM_POLICIES; p++)
+    check(model.walk_placed[p] == placed[p], $sformatf(
+          "%s: policy %0d got %0d leader sets, the walk places %0d",
+          what,
+          p,
+          model.walk_placed[p],
+          placed[p]
+          ));
+endtask
+
+function automatic int unsigned count_sum(int unsigned count[4], int unsigned minimum);
+  int unsigned placed  [NUM_POLICIES];
+  int unsigned sum = 0;
+  walk_counts(count, minimum, placed);
+  foreach (placed[p]) sum += placed[p];
+  return sum;
+endfunction
+
+// Counts and minimum for one walk, kept small so a sweep covers every set
+// the walk places
+task automatic random_counts(output int unsigned count[4], output int unsigned minimum);
+  for (int p = 0; p < 4; p++) count[p] = $urandom_range(1, 40);
+  minimum = $urandom_range(0, 24);
+endtask
+
+task automatic write_counts(int unsigned count[4], int unsigned minimum, bit to_copy,
+                            ref int unsigned during_walk);
+  bit walking;
+  for (int p = 0; p < NUM_POLICIES; p++) begin
+    if (to_copy) begin
+      write_to_copy(reg_leaders(p), count[p], walking);
+      if (walking) during_walk++;
+    end else reg_write(reg_leaders(p), count[p]);
+  end
+  if (to_copy) begin
+    write_to_copy(REG_LEADERS_MIN, minimum, walking);
+    if (walking) during_walk++;
+  end else reg_write(REG_LEADERS_MIN, minimum);
+endtask
+
+// Re-seeds and leader writes that land while a walk runs. Back-to-back
+// re-seeds must leave the placement of the last one's counts, and leader
+// writes copied during a walk must change nothing until the next re-seed.
+task automatic test_steal_reseed_walk();
+  int unsigned first[4];
+  int unsigned second[4];
+  int unsigned first_min;
+  int unsigned second_min;
+  int unsigned during_walk = 0;
+  int unsigned writes_in_walk = 0;
+  bit walking;
+  bit [31:0] value;
+  bit done = 0;
+  u_mem.reorder = 1;
+  u_mem.jitter  = 20;
+  set_backpressure(5);
+
+  // Counts and a re-seed written before INIT_DONE. The first copy waits for
+  // the initialisation walk, so the six writes land in one epoch.
+  u_req.flush();
+  apply_reset($urandom_range(1, 20));
+  random_counts(first, first_min);
+  for (int p = 0; p < NUM_POLICIES; p++) begin
+    u_apb.write(reg_leaders(p), first[p]);
+    model.reg_write(reg_leaders(p), first[p]);
+  end
+  u_apb.write(REG_LEADERS_MIN, first_min);
+  model.reg_write(REG_LEADERS_MIN, first_min);
+  u_apb.write(REG_CTRL, 32'h1 << CTRL_RESEED);
+  model.reg_write(REG_CTRL, 32'h1 << CTRL_RESEED);
+  reg_read(REG_STATUS, value);
+  check(!value[STATUS_INIT_DONE], "re-seed written before INIT_DONE");
+  wait_walk_end();
+  reg_read(REG_EPOCH, value);
+  check(value == 1, $sformatf("writes before INIT_DONE copied in one epoch, EPOCH %0d", value));
+  model.merge_steps(1);
+  sweep_walk_sets(count_sum(first, first_min));
+  check_walk(first, first_min, "re-seed before INIT_DONE");
+  reg_write(REG_STEAL_THRESHOLD, 64);
+
+  fork
+    begin
+      for (int phase = 0; !done; phase++) steal_traffic(100, phase % NUM_POLICIES);
+    end
+    begin
+      for (int round = 0; round < 6; round++) begin
+        bit second_reseed = (round % 2 == 0);
+        random_counts(first, first_min);
+        random_counts(second, second_min);
+        // A minimum above a count changes what the policies placed last get
+        if (round % 3 == 1) second_min = 40;
+        write_counts(first, first_min, 0, during_walk);
+        write_to_copy(REG_CTRL, 32'h1 << CTRL_RESEED, walking);
+        check(walking, "STATUS.INIT_DONE low after the re-seed copy");
+
+        // New counts and minimum during the walk, then a second re-seed or none
+        write_counts(second, second_min, 1, during_walk);
+        writes_in_walk += 5;
+        if (second_reseed) begin
+          // The poll before this write saw the first walk still running, and
+          // the walk is far longer than one write and its poll
+          write_to_copy(REG_CTRL, 32'h1 << CTRL_RESEED, walking);
+          check(walking, "STATUS.INIT_DONE low after the second re-seed copy");
+          model.mark_restart();
+        end
+        wait_walk_end();
+        check_leader_regs();
+        sweep_walk_sets(count_sum(first, first_min) + count_sum(second, second_min));
+        if (second_reseed)
+          check_walk(second, second_min, $sformatf("round %0d, two re-seeds", round));
+        else check_walk(first, first_min, $sformatf("round %0d, leader writes in the walk", round));
+        show_leaders($sformatf("steal_reseed_walk round %0d", round));
+
+        // The counts written during the walk take effect at the next re-seed
+        if (!second_reseed) begin
+          reseed();
+          sweep_walk_sets(count_sum(first, first_min) + count_sum(second, second_min));
+          check_walk(second, second_min, $sformatf("round %0d, re-seed after the walk", round));
+        end
+        cycles(300 + $urandom_range(300));
+      end
+      done = 1;
+    end
+  join
+  wait_idle();
+  check_counters();
+  model.check_permutations();
+  $display("steal_reseed_walk: %0d re-seeds, %0d of %0d leader writes copied during a walk",
+           model.reseeds, during_walk, writes_in_walk);
+  check(during_walk == writes_in_walk, $sformatf(
+        "%0d of %0d leader writes copied during a walk", during_walk, writes_in_walk));
+endtask
+
 // A leader set stolen while the fill of its last miss and the writeback of
 // its dirty victim are both still at the memory. The commit that executes
 // the steal is a read, a full-line write or a write-around.
@@ -540,12 +741,13 @@ endtask
 task automatic run_steal_test(string name, output bit found);
   found = 1;
   case (name)
-    "steal_random":   test_steal_random();
-    "steal_reseed":   test_steal_reseed();
-    "steal_inflight": test_steal_inflight();
-    "steal_sampled":  test_steal_sampled();
-    "desc_extremes":  test_desc_extremes();
-    "desc_lookup":    test_desc_lookup();
-    default:          found = 0;
+    "steal_random":      test_steal_random();
+    "steal_reseed":      test_steal_reseed();
+    "steal_reseed_walk": test_steal_reseed_walk();
+    "steal_inflight":    test_steal_inflight();
+    "steal_sampled":     test_steal_sampled();
+    "desc_extremes":     test_desc_extremes();
+    "desc_lookup":       test_desc_lookup();
+    default:             found = 0;
   endcase
 endtask
