@@ -917,6 +917,12 @@ at its drain's copy, without a walk. Writes of ``LEADERS[p]`` change nothing
 until the next re-seed. A steal therefore never finds the minimum raised
 under it, but the check at execution is kept for robustness.
 
+A re-seed whose copy lands while a walk still runs starts the walk again from
+its first set, with the values of that copy. The restarted walk's tie rule
+starts from the dominant policy that the interrupted walk started from, since
+the interrupted walk never chose one. Writes of ``LEADERS[p]`` or
+``LEADERS_MIN`` copied during a walk without a re-seed leave it unchanged.
+
 A leader set stolen while a fill or writeback to it is in flight keeps that
 data movement unchanged: the fill completes into its way and the writeback
 goes to memory, because neither looks at the owner. Only decisions taken at
