@@ -226,7 +226,9 @@ cycle before issue.
 Maintenance operations follow these rules with the differences given in
 "Maintenance".
 
-Replays from the MSHR file go ahead of new requests. Each bank takes the
+Replays from the MSHR file go ahead of new requests, and a replay that
+hold rule 4 holds gives way at the port and returns to its MSHR ("Giving
+way"). Each bank takes the
 oldest eligible request from its queue, with appends after lookups as given
 in "Appends", so a held request can be passed by a younger one to another
 line, and two requests to one line always issue or append in arrival order.
@@ -947,7 +949,8 @@ forwarded from the line's newest full WBB entry if there is one. A full-line
 write that allocates writes the line at commit, and the MSHR holds the new
 way and replays the rest of its list into it. A write that is written
 around completes, and the next target re-arms once the write-around has
-retired. Every round completes at least one target, so a target waits for
+retired. Until then that target waits in its MSHR while other MSHRs' replays
+pass it ("Giving way"). Every round completes at least one target, so a target waits for
 at most 8 rounds.
 
 Commits of merged requests
@@ -1029,10 +1032,122 @@ bank a registered full flag per MSHR that includes every append up to the
 cycle before. An MSHR that re-arms keeps its list, and the re-arming target
 takes the primary's place in the count.
 
-The file has one replay port and picks among the MSHRs that have a target
-to send round-robin, one target of an MSHR at a time. A re-arm that must
-wait at issue for a write-around of its line to retire (hold rule 4) holds
-the replays of other MSHRs behind it until then.
+Replay port
+~~~~~~~~~~~
+
+Replays, served reads, error completions, re-arms, primary replays and
+invalidates all leave the file through one replay port into the tag
+pipeline. The port has three registered stages, so that no 64-way choice
+sits in front of the target RAMs' addresses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Stage
+     - Cycle
+     - Work
+   * - Pick
+     - t
+     - round-robin choice over the registered request bits of the 64 MSHRs;
+       the MSHR index, its registered kind, its bank and the slot of its
+       target are registered
+   * - Read
+     - t + 1
+     - the bank's target RAM is read at row ``{mshr, slot}`` from the pick
+       register alone
+   * - Build
+     - t + 2
+     - the request is formed from the RAM data, or from the primary for a
+       primary replay or an invalidate, and loaded into the replay register
+       that the tag pipeline sees from t + 3
+
+Each stage holds while the one after it is full, and the read stage also
+waits while the copy walk of a fill that serves reads needs the RAM's read
+port. The build stage keeps its own copy of the RAM data, because a later
+read replaces it on the port.
+
+Each MSHR has a request bit and a kind in flip-flops, computed from its next
+state, so they are exact in the cycle of the pick. The kind is chosen in the
+order served read, error completion, replay into the filled way, and else
+re-arm, as before. An MSHR is eligible when it is live, not waiting (below),
+not in the pick register, and either
+
+* nothing of it is between pick and issue, and it has a target to send: a
+  primary replay, an invalidate, or a non-empty list; or
+* every target of it between pick and issue has the kind it would pick now,
+  that kind is a replay into the filled way, a served read or an error
+  completion, and its list holds at least one more target of that kind.
+
+A re-arm, a primary replay and an invalidate are therefore picked alone.
+Nothing more of that MSHR is picked until a primary replay has issued, or
+until the commit of a re-arm or an invalidate.
+
+The list, its head, its counts and the MSHR's state change only when a
+target issues, never at the pick. A target's slot is the list head plus the
+number of its MSHR's targets between pick and issue, fixed at the pick. When
+an earlier target of the same MSHR issues, the head moves up by one and the
+count in flight drops by one, so the slot held in the pick register stays
+right without a look back through the 64 heads. An append writes behind the
+tail and changes no slot in flight. Each list therefore leaves in order,
+and targets of one MSHR reach the tag pipeline in list order.
+
+When the tag pipeline takes a replay in every cycle, the port sends one
+replay per cycle while two or more MSHRs have targets, and a single MSHR's
+list reaches the replay register at one target every two cycles. A target
+into a filled way then still waits in the replay register for the same-set
+hold, which spaces the issues of one line five cycles apart. The first
+target after a fill issues 3 cycles after the MSHR's state changes, one cycle
+later than with a combinational pick.
+
+Giving way
+~~~~~~~~~~
+
+A replay that hold rule 4 holds (a write-around WBB entry or an OWT entry for
+its line) can wait for a memory write response, hundreds of cycles, so it
+does not wait at the port. The tag pipeline reports it as waiting in any
+cycle in which it is presented and hold rule 4 holds it. The file then drops it from the replay register, drops
+every other target of the same MSHR in the build and read stages and in that
+cycle's pick, and marks the MSHR waiting. Because nothing of the MSHR changed
+at their picks, the dropped targets are still at the head of its list in the
+same order, and a primary replay or an invalidate is still due from its
+state. The port goes on with other MSHRs in the next cycle. Every other hold
+at the port (the same-set hold, reservations, credits, the prediction and
+lookup slots, a configuration drain) lasts a few cycles, and the replay
+waits for it in the replay register.
+
+A waiting MSHR is never picked. Hold rule 4 for a line ends only when an
+OWT entry of that line retires, because a write-around WBB entry always
+passes through the OWT. The file therefore keeps the OWT's valid bits of
+the cycle before, and when one falls, it registers that entry's line and
+compares it with the line of every waiting MSHR. A match clears the waiting
+mark in the second cycle after the B handshake, and the MSHR can be picked
+from the third. If another write of the line is still outstanding, its
+first target is reported again and waits again. While an MSHR waits, no new
+write of its line can start, because every access to the line is one of its
+targets and maintenance by address waits for the MSHR, so it is offered at
+most once more per write of the line that was outstanding when it first
+waited. A release can also come from a write of the line that retired in the
+cycle before the report, which costs one more pass through the port.
+
+A waiting mark is set over a release in the same cycle, because the report
+already sees the OWT of that cycle. An MSHR is never waiting when it is
+allocated.
+
+Errors and reset at the port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill arrives only for an MSHR that waits for it, and such an MSHR has no
+target between pick and issue: its replays start after both fill beats are
+queued to the data array, and a re-arm, the last target it sends before the
+next fetch, is picked alone. A fill error therefore never meets a picked
+target of its own MSHR, and the targets it counts at its first beat are
+exactly its list. A fill error of another MSHR changes nothing in the
+port's stages.
+
+The slice has one reset, so the port's stages, the waiting marks and the
+counts in flight reset with the MSHRs, the tag pipeline and the tables. No
+replay is half issued across a reset or sent again after it.
 
 Request queue depth
 ~~~~~~~~~~~~~~~~~~~
@@ -1461,6 +1576,11 @@ serving a read behind it commits the read out of arrival order. A re-arm
 keeps the write holds of its line and takes a WBB credit. Every merged
 target commits through the tag pipeline in list order, so the commits of one
 line stay in arrival order.
+
+The pipeline model issues a replay straight from its MSHR. It models neither
+the stages of the replay port nor giving way, so the order of a list through
+the port is checked by the MSHR unit test and the MSHR proofs, and giving
+way by the MSHR unit test alone.
 
 Reset and initialisation
 ------------------------
