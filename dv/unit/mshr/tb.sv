@@ -98,6 +98,7 @@ module tb;
   logic                               replay_valid;
   hs_req_t                            replay;
   logic                               replay_ready = 1'b0;
+  logic                               replay_wait = 1'b0;
   logic                               bresp_valid;
   hs_bresp_t                          bresp;
   logic                               mshr_err_valid;
@@ -186,6 +187,9 @@ module tb;
       .replay_valid_o  (replay_valid),
       .replay_o        (replay),
       .replay_ready_i  (replay_ready),
+      .replay_wait_i   (replay_wait),
+      .owt_valid_i     (owt_valid),
+      .owt_line_i      (owt_line),
       .bresp_valid_o   (bresp_valid),
       .bresp_o         (bresp),
       .err_valid_o     (mshr_err_valid),
@@ -290,6 +294,17 @@ module tb;
   int                            tag_count = 4;
   int                            stream_set_base = 256;
   int                            stream_set_count = 64;
+  // Replay port phases: the same-set hold of replays can be lifted, so that
+  // the port's own rate shows, and memory can hold the B of one line
+  bit                            replay_set_hold = 1'b1;
+  bit                            port_mode = 1'b0;
+  hs_line_t                      hold_b_line = '0;
+  int                            hold_b_until = 0;
+  int                            p_app_dir = 50;
+  int                            app_left                    [    NUM_MSHRS];
+  int                            app_last                    [    NUM_MSHRS];
+  int                            dir_app_mshr                [            $];
+  hs_op_e                        dir_app_op                  [            $];
 
   // Bookkeeping
   int                            cycle = 0;
@@ -329,6 +344,13 @@ module tb;
   int                            m_fill_targets              [    NUM_MSHRS];
   int                            m_serve                     [    NUM_MSHRS];
   int                            m_err_left                  [    NUM_MSHRS];
+  // Append cycle of each listed target, the MSHR's last replay and last step,
+  // and whether its last offer was reported waiting
+  int                            m_list_cycle                [    NUM_MSHRS] [             $];
+  int                            m_last_fire                 [    NUM_MSHRS];
+  int                            m_step_cycle                [    NUM_MSHRS];
+  bit                            m_waiting                   [    NUM_MSHRS];
+  int                            m_append_cycle              [    NUM_MSHRS];
 
   // Fill beats between the two units, in arrival order
   int                            fq_mshr                     [            $];
@@ -460,6 +482,17 @@ module tb;
   int                            cov_rearm_failed = 0;
   int                            cov_serve_cancel = 0;
   int                            cov_atomic_target = 0;
+  int                            cov_declined = 0;
+  int                            cov_decline_list = 0;
+  int                            cov_reoffered = 0;
+  int                            cov_back_to_back = 0;
+  int                            cov_alternate = 0;
+  int                            cov_append_at_pick = 0;
+  int                            cov_append_at_pop = 0;
+  int                            last_fire_cycle = -10;
+  int                            busy_since = 0;
+  int                            last_fire_mshr = -1;
+  int                            prev_fire_mshr = -1;
   int                            cov_replay_atomic = 0;
   int                            max_fwd_wait = 0;
   int                            max_r_wait = 0;
@@ -576,6 +609,13 @@ module tb;
       m_probe[i]       = 1'b0;
       rd_active[i]     = 1'b0;
       m_list[i].delete();
+      m_list_cycle[i].delete();
+      m_last_fire[i]    = -10;
+      m_step_cycle[i]   = 0;
+      m_waiting[i]      = 1'b0;
+      m_append_cycle[i] = -10;
+      app_left[i]       = 0;
+      app_last[i]       = -10;
       m_appended_now[i] = 0;
       m_fill_seen[i]    = 0;
       m_fill_targets[i] = 0;
@@ -843,19 +883,16 @@ module tb;
       used[k]       = 1'b0;
     end
 
-    // Replays go ahead of new requests in their bank. A re-arm also waits for
-    // the write-arounds of its line.
+    // Replays go ahead of new requests in their bank. Every replay waits for
+    // the write-arounds and outstanding writes of its line, and is reported
+    // waiting instead of being held.
     replay_ready = 1'b0;
+    replay_wait  = replay_valid && (take_all_mode == 0)
+        && (around_pending(replay.line) || owt_has_line(replay.line));
     append_valid = '0;
-    if (replay_valid && (take_all_mode == 0) && chance(p_replay_ready)) begin
+    if (replay_valid && !replay_wait && (take_all_mode == 0) && chance(p_replay_ready)) begin
       b = int'(replay.line[0]);
-      if (!set_busy(
-              b, replay.line[SET_W-1:0]
-          ) && wbb_rsv_valid[b] && !(replay.rearm && (around_pending(
-              replay.line
-          ) || owt_has_line(
-              replay.line
-          )))) begin
+      if (!(replay_set_hold && set_busy(b, replay.line[SET_W-1:0])) && wbb_rsv_valid[b]) begin
         op          = empty_op();
         op.valid    = 1'b1;
         op.kind     = K_REPLAY;
@@ -867,6 +904,10 @@ module tb;
         used[b]      = 1'b1;
         replay_ready = 1'b1;
       end
+    end
+
+    for (int k = 0; k < NUM_TAG_BANKS; k++) begin
+      if (!used[k] && (take_all_mode == 0) && plan_append_directed(k)) used[k] = 1'b1;
     end
 
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
@@ -1011,7 +1052,9 @@ module tb;
     if (!b_pres && chance(p_bvalid)) begin
       cand.delete();
       for (int o = 0; o < NUM_OWT; o++) begin
-        if (wr_pend[o] && (wr_ready[o] <= cycle)) cand.push_back(o);
+        if (wr_pend[o] && (wr_ready[o] <= cycle)
+            && !((hold_b_until > cycle) && (u_line[o_uid[o]] == hold_b_line)))
+          cand.push_back(o);
       end
       if (cand.size() != 0) begin
         b_pres    = 1'b1;
@@ -1035,6 +1078,7 @@ module tb;
     wbb_unpin_valid  = '0;
     wbb_wr_valid     = 1'b0;
     replay_ready     = 1'b0;
+    replay_wait      = 1'b0;
     fill_op_ready    = 1'b0;
     m_arready        = 1'b0;
     m_awready        = 1'b0;
@@ -1068,6 +1112,7 @@ module tb;
     if (m_list[x].size() != 0)
       fail($sformatf("MSHR %0d freed with %0d targets left", x, m_list[x].size()));
     m_valid[x] = 1'b0;
+    app_left[x] = 0;
   endfunction
 
   function automatic hs_target_t target_of(hs_req_t req);
@@ -1088,7 +1133,9 @@ module tb;
   // error completions leave first, a failed allocating fill then invalidates,
   // and an MSHR whose list is empty (appends of this cycle included) frees
   function automatic void mshr_step(int x);
+    mshr_state_e before;
     if ((m_appended_now[x] != 0) && (m_list[x].size() == m_appended_now[x])) cov_append_at_step++;
+    before = m_state[x];
     if ((m_serve[x] != 0) || (m_err_left[x] != 0)) begin
       m_state[x] = ST_LIST;
     end else if (m_alloc[x] && m_out_err[x]) begin
@@ -1099,6 +1146,7 @@ module tb;
     end else begin
       m_state[x] = ST_LIST;
     end
+    if ((before != ST_LIST) && (m_state[x] == ST_LIST)) m_step_cycle[x] = cycle;
   endfunction
 
   // The copies of both fill beats for the served reads, queued ahead of the
@@ -1160,6 +1208,44 @@ module tb;
       op.around    = 1'b1;
       op.strb      = around_strobes();
     end
+  endfunction
+
+  // Append one target to MSHR x from bank b, never in two cycles running
+  function automatic bit append_to(int b, int x, hs_op_e op);
+    hs_req_t req;
+    if (!m_valid[x] || !mshr_valid[x] || mshr_full[x] || (int'(m_line[x][0]) != b)
+        || (app_last[x] == cycle - 1)) begin
+      return 1'b0;
+    end
+    req = make_req(op, m_line[x]);
+    if ((op == OP_WRITE) && chance(30)) begin
+      req.full_line = 1'b1;
+      req.beats     = '1;
+    end
+    append_valid[b]  = 1'b1;
+    append[b].mshr   = hs_mshr_idx_t'(x);
+    append[b].target = target_of(req);
+    app_last[x]      = cycle;
+    return 1'b1;
+  endfunction
+
+  // Directed appends: first the queue of given operations, then a count of
+  // random reads and writes per MSHR
+  function automatic bit plan_append_directed(int b);
+    if ((dir_app_mshr.size() != 0) && (int'(m_line[dir_app_mshr[0]][0]) == b)) begin
+      if (!append_to(b, dir_app_mshr[0], dir_app_op[0])) return 1'b0;
+      void'(dir_app_mshr.pop_front());
+      void'(dir_app_op.pop_front());
+      return 1'b1;
+    end
+    for (int x = 0; x < NUM_MSHRS; x++) begin
+      if ((app_left[x] > 0) && chance(p_app_dir)
+          && append_to(b, x, chance(60) ? OP_READ : OP_WRITE)) begin
+        app_left[x]--;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Append to a live MSHR of this bank whose list has room
@@ -1530,6 +1616,8 @@ module tb;
       x = int'(append[b].mshr);
       if (!m_valid[x]) fail($sformatf("test bug: append to free MSHR %0d", x));
       m_list[x].push_back(append[b].target);
+      m_list_cycle[x].push_back(cycle);
+      m_append_cycle[x] = cycle;
       m_appended_now[x]++;
       cov_append++;
       last_progress = cycle;
@@ -1808,6 +1896,35 @@ module tb;
     end
   endtask
 
+  // Replay port rate: with the same-set hold lifted and every replay taken,
+  // a list target appended in cycle a issues by a + 4, the first target after
+  // a step by the step + 4, and the next target of a list two cycles after
+  // the one before
+  function automatic void check_port_rate(int x);
+    int bound;
+    int appended;
+    appended = m_list_cycle[x][0];
+    bound = (m_last_fire[x] > m_step_cycle[x]) ? m_last_fire[x] + 2 : m_step_cycle[x] + 4;
+    if (appended + 4 > bound) bound = appended + 4;
+    // Another list may take the cycle, as long as the port is never idle
+    if ((cycle > bound) && !((last_fire_cycle == cycle - 1) && (busy_since <= bound + 1))) begin
+      fail($sformatf(
+           "MSHR %0d list target issued in cycle %0d, expected by %0d (step %0d, last %0d, appended %0d)",
+           x,
+           cycle,
+           bound,
+           m_step_cycle[x],
+           m_last_fire[x],
+           appended
+           ));
+    end
+    if (m_last_fire[x] == cycle - 2) cov_back_to_back++;
+    if ((last_fire_cycle == cycle - 1) && (prev_fire_mshr == x) && (last_fire_mshr != x))
+      cov_alternate++;
+    if (m_append_cycle[x] == cycle - 3) cov_append_at_pick++;
+    if (m_appended_now[x] != 0) cov_append_at_pop++;
+  endfunction
+
   task automatic mon_replay();
     int         x;
     hs_target_t t;
@@ -1815,12 +1932,27 @@ module tb;
     bit         error;
     bit         merged;
     bit         rearm;
-    if (!(replay_valid && replay_ready)) return;
+    bit         waiting;
+    if (!replay_valid) return;
+    waiting = replay_wait;
+    if (waiting && replay_ready) fail("replay both taken and reported waiting");
+    if (!waiting && !replay_ready) return;
     last_progress = cycle;
     x = int'(replay.mshr);
     if (!m_valid[x] || ((m_state[x] != ST_REPLAY) && (m_state[x] != ST_LIST))) begin
       fail($sformatf("replay from MSHR %0d, which owes none", x));
       return;
+    end
+
+    // A replay reported waiting stays at the head of its MSHR, so the model
+    // checks it like one that issues and leaves the list alone
+    if (waiting) begin
+      cov_declined++;
+      if (m_state[x] == ST_LIST) cov_decline_list++;
+      m_waiting[x] = 1'b1;
+    end else if (m_waiting[x]) begin
+      cov_reoffered++;
+      m_waiting[x] = 1'b0;
     end
 
     // Targets leave in list order: served reads, error completions, then
@@ -1830,12 +1962,11 @@ module tb;
         fail($sformatf("replay from MSHR %0d with an empty list", x));
         return;
       end
-      t      = m_list[x].pop_front();
+      t      = m_list[x][0];
       served = (m_serve[x] != 0);
       error  = !served && (m_err_left[x] != 0);
       merged = !served && !error && m_alloc[x] && !m_out_err[x];
       rearm  = !served && !error && !merged;
-      if (t.op == OP_ATOMIC) cov_atomic_target++;
       if ((replay.atomic !== t.atomic) || (replay.op !== t.op) || (replay.line !== m_line[x]) || (replay.offset !== t.offset)
           || (replay.beats !== t.beats) || (replay.rdb_row !== t.rdb_row)
           || (replay.wslot !== t.wslot) || (replay.full_line !== t.full_line)
@@ -1856,6 +1987,16 @@ module tb;
              error
              ));
       end
+      if (waiting) return;
+      if (port_mode && !rearm) check_port_rate(x);
+      if (last_fire_cycle != cycle - 1) busy_since = cycle;
+      prev_fire_mshr  = last_fire_mshr;
+      last_fire_mshr  = x;
+      last_fire_cycle = cycle;
+      m_last_fire[x]  = cycle;
+      void'(m_list[x].pop_front());
+      void'(m_list_cycle[x].pop_front());
+      if (t.op == OP_ATOMIC) cov_atomic_target++;
       if (served) begin
         m_serve[x]--;
         cov_served++;
@@ -1887,12 +2028,19 @@ module tb;
            m_line[x]
            ));
     end
+    if ((m_replay_op[x] != OP_FILL_INVAL)
+        && ((replay.wslot !== m_primary[x].wslot) || (replay.beats !== m_primary[x].beats)
+            || (replay.pc !== m_primary[x].pc) || (replay.part !== m_primary[x].part)
+            || (replay.atomic !== m_primary[x].atomic))) begin
+      fail($sformatf("MSHR %0d write replay does not carry its primary request", x));
+    end
+    if (waiting) return;
+    if (last_fire_cycle != cycle - 1) busy_since = cycle;
+    prev_fire_mshr  = last_fire_mshr;
+    last_fire_mshr  = x;
+    last_fire_cycle = cycle;
+    m_last_fire[x]  = cycle;
     if (m_replay_op[x] != OP_FILL_INVAL) begin
-      if ((replay.wslot !== m_primary[x].wslot) || (replay.beats !== m_primary[x].beats)
-          || (replay.pc !== m_primary[x].pc) || (replay.part !== m_primary[x].part)
-          || (replay.atomic !== m_primary[x].atomic)) begin
-        fail($sformatf("MSHR %0d write replay does not carry its primary request", x));
-      end
       cov_replay_write++;
       mshr_step(x);
     end else begin
@@ -2463,6 +2611,144 @@ module tb;
     random_phase("after reset", 1500);
   endtask
 
+  function automatic int mshr_of(hs_line_t line);
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      if (m_valid[i] && (m_line[i] == line)) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_free(int x, int limit);
+    int start;
+    start = cycle;
+    while (m_valid[x] && (cycle - start < limit)) @(posedge clk);
+  endtask
+
+  // Replay port: one list alone, then two lists side by side, while
+  // appends keep landing on them. Every replay is taken and the same-set
+  // hold is lifted, so each list must keep the port's own rate.
+  task automatic port_phase();
+    hs_line_t line[2];
+    int       x[2];
+    int       lists;
+    set_defaults();
+    p_replay_ready  = 100;
+    replay_set_hold = 1'b0;
+    p_rerr          = 0;
+    p_poison        = 0;
+    p_fill_ready    = 100;
+    mem_lat_min     = 30;
+    mem_lat_max     = 40;
+    for (int round = 0; round < 24; round++) begin
+      lists     = 1 + (round % 2);
+      p_app_dir = 30 + 10 * (round % 6);
+      port_mode = 1'b1;
+      for (int i = 0; i < lists; i++) begin
+        line[i] = make_line(90 + round, 32 + 2 * i + (round % 4) / 2);
+        push_op(K_READ_MISS, line[i], line[i], 0);
+      end
+      wait_directed();
+      for (int i = 0; i < lists; i++) begin
+        x[i] = mshr_of(line[i]);
+        if (x[i] < 0) fail($sformatf("port phase: no MSHR for line %h", line[i]));
+        else app_left[x[i]] = 8 + $urandom_range(12);
+      end
+      for (int i = 0; i < lists; i++) begin
+        if (x[i] >= 0) wait_free(x[i], 2000);
+      end
+      port_mode = 1'b0;
+      drain("replay port");
+    end
+    replay_set_hold = 1'b1;
+    p_app_dir       = 50;
+  endtask
+
+  // A replay held by a write of its line gives way. MSHR A waits for a B
+  // response that memory holds back, while the lists of three other MSHRs
+  // must replay completely. Even rounds hold a re-arm behind A's own
+  // write-around, odd rounds hold replays into the way behind the writeback
+  // of a dirty victim that A's fill was forwarded from.
+  task automatic giveway_phase();
+    hs_line_t held;
+    hs_line_t other;
+    int       a;
+    int       x[3];
+    int       start;
+    int       declined;
+    bit       pending;
+    for (int round = 0; round < 8; round++) begin
+      set_defaults();
+      p_rerr         = 0;
+      p_berr         = 0;
+      p_poison       = 0;
+      p_rearm_alloc  = 0;
+      p_replay_ready = 100;
+      mem_lat_min    = 40;
+      mem_lat_max    = 60;
+      held           = make_line(120 + round, 40 + 2 * (round % 4));
+      hold_b_line    = held;
+      hold_b_until   = cycle + 100000;
+      declined       = cov_declined;
+      if (round % 2 == 0) begin
+        push_op(K_READ_BYPASS, held, held, 0);
+        wait_directed();
+        a = mshr_of(held);
+        if (a < 0) begin
+          fail("give-way phase: no MSHR for the held line");
+          continue;
+        end
+        dir_app_mshr.push_back(a);
+        dir_app_op.push_back(OP_WRITE);
+        for (int i = 0; i < 3; i++) begin
+          dir_app_mshr.push_back(a);
+          dir_app_op.push_back(OP_READ);
+        end
+      end else begin
+        other = make_line(130 + round, 40 + 2 * (round % 4));
+        push_op(K_WRITE_FULL, other, held, 40);
+        push_op(K_READ_MISS, held, held, 0);
+        wait_directed();
+        a = mshr_of(held);
+        if (a < 0) begin
+          fail("give-way phase: no MSHR for the held line");
+          continue;
+        end
+        app_left[a] = 30;
+      end
+
+      wait_cycles(40 + $urandom_range(40));
+      for (int i = 0; i < 3; i++) begin
+        push_op(K_READ_MISS, make_line(140 + round, 44 + 2 * i + (round % 2)),
+                make_line(140 + round, 44 + 2 * i + (round % 2)), 0);
+      end
+      wait_directed();
+      for (int i = 0; i < 3; i++) begin
+        x[i] = mshr_of(make_line(140 + round, 44 + 2 * i + (round % 2)));
+        if (x[i] >= 0) app_left[x[i]] = 6;
+      end
+
+      // The other lists finish while the held line's write is outstanding
+      start = cycle;
+      for (int i = 0; i < 3; i++) begin
+        if (x[i] >= 0) wait_free(x[i], 1500);
+      end
+      pending = m_valid[a] && (hold_b_until > cycle);
+      for (int i = 0; i < 3; i++) begin
+        if ((x[i] >= 0) && m_valid[x[i]])
+          fail($sformatf("give-way round %0d: MSHR %0d still has targets after %0d cycles",
+                         round, x[i], cycle - start));
+      end
+      if (!pending) fail($sformatf("give-way round %0d: held MSHR %0d finished early", round, a));
+      if (cov_declined == declined)
+        fail($sformatf("give-way round %0d: no replay was reported waiting", round));
+
+      // Memory answers, and the held MSHR finishes its list in order
+      hold_b_until = cycle;
+      wait_free(a, 3000);
+      drain("give way");
+    end
+  endtask
+
   function automatic void require(string what, int count);
     if (count == 0) fail($sformatf("never seen: %s", what));
   endfunction
@@ -2514,6 +2800,9 @@ module tb;
     mem_lat_min    = 60;
     mem_lat_max    = 150;
     random_phase("full target lists", 4000);
+
+    port_phase();
+    giveway_phase();
 
     set_defaults();
     p_arready = 100;
@@ -2583,6 +2872,13 @@ module tb;
     require("re-arm that fails on a tag error", cov_rearm_failed);
     require("atomic target", cov_atomic_target);
     require("atomic replay after its re-arm's fill", cov_replay_atomic);
+    require("replay reported waiting", cov_declined);
+    require("list target reported waiting", cov_decline_list);
+    require("replay offered again after waiting", cov_reoffered);
+    require("one list's targets two cycles apart", cov_back_to_back);
+    require("two lists alternating", cov_alternate);
+    require("append in the pick cycle of its MSHR", cov_append_at_pick);
+    require("append in the issue cycle of its MSHR", cov_append_at_pop);
 
     $display("cycles %0d, memory fetches %0d, forwards %0d (%0d waited for readout)", cycle,
              cov_fetch_mem, cov_fwd, cov_fwd_wait);
@@ -2590,6 +2886,10 @@ module tb;
     $display(
         "merging: %0d appends, %0d replays into the way, %0d served (%0d copies), %0d error completions",
         cov_append, cov_merged, cov_served, cov_copy, cov_error_done);
+    $display("replay port: %0d reported waiting (%0d list targets), %0d offered again",
+             cov_declined, cov_decline_list, cov_reoffered);
+    $display("replay port: %0d list targets two cycles apart, %0d alternating, appends %0d at pick, %0d at issue",
+             cov_back_to_back, cov_alternate, cov_append_at_pick, cov_append_at_pop);
     $display("re-arms: %0d, %0d fetching, %0d full-line, %0d written around", cov_rearm,
              cov_rearm_fetch, cov_rearm_full, cov_rearm_around);
     $display("writebacks: %0d victims, %0d write-arounds, %0d poisoned", cov_wb_victim,
