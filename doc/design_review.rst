@@ -7,7 +7,9 @@ through it (operations meeting on the same state, full queues, errors and
 resets in mid-operation) and recomputed its budgets. Every finding below was
 shown with a failing case, and the plan was changed as the fix column says.
 A second review of the revised plan raised six more cases, listed after the
-first table.
+first table. The registered replay port, which changed the architecture of
+the MSHR file, was reviewed the same way before its RTL was written, and
+its findings close the document.
 
 "Covered by" names the test or run that covers a finding. A top-level test
 is named as in ``dv/tests.list``, and a unit test by its folder under
@@ -234,3 +236,94 @@ Second review
        in order. Only the remaining targets re-arm the MSHR.
      - built
      - ``merge_bypass``, ``merge_bypass_once``
+
+Replay port review
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 12 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+     - Covered by
+   * - P1
+     - MSHR 5 waits on line L, whose write holds OWT entry 9. The B for
+       AWID 9 is taken in the cycle that entry 9 is given to a write of line
+       K. Its valid bit never falls and its line reads K, so MSHR 5 is never
+       released.
+     - high
+     - An OWT entry is offered no earlier than the second cycle after its
+       B, because the offer is registered from the valid bits, so the fall
+       and the retired line are always seen. The specification states it,
+       and the offer register's free check and the OWT's allocation check
+       assert it.
+     - built
+     - ``dv/unit/mshr`` (give-way phase, and every replay held by a write
+       reported waiting in the random phases)
+   * - P2
+     - After a failed fill with a way, a target appended after the first
+       beat is sent ahead of the invalidate and hits the half-written way.
+       After a partial-write miss that allocated, an appended read is sent
+       ahead of the write's primary replay and misses its bytes.
+     - high
+     - The specification gives the whole order with the state that makes
+       each kind due: primary replay, served reads, error completions,
+       invalidate, replays into the way, re-arm.
+     - built
+     - ``dv/unit/mshr`` (error and merging phases); ``merge_fill_error``,
+       ``merge_error_race``, ``fill_error``
+   * - P3
+     - A re-arm commits a miss and fetches again while a write is still
+       listed. With nothing in flight the MSHR looks eligible, and the
+       write replays into a way that the fill then overwrites, or sends a
+       second AR with the same ID.
+     - high
+     - The request bit is defined: clear while a fetch or a fill is
+       outstanding and while a re-arm or an invalidate is between its pick
+       and its commit.
+     - built
+     - ``dv/unit/mshr`` (re-arms that fetch again); ``merge_rearm``,
+       ``merge_rearm_race``
+   * - P4
+     - A predicted replay of bank 0 loses the prediction slot to bank 1 in
+       every cycle and holds every MSHR's replays. With the WBB full and
+       bank 0 holding no reserved index, a bank-0 replay holds bank 1's
+       replays for the whole stall.
+     - medium
+     - A predicted replay takes the prediction slot ahead of the other bank,
+       as the issue stage already does, and the specification now says so.
+       The WBB case is left as it is: during such a stall each bank can
+       issue one more access with the index it holds, so the other bank
+       loses at most one replay per stall, and the stall ends when memory
+       takes writes.
+     - built
+     - ``fig_stream_dirty``, ``random_pressure``
+   * - P5
+     - The claim of one replay per cycle across MSHRs ignores the same-set
+       hold. Two MSHRs on two sets issue 2 replays in 5 cycles.
+     - medium
+     - The specification gives about min(k, 5) replays in five cycles for k
+       MSHRs on k sets, and the port's own rate with the same-set hold
+       lifted, which the unit test measures.
+     - built
+     - ``dv/unit/mshr`` (port phase)
+   * - P6
+     - "Each stage holds while the one after it is full" read literally
+       halves the port, and one register had two names.
+     - low
+     - A register takes a new entry when it is empty or its entry moves on;
+       the three registers are named once.
+     - built
+     - ``dv/unit/mshr`` (port phase)
+   * - P7
+     - The pipeline model issues replays straight from the MSHR, so it
+       cannot find faults of the port's pick, drop and release rules.
+     - medium
+     - The model is to gain the port's registers, the counts in flight and
+       giving way.
+     - not done
+     - planned: ``model/hs_line_pipe.m``; meanwhile ``dv/unit/mshr``

@@ -1037,51 +1037,96 @@ Replay port
 
 Replays, served reads, error completions, re-arms, primary replays and
 invalidates all leave the file through one replay port into the tag
-pipeline. The port has three registered stages, so that no 64-way choice
+pipeline. The port has three registers in a row, so that no 64-way choice
 sits in front of the target RAMs' addresses:
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 74
+   :widths: 20 10 70
 
-   * - Stage
-     - Cycle
-     - Work
-   * - Pick
+   * - Register
+     - Loaded in
+     - Work in that cycle
+   * - Pick register
      - t
      - round-robin choice over the registered request bits of the 64 MSHRs;
        the MSHR index, its registered kind, its bank and the slot of its
-       target are registered
-   * - Read
+       target are loaded
+   * - Read copy
      - t + 1
      - the bank's target RAM is read at row ``{mshr, slot}`` from the pick
-       register alone
-   * - Build
+       register alone, for the kinds that come from the list
+   * - Replay register
      - t + 2
-     - the request is formed from the RAM data, or from the primary for a
-       primary replay or an invalidate, and loaded into the replay register
-       that the tag pipeline sees from t + 3
+     - the request is formed from the RAM data on the port, or from the
+       primary for a primary replay or an invalidate, and loaded; the tag
+       pipeline sees it from t + 3
 
-Each stage holds while the one after it is full, and the read stage also
-waits while the copy walk of a fill that serves reads needs the RAM's read
-port. The build stage keeps its own copy of the RAM data, because a later
-read replaces it on the port.
+A register takes a new entry when it is empty, or when its own entry moves
+on in that cycle, so with every replay taken the port moves one replay per
+cycle. The pick register does not move on while the copy walk of a fill
+that serves reads holds the RAM's read port, if its kind needs the RAM. The
+read copy keeps the RAM data of its first cycle, because a later read
+replaces it on the port.
 
-Each MSHR has a request bit and a kind in flip-flops, computed from its next
-state, so they are exact in the cycle of the pick. The kind is chosen in the
-order served read, error completion, replay into the filled way, and else
-re-arm, as before. An MSHR is eligible when it is live, not waiting (below),
-not in the pick register, and either
+An append writes its target into the RAM in its own cycle, and its count
+reaches the request bits in the next, so the row is read two cycles after
+the append at the earliest. A read and a write of one row never fall in
+one cycle.
 
-* nothing of it is between pick and issue, and it has a target to send: a
-  primary replay, an invalidate, or a non-empty list; or
-* every target of it between pick and issue has the kind it would pick now,
-  that kind is a replay into the filled way, a served read or an error
-  completion, and its list holds at least one more target of that kind.
+Request bits and kinds
+~~~~~~~~~~~~~~~~~~~~~~
 
-A re-arm, a primary replay and an invalidate are therefore picked alone.
-Nothing more of that MSHR is picked until a primary replay has issued, or
-until the commit of a re-arm or an invalidate.
+Each MSHR has a request bit and a kind in flip-flops, computed from its
+next state, so they are exact in the cycle of the pick. What an MSHR sends
+follows its state, and within its list the kind comes from its counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kind
+     - Due when
+   * - Primary replay
+     - a write or atomic primary has allocated, and both fill beats have
+       been queued to the data array without error; nothing else of the
+       MSHR is sent before it
+   * - Served read
+     - the list holds served reads of a fill that allocated nothing, after
+       both beats are queued
+   * - Error completion
+     - the list holds targets of a failed fill, after both beats are queued
+   * - Invalidate
+     - a failed fill had allocated a way, and its error completions have all
+       issued
+   * - Replay into the filled way
+     - the MSHR holds a way, its fill was good and its primary is done, and
+       the list is not empty
+   * - Re-arm
+     - anything else with a non-empty list: after a fill that allocated
+       nothing once the served reads have issued, after the invalidate
+       commits, after a failed fill without a way once the error
+       completions have issued, or after a re-arm that did not allocate
+       commits
+
+The request bit is clear while a fetch or a fill is outstanding, while a
+re-arm or an invalidate is between its pick and its commit, while a
+primary replay is between pick and issue, while the MSHR waits (below), and
+while the MSHR is in the pick register. Otherwise it is set when a kind is
+due and either
+
+* nothing of the MSHR is between pick and issue; or
+* every target of it between pick and issue has the kind due now, that kind
+  is a served read, an error completion or a replay into the filled way,
+  and the MSHR holds at least one more target of that kind than it has in
+  flight.
+
+A re-arm, a primary replay and an invalidate are therefore picked alone, and
+a change of kind waits until the targets before it have issued.
+
+The round-robin pointer moves past an MSHR when it is picked. A cycle with
+no pick, because the pick register holds or the pick is dropped (below),
+leaves the pointer where it is.
 
 The list, its head, its counts and the MSHR's state change only when a
 target issues, never at the pick. A target's slot is the list head plus the
@@ -1089,50 +1134,78 @@ number of its MSHR's targets between pick and issue, fixed at the pick. When
 an earlier target of the same MSHR issues, the head moves up by one and the
 count in flight drops by one, so the slot held in the pick register stays
 right without a look back through the 64 heads. An append writes behind the
-tail and changes no slot in flight. Each list therefore leaves in order,
-and targets of one MSHR reach the tag pipeline in list order.
+tail and changes no slot in flight. Each list therefore leaves in order.
+A re-arming target leaves the list when it issues, its fields travel with
+it, and its commit records them as the MSHR's primary, so its slot can be
+reused by a later append at once. Between that issue and the commit the
+list can take appends up to 7 again, so with the re-arm as its new primary
+the MSHR still holds at most 8 targets.
 
-When the tag pipeline takes a replay in every cycle, the port sends one
-replay per cycle while two or more MSHRs have targets, and a single MSHR's
-list reaches the replay register at one target every two cycles. A target
-into a filled way then still waits in the replay register for the same-set
-hold, which spaces the issues of one line five cycles apart. The first
-target after a fill issues 3 cycles after the MSHR's state changes, one cycle
-later than with a combinational pick.
+Throughput
+~~~~~~~~~~
+
+With every replay taken, the port sends one replay per cycle across MSHRs,
+and one MSHR's list reaches the replay register at one target every two
+cycles. A replay into a filled way, a served read and an error completion
+of one line then still wait in the replay register for the same-set hold,
+which spaces the issues of one line five cycles apart. With k MSHRs sending
+such targets on k different sets, the port therefore issues about min(k, 5)
+replays in five cycles. The MSHR unit test (``make test``, ``unit.mshr``)
+measures the port's own rate with the same-set hold lifted. The first
+target after a fill issues 3 cycles after the MSHR's state changes, one
+cycle later than with a combinational pick.
+
+A replay in the replay register issues ahead of new requests in its bank,
+and a predicted replay takes the one-prediction slot ahead of the other
+bank. While it waits for a hold, its bank's queue issues as usual. The
+holds it can wait for at the port (the same-set hold, a reserved WBB index,
+a data queue credit, the prediction engine, the lookup slot and a
+configuration drain) end without any action of the MSHR file.
 
 Giving way
 ~~~~~~~~~~
 
 A replay that hold rule 4 holds (a write-around WBB entry or an OWT entry for
 its line) can wait for a memory write response, hundreds of cycles, so it
-does not wait at the port. The tag pipeline reports it as waiting in any
-cycle in which it is presented and hold rule 4 holds it. The file then drops it from the replay register, drops
-every other target of the same MSHR in the build and read stages and in that
-cycle's pick, and marks the MSHR waiting. Because nothing of the MSHR changed
-at their picks, the dropped targets are still at the head of its list in the
-same order, and a primary replay or an invalidate is still due from its
-state. The port goes on with other MSHRs in the next cycle. Every other hold
-at the port (the same-set hold, reservations, credits, the prediction and
-lookup slots, a configuration drain) lasts a few cycles, and the replay
-waits for it in the replay register.
+does not wait at the port. Every kind that the port sends obeys hold rule 4,
+the invalidate included. The tag pipeline reports the replay as waiting in
+any cycle in which it is in the replay register and hold rule 4 holds it.
+In that cycle the file drops it from the replay register, drops every other
+target of the same MSHR in the read copy and the pick register, drops a
+pick of that MSHR made in the same cycle, and marks the MSHR waiting.
+Because nothing of the MSHR changed at their picks, the dropped targets are
+still at the head of its list in the same order, and a primary replay or an
+invalidate is still due from its state. The port goes on with other MSHRs
+in the next cycle. A reported replay never issues in its cycle, and an
+append to its MSHR in that cycle goes to the list as usual.
 
 A waiting MSHR is never picked. Hold rule 4 for a line ends only when an
 OWT entry of that line retires, because a write-around WBB entry always
 passes through the OWT. The file therefore keeps the OWT's valid bits of
 the cycle before, and when one falls, it registers that entry's line and
-compares it with the line of every waiting MSHR. A match clears the waiting
-mark in the second cycle after the B handshake, and the MSHR can be picked
-from the third. If another write of the line is still outstanding, its
-first target is reported again and waits again. While an MSHR waits, no new
-write of its line can start, because every access to the line is one of its
-targets and maintenance by address waits for the MSHR, so it is offered at
-most once more per write of the line that was outstanding when it first
-waited. A release can also come from a write of the line that retired in the
-cycle before the report, which costs one more pass through the port.
+compares it with the line of every waiting MSHR. An OWT entry is offered for
+a new write no earlier than the second cycle after its B, because its
+offer is registered from the valid bits, so its valid bit is low for at
+least one cycle and its line still reads the retired line in the cycle
+after the B. (The offer register's free check and the OWT's allocation
+check assert this.) A match clears the waiting mark in the second cycle
+after the B handshake, and the MSHR can be picked from the third. A report
+in the same cycle as a release sets the mark again, because the report
+already sees the OWT of that cycle.
 
-A waiting mark is set over a release in the same cycle, because the report
-already sees the OWT of that cycle. An MSHR is never waiting when it is
-allocated.
+If another write of the line is still outstanding, its first target is
+reported again and waits again. While an MSHR waits, no new write of its
+line can start, because every access to the line is one of its targets and
+maintenance by address waits for the MSHR, so it is offered at most once
+more per write of the line that was outstanding when it first waited. A
+release can also come from a write of the line that retired in the cycle
+before the report, which costs one more pass through the port. An MSHR is
+never waiting when it is allocated.
+
+Giving way adds the wait for every write of the line outstanding when a
+target is first offered to the time that target leaves its MSHR. The
+target and MSHR bounds of the proofs assume no write of the line is
+outstanding.
 
 Errors and reset at the port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1143,9 +1216,9 @@ queued to the data array, and a re-arm, the last target it sends before the
 next fetch, is picked alone. A fill error therefore never meets a picked
 target of its own MSHR, and the targets it counts at its first beat are
 exactly its list. A fill error of another MSHR changes nothing in the
-port's stages.
+port's registers.
 
-The slice has one reset, so the port's stages, the waiting marks and the
+The slice has one reset, so the port's registers, the waiting marks and the
 counts in flight reset with the MSHRs, the tag pipeline and the tables. No
 replay is half issued across a reset or sent again after it.
 
