@@ -53,6 +53,7 @@ module hs_fv_tag
   logic                               replay_valid;
   hs_req_t                            replay;
   logic                               replay_ready;
+  logic                               replay_wait;
   logic           [    NUM_MSHRS-1:0] mshr_valid;
   hs_line_t       [    NUM_MSHRS-1:0] mshr_line;
   logic           [    NUM_MSHRS-1:0] mshr_holds_way;
@@ -104,6 +105,7 @@ module hs_fv_tag
       .replay_valid_i     (replay_valid),
       .replay_i           (replay),
       .replay_ready_o     (replay_ready),
+      .replay_wait_o      (replay_wait),
       .maint_valid_i      (maint_valid_i),
       .maint_i            (maint_i),
       .maint_hold_i       (maint_hold_i),
@@ -207,6 +209,9 @@ module hs_fv_tag
       .replay_valid_o  (replay_valid),
       .replay_o        (replay),
       .replay_ready_i  (replay_ready),
+      .replay_wait_i   (replay_wait),
+      .owt_valid_i     (owt_valid_i),
+      .owt_line_i      (owt_line_i),
       .bresp_valid_o   (mshr_bresp_valid),
       .bresp_o         (mshr_bresp),
       .err_valid_o     (mshr_err_valid),

@@ -130,6 +130,7 @@ module hs_llc
   logic                              replay_valid;
   hs_req_t                           replay;
   logic                              replay_ready;
+  logic                              replay_wait;
   logic [NUM_MSHRS-1:0]              mshr_valid;
   hs_line_t [NUM_MSHRS-1:0]          mshr_line;
   logic [NUM_MSHRS-1:0]              mshr_holds_way;
@@ -281,6 +282,7 @@ module hs_llc
     .replay_valid_i      (replay_valid),
     .replay_i            (replay),
     .replay_ready_o      (replay_ready),
+    .replay_wait_o       (replay_wait),
     .maint_valid_i       (maint_valid),
     .maint_i             (maint_req),
     .maint_hold_i        (maint_hold),
@@ -373,6 +375,9 @@ module hs_llc
     .replay_valid_o      (replay_valid),
     .replay_o            (replay),
     .replay_ready_i      (replay_ready),
+    .replay_wait_i       (replay_wait),
+    .owt_valid_i         (owt_valid),
+    .owt_line_i          (owt_line),
     .bresp_valid_o       (bresp_valid[3]),
     .bresp_o             (bresp[3]),
     .err_valid_o         (err_valid[2]),

@@ -5,9 +5,10 @@
 // to its target list. Fill beats stream through to the data array. A fill
 // without a way that serves reads keeps its first beat until the second is
 // good, then holds the second while both go to the served reads' rows. After
-// the fill the entry replays, serves or fails its targets one at a time from
-// the list head, re-arms itself when a target needs another fetch, and frees
-// once no target is left.
+// the fill the entry replays, serves or fails its targets from the list head
+// through the replay port, re-arms itself when a target needs another fetch,
+// and frees once no target is left. A replay held by a write of its line gives
+// way, and its entry waits until an OWT entry of that line retires.
 //
 // mshr_full_o[m] is registered and counts the primary as one of the
 // MSHR_TARGETS targets for as long as m is live, so the list holds at most
@@ -57,10 +58,16 @@ module hs_mshr_file
     output hs_fill_op_t fill_op_o,
     input  logic        fill_op_ready_i,
 
-    // Replays and invalidates into the tag pipeline
+    // Replays and invalidates into the tag pipeline, and the report of one
+    // that a write of its line holds
     output logic    replay_valid_o,
     output hs_req_t replay_o,
     input  logic    replay_ready_i,
+    input  logic    replay_wait_i,
+
+    // Outstanding writes, whose retirement releases waiting entries
+    input logic     [NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t [NUM_OWT-1:0] owt_line_i,
 
     // Write responses for write primaries whose fill failed
     output logic      bresp_valid_o,
@@ -73,10 +80,15 @@ module hs_mshr_file
   `include "hs_assert.svh"
 
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
+  localparam int unsigned SLOT_W = (MSHR_TARGETS > 1) ? $clog2(MSHR_TARGETS) : 1;
   localparam int unsigned BANK_W = $clog2(NUM_TAG_BANKS);
+  // Targets of one entry between pick and issue, one per port register
+  localparam int unsigned AHEAD_W = 2;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [AHEAD_W-1:0] ahead_t;
 
   // Entry state
   logic           [NUM_MSHRS-1:0] valid_q;
@@ -91,8 +103,10 @@ module hs_mshr_file
   logic           [NUM_MSHRS-1:0] err_d;
   logic           [NUM_MSHRS-1:0] fetch_pend_q;
   logic           [NUM_MSHRS-1:0] fetch_pend_d;
-  logic           [NUM_MSHRS-1:0] in_flight_q;
-  logic           [NUM_MSHRS-1:0] in_flight_d;
+  ahead_t         [NUM_MSHRS-1:0] ahead_q;
+  ahead_t         [NUM_MSHRS-1:0] ahead_d;
+  logic           [NUM_MSHRS-1:0] waiting_q;
+  logic           [NUM_MSHRS-1:0] waiting_d;
   hs_mshr_state_e [NUM_MSHRS-1:0] state_q;
   hs_mshr_state_e [NUM_MSHRS-1:0] state_d;
   count_t         [NUM_MSHRS-1:0] fill_targets_q;
@@ -132,28 +146,19 @@ module hs_mshr_file
       .idx_o  (rsv_idx_o)
   );
 
-  // Appends of this cycle per entry
-  logic [NUM_MSHRS-1:0] append_now;
-
-  always_comb begin
-    append_now = '0;
-    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-      if (append_valid_i[b]) begin
-        append_now[append_i[b].mshr] = 1'b1;
-      end
-    end
-  end
-
   // Target lists
   logic         [NUM_TAG_BANKS-1:0] ram_read;
   hs_mshr_idx_t [NUM_TAG_BANKS-1:0] ram_read_mshr;
-  count_t       [NUM_TAG_BANKS-1:0] ram_read_offset;
+  slot_t        [NUM_TAG_BANKS-1:0] ram_read_slot;
   hs_target_t   [NUM_TAG_BANKS-1:0] target_data;
   logic                             pop;
   hs_mshr_idx_t                     pop_mshr;
   hs_mshr_idx_t                     fill_idx;
   count_t                           fill_lead;
+  slot_t                            fill_head;
+  slot_t        [    NUM_MSHRS-1:0] list_head;
   count_t       [    NUM_MSHRS-1:0] list_count;
+  count_t       [    NUM_MSHRS-1:0] list_next;
 
   hs_mshr_targets u_targets (
       .clk_i         (clk_i),
@@ -162,13 +167,16 @@ module hs_mshr_file
       .append_i      (append_i),
       .read_valid_i  (ram_read),
       .read_mshr_i   (ram_read_mshr),
-      .read_offset_i (ram_read_offset),
+      .read_slot_i   (ram_read_slot),
       .read_data_o   (target_data),
       .pop_valid_i   (pop),
       .pop_mshr_i    (pop_mshr),
       .lead_mshr_i   (fill_idx),
       .lead_reads_o  (fill_lead),
+      .lead_head_o   (fill_head),
+      .head_o        (list_head),
       .count_o       (list_count),
+      .count_next_o  (list_next),
       .full_o        (mshr_full_o)
   );
 
@@ -221,7 +229,7 @@ module hs_mshr_file
   logic         walk_read;
   hs_mshr_idx_t walk_mshr;
   bank_t        walk_bank;
-  count_t       walk_offset;
+  slot_t        walk_slot;
   logic         walk_hold;
 
   assign fill_idx = fill_i.mshr;
@@ -240,6 +248,7 @@ module hs_mshr_file
       .entry_around_idx_i(around_idx_q[fill_idx]),
       .entry_primary_i   (primary_q[fill_idx]),
       .lead_reads_i      (fill_lead),
+      .lead_head_i       (fill_head),
       .count_o           (fill_count),
       .serve_count_o     (fill_serve_count),
       .fail_o            (fill_fail),
@@ -248,7 +257,7 @@ module hs_mshr_file
       .walk_read_o       (walk_read),
       .walk_mshr_o       (walk_mshr),
       .walk_bank_o       (walk_bank),
-      .walk_offset_o     (walk_offset),
+      .walk_slot_o       (walk_slot),
       .walk_hold_o       (walk_hold),
       .target_i          (target_data),
       .fill_op_valid_o   (fill_op_valid_o),
@@ -260,77 +269,105 @@ module hs_mshr_file
       .err_o             (err_o)
   );
 
-  // Replay selection. Each MSHR offers the next target of its list, in the
-  // order served reads, error completions, replays into the filled way, or
-  // else one re-arm at a time.
-  logic            [NUM_MSHRS-1:0] replay_req;
-  hs_replay_kind_e [NUM_MSHRS-1:0] replay_kind;
-  logic                            offer;
+  // Replay port. The request bits and kinds are registered from each
+  // entry's next state below, and the slot of an entry's next target is its
+  // head plus its targets between pick and issue.
+  logic            [NUM_MSHRS-1:0] replay_req_q;
+  logic            [NUM_MSHRS-1:0] replay_req_d;
+  hs_replay_kind_e [NUM_MSHRS-1:0] replay_kind_q;
+  hs_replay_kind_e [NUM_MSHRS-1:0] replay_kind_d;
+  slot_t           [NUM_MSHRS-1:0] replay_slot;
   logic                            pick;
   hs_mshr_idx_t                    pick_mshr;
-  hs_replay_kind_e                 pick_kind;
-  bank_t                           pick_bank;
+  logic                            port_read;
+  hs_mshr_idx_t                    port_read_mshr;
+  slot_t                           port_read_slot;
+  bank_t                           port_read_bank;
   logic                            replay_fire;
   hs_mshr_idx_t                    fire_mshr;
   hs_replay_kind_e                 fire_kind;
+  logic                            replay_wait;
+  hs_mshr_idx_t                    wait_mshr;
 
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      replay_req[m] = valid_q[m] && !in_flight_q[m]
-          && ((state_q[m] == ST_PRIMARY) || (state_q[m] == ST_INVAL)
-              || ((state_q[m] == ST_LIST) && (list_count[m] != '0)));
-      if (state_q[m] == ST_PRIMARY) begin
-        replay_kind[m] = KIND_PRIMARY;
-      end else if (state_q[m] == ST_INVAL) begin
-        replay_kind[m] = KIND_INVAL;
-      end else if (serve_q[m] != '0) begin
-        replay_kind[m] = KIND_SERVED;
-      end else if (err_left_q[m] != '0) begin
-        replay_kind[m] = KIND_ERROR;
-      end else if (alloc_q[m] && !err_q[m]) begin
-        replay_kind[m] = KIND_MERGED;
-      end else begin
-        replay_kind[m] = KIND_REARM;
-      end
-    end
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_slot
+    assign replay_slot[m] = slot_t'(list_head[m] + slot_t'(ahead_q[m]));
   end
 
   hs_mshr_replay u_replay (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .req_i         (replay_req),
-      .kind_i        (replay_kind),
+      .req_i         (replay_req_q),
+      .kind_i        (replay_kind_q),
+      .slot_i        (replay_slot),
       .line_i        (line_q),
       .primary_i     (primary_q),
-      .hold_i        (walk_hold),
-      .offer_o       (offer),
+      .walk_hold_i   (walk_hold),
       .pick_o        (pick),
       .pick_mshr_o   (pick_mshr),
-      .pick_kind_o   (pick_kind),
-      .pick_bank_o   (pick_bank),
+      .read_o        (port_read),
+      .read_mshr_o   (port_read_mshr),
+      .read_slot_o   (port_read_slot),
+      .read_bank_o   (port_read_bank),
       .target_i      (target_data),
       .replay_valid_o(replay_valid_o),
       .replay_o      (replay_o),
       .replay_ready_i(replay_ready_i),
+      .replay_wait_i (replay_wait_i),
       .fire_o        (replay_fire),
       .fire_mshr_o   (fire_mshr),
-      .fire_kind_o   (fire_kind)
+      .fire_kind_o   (fire_kind),
+      .wait_o        (replay_wait),
+      .wait_mshr_o   (wait_mshr)
   );
 
-  assign pop      = pick && (state_q[pick_mshr] == ST_LIST);
-  assign pop_mshr = pick_mshr;
+  // A target leaves its list only when it issues
+  assign pop      = replay_fire && (fire_kind != KIND_PRIMARY) && (fire_kind != KIND_INVAL);
+  assign pop_mshr = fire_mshr;
 
-  // RAM reads: the copy walk first, else the head of the offered list,
-  // whether or not it is picked this cycle
-  logic offer_list;
-
-  assign offer_list = offer && (state_q[pick_mshr] == ST_LIST);
-
+  // RAM reads: the copy walk, or the port's pick register. The walk holds
+  // the port's reads off while it needs the RAM.
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram_read
     assign ram_read[b] = (walk_read && (walk_bank == bank_t'(b)))
-        || (offer_list && (pick_bank == bank_t'(b)));
-    assign ram_read_mshr[b] = walk_read ? walk_mshr : pick_mshr;
-    assign ram_read_offset[b] = walk_read ? walk_offset : '0;
+        || (port_read && (port_read_bank == bank_t'(b)));
+    assign ram_read_mshr[b] = walk_read ? walk_mshr : port_read_mshr;
+    assign ram_read_slot[b] = walk_read ? walk_slot : port_read_slot;
+  end
+
+  // Release of waiting entries. An OWT entry is offered again no earlier
+  // than the second cycle after its B, so the cycle after the B sees its
+  // valid bit low and its line unchanged.
+  logic     [NUM_OWT-1:0] owt_valid_q;
+  logic     [NUM_OWT-1:0] owt_fallen;
+  hs_line_t               owt_fallen_line;
+  logic                   retire_valid_q;
+  hs_line_t               retire_line_q;
+  logic     [NUM_MSHRS-1:0] release_now;
+
+  assign owt_fallen = owt_valid_q & ~owt_valid_i;
+
+  always_comb begin
+    owt_fallen_line = '0;
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      owt_fallen_line |= owt_fallen[o] ? owt_line_i[o] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owt_valid_q    <= '0;
+      retire_valid_q <= 1'b0;
+      retire_line_q  <= '0;
+    end else begin
+      owt_valid_q    <= owt_valid_i;
+      retire_valid_q <= owt_fallen != '0;
+      if (owt_fallen != '0) begin
+        retire_line_q <= owt_fallen_line;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_release
+    assign release_now[m] = retire_valid_q && (line_q[m] == retire_line_q);
   end
 
   // What a re-arm's commit asks of its MSHR. The commit reports every
@@ -362,7 +399,6 @@ module hs_mshr_file
     fwd_d          = fwd_q;
     err_d          = err_q;
     fetch_pend_d   = fetch_pend_q;
-    in_flight_d    = in_flight_q;
     state_d        = state_q;
     fill_targets_d = fill_targets_q;
     serve_d        = serve_q;
@@ -390,7 +426,6 @@ module hs_mshr_file
         fwd_d[alloc_i[b].idx]          = alloc_i[b].fwd;
         err_d[alloc_i[b].idx]          = 1'b0;
         fetch_pend_d[alloc_i[b].idx]   = 1'b1;
-        in_flight_d[alloc_i[b].idx]    = 1'b0;
         state_d[alloc_i[b].idx]        = ST_FILL;
         fill_targets_d[alloc_i[b].idx] = '0;
         serve_d[alloc_i[b].idx]        = '0;
@@ -430,19 +465,16 @@ module hs_mshr_file
       end
     end
 
-    // Replays picked and issued
-    if (pick) begin
-      in_flight_d[pick_mshr] = 1'b1;
-      unique case (pick_kind)
-        KIND_SERVED: serve_d[pick_mshr] = serve_q[pick_mshr] - 1'b1;
-        KIND_ERROR: err_left_d[pick_mshr] = err_left_q[pick_mshr] - 1'b1;
-        KIND_INVAL: state_d[pick_mshr] = ST_INVAL_WAIT;
-        KIND_REARM: state_d[pick_mshr] = ST_REARM_WAIT;
+    // Targets issued. Nothing of an entry changes at a pick, so a target
+    // dropped by a waiting report is still where it was.
+    if (replay_fire) begin
+      unique case (fire_kind)
+        KIND_SERVED: serve_d[fire_mshr] = serve_q[fire_mshr] - 1'b1;
+        KIND_ERROR: err_left_d[fire_mshr] = err_left_q[fire_mshr] - 1'b1;
+        KIND_INVAL: state_d[fire_mshr] = ST_INVAL_WAIT;
+        KIND_REARM: state_d[fire_mshr] = ST_REARM_WAIT;
         default: ;
       endcase
-    end
-    if (replay_fire) begin
-      in_flight_d[fire_mshr] = 1'b0;
       if ((fire_kind != KIND_INVAL) && (fire_kind != KIND_REARM)) begin
         step[fire_mshr] = 1'b1;
       end
@@ -493,13 +525,78 @@ module hs_mshr_file
           state_d[m] = ST_LIST;
         end else if (alloc_d[m] && err_d[m]) begin
           state_d[m] = ST_INVAL;
-        end else if ((list_count[m] == '0) && !append_now[m]) begin
+        end else if (list_next[m] == '0) begin
           free[m]    = 1'b1;
           valid_d[m] = 1'b0;
         end else begin
           state_d[m] = ST_LIST;
         end
       end
+    end
+  end
+
+  // Targets in flight, waiting marks, and the request bits and kinds of the
+  // next cycle. The request bits leave out this cycle's pick, because the
+  // picked entry sits in the pick register next cycle and is not picked then.
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      ahead_t          left;
+      logic            due;
+      logic            more;
+      hs_replay_kind_e kind;
+
+      left = ahead_q[m] - ahead_t'(replay_fire && (fire_mshr == hs_mshr_idx_t'(m)));
+      if (replay_wait && (wait_mshr == hs_mshr_idx_t'(m))) begin
+        left = '0;
+      end
+      ahead_d[m] = left + ahead_t'(pick && (pick_mshr == hs_mshr_idx_t'(m)));
+
+      waiting_d[m] = (waiting_q[m] && !release_now[m])
+          || (replay_wait && (wait_mshr == hs_mshr_idx_t'(m)));
+      if (!valid_d[m]) begin
+        waiting_d[m] = 1'b0;
+      end
+
+      if (state_d[m] == ST_PRIMARY) begin
+        kind = KIND_PRIMARY;
+      end else if (state_d[m] == ST_INVAL) begin
+        kind = KIND_INVAL;
+      end else if (serve_d[m] != '0) begin
+        kind = KIND_SERVED;
+      end else if (err_left_d[m] != '0) begin
+        kind = KIND_ERROR;
+      end else if (alloc_d[m] && !err_d[m]) begin
+        kind = KIND_MERGED;
+      end else begin
+        kind = KIND_REARM;
+      end
+
+      due = (state_d[m] == ST_PRIMARY) || (state_d[m] == ST_INVAL)
+          || ((state_d[m] == ST_LIST) && (list_next[m] != '0));
+      unique case (kind)
+        KIND_SERVED: more = serve_d[m] > count_t'(left);
+        KIND_ERROR:  more = err_left_d[m] > count_t'(left);
+        KIND_MERGED: more = list_next[m] > count_t'(left);
+        default:     more = 1'b0;
+      endcase
+
+      replay_kind_d[m] = kind;
+      replay_req_d[m]  = valid_d[m] && !waiting_d[m]
+          && ((left == '0) ? due : ((state_d[m] == ST_LIST) && more));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q       <= '0;
+      waiting_q     <= '0;
+      replay_req_q  <= '0;
+      replay_kind_q <= {NUM_MSHRS{KIND_PRIMARY}};
+    end else begin
+      ahead_q       <= ahead_d;
+      waiting_q     <= waiting_d;
+      replay_req_q  <= replay_req_d;
+      replay_kind_q <= replay_kind_d;
     end
   end
 
@@ -511,7 +608,6 @@ module hs_mshr_file
       fwd_q          <= '0;
       err_q          <= '0;
       fetch_pend_q   <= '0;
-      in_flight_q    <= '0;
       state_q        <= {NUM_MSHRS{ST_FILL}};
       fill_targets_q <= '0;
       serve_q        <= '0;
@@ -528,7 +624,6 @@ module hs_mshr_file
       fwd_q          <= fwd_d;
       err_q          <= err_d;
       fetch_pend_q   <= fetch_pend_d;
-      in_flight_q    <= in_flight_d;
       state_q        <= state_d;
       fill_targets_q <= fill_targets_d;
       serve_q        <= serve_d;
@@ -549,6 +644,11 @@ module hs_mshr_file
   // Only the invalidate and re-arm commits of this file are read
   logic unused_commit;
   assign unused_commit = ^{commit_i, free};
+
+  // One OWT entry retires per cycle, and the walk and the port never read a
+  // RAM in one cycle
+  `HS_ASSERT(one_retire, $onehot0(owt_fallen))
+  `HS_ASSERT(walk_or_port, !(walk_read && port_read))
 
   // Reservations, allocation and appends
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank_checks
@@ -593,9 +693,14 @@ module hs_mshr_file
 
   // An entry frees with an empty list and never in a cycle with an append
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_entry_checks
-    `HS_ASSERT(free_empty, free[m] |-> ((list_count[m] == '0) && !append_now[m]))
+    `HS_ASSERT(free_empty, free[m] |-> (list_next[m] == '0))
     `HS_ASSERT(served_within_fill, serve_q[m] <= list_count[m])
-    `HS_ASSERT(one_replay_each, in_flight_q[m] |-> valid_q[m])
+    `HS_ASSERT(in_flight_live, (ahead_q[m] != '0) |-> valid_q[m])
+    `HS_ASSERT(waiting_live, waiting_q[m] |-> valid_q[m])
+    `HS_ASSERT(in_flight_listed,
+               ((ahead_q[m] != '0) && (state_q[m] == ST_LIST)) |-> (32'(ahead_q[m]) <= 32'(list_count[m])))
+    `HS_ASSERT(free_none_in_flight, free[m] |-> (ahead_d[m] == '0))
+    `HS_ASSERT(alloc_not_waiting, (valid_d[m] && !valid_q[m]) |-> ((ahead_q[m] == '0) && !waiting_q[m]))
   end
 
   // Fill beats arrive only for entries whose fetch has gone out

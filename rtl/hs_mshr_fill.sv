@@ -13,6 +13,7 @@ module hs_mshr_fill
   import hs_pkg::*;
 #(
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
+    localparam int unsigned SLOT_W  = (MSHR_TARGETS > 1) ? $clog2(MSHR_TARGETS) : 1,
     localparam int unsigned BANK_W  = $clog2(NUM_TAG_BANKS)
 ) (
     input logic clk_i,
@@ -32,6 +33,7 @@ module hs_mshr_fill
     input hs_wbb_idx_t               entry_around_idx_i,
     input hs_req_t                   entry_primary_i,
     input logic        [COUNT_W-1:0] lead_reads_i,
+    input logic        [ SLOT_W-1:0] lead_head_i,
 
     // Entry updates: targets counted at a first beat, a failed beat taken,
     // and a last beat gone to the data array
@@ -45,7 +47,7 @@ module hs_mshr_fill
     output logic                             walk_read_o,
     output hs_mshr_idx_t                     walk_mshr_o,
     output logic         [       BANK_W-1:0] walk_bank_o,
-    output logic         [      COUNT_W-1:0] walk_offset_o,
+    output logic         [       SLOT_W-1:0] walk_slot_o,
     output logic                             walk_hold_o,
     input  hs_target_t   [NUM_TAG_BANKS-1:0] target_i,
 
@@ -71,6 +73,7 @@ module hs_mshr_fill
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_LINE - 1);
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [BANK_W-1:0] bank_t;
 
   // Fill beat lookup
@@ -147,6 +150,7 @@ module hs_mshr_fill
   count_t walk_total_q;
   logic walk_start;
   hs_mshr_idx_t walk_mshr_q;
+  slot_t walk_head_q;
   bank_t walk_bank_q;
   logic walk_push;
   logic walk_stall;
@@ -179,7 +183,7 @@ module hs_mshr_fill
   assign walk_read_o = walk_read;
   assign walk_mshr_o = walk_mshr_q;
   assign walk_bank_o = walk_bank_q;
-  assign walk_offset_o = walk_next_q;
+  assign walk_slot_o = slot_t'(walk_head_q + slot_t'(walk_next_q));
 
   // First beats of fills that serve reads
   hs_ram_1r1w #(
@@ -217,6 +221,7 @@ module hs_mshr_fill
       walk_next_q   <= '0;
       walk_total_q  <= '0;
       walk_mshr_q   <= '0;
+      walk_head_q   <= '0;
       walk_bank_q   <= '0;
     end else begin
       if (walk_consumed) begin
@@ -232,6 +237,7 @@ module hs_mshr_fill
         walk_next_q   <= '0;
         walk_total_q  <= entry_serve_i;
         walk_mshr_q   <= fill_idx;
+        walk_head_q   <= lead_head_i;
         walk_bank_q   <= fill_bank;
       end else if (walk_read) begin
         walk_data_q <= 1'b1;

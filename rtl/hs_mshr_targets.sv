@@ -3,8 +3,9 @@
 // Each MSHR keeps the head and length of a circular list of merged targets in
 // flip-flops, and the targets themselves sit in one RAM per tag bank at row
 // {mshr, slot}. Only the bank of an MSHR's line appends to it, so each RAM has
-// one writer. Each RAM has one read port, addressed relative to a list head,
-// and the read data stays on the port until the next read of that RAM.
+// one writer. Each RAM has one read port, addressed by a slot that the reader
+// holds in a register, and the read data stays on the port until the next
+// read of that RAM.
 
 module hs_mshr_targets
   import hs_pkg::*;
@@ -19,21 +20,24 @@ module hs_mshr_targets
     input logic       [NUM_TAG_BANKS-1:0] append_valid_i,
     input hs_append_t [NUM_TAG_BANKS-1:0] append_i,
 
-    // One read per RAM, slot given as an offset from the list head
-    input  logic         [NUM_TAG_BANKS-1:0]              read_valid_i,
-    input  hs_mshr_idx_t [NUM_TAG_BANKS-1:0]              read_mshr_i,
-    input  logic         [NUM_TAG_BANKS-1:0][COUNT_W-1:0] read_offset_i,
-    output hs_target_t   [NUM_TAG_BANKS-1:0]              read_data_o,
+    // One read per RAM, at a ring slot
+    input  logic         [NUM_TAG_BANKS-1:0]             read_valid_i,
+    input  hs_mshr_idx_t [NUM_TAG_BANKS-1:0]             read_mshr_i,
+    input  logic         [NUM_TAG_BANKS-1:0][SLOT_W-1:0] read_slot_i,
+    output hs_target_t   [NUM_TAG_BANKS-1:0]             read_data_o,
 
     // Removal of one list head
     input logic         pop_valid_i,
     input hs_mshr_idx_t pop_mshr_i,
 
-    // Leading reads of one list, for a fill that serves reads
+    // Leading reads and head of one list, for a fill that serves reads
     input  hs_mshr_idx_t               lead_mshr_i,
     output logic         [COUNT_W-1:0] lead_reads_o,
+    output logic         [ SLOT_W-1:0] lead_head_o,
 
+    output logic [NUM_MSHRS-1:0][ SLOT_W-1:0] head_o,
     output logic [NUM_MSHRS-1:0][COUNT_W-1:0] count_o,
+    output logic [NUM_MSHRS-1:0][COUNT_W-1:0] count_next_o,
     output logic [NUM_MSHRS-1:0]              full_o
 );
 
@@ -108,8 +112,11 @@ module hs_mshr_targets
     end
   end
 
-  assign count_o = count_q;
-  assign full_o  = full_q;
+  assign head_o       = head_q;
+  assign count_o      = count_q;
+  assign count_next_o = count_d;
+  assign full_o       = full_q;
+  assign lead_head_o  = head_q[lead_mshr_i];
 
   // Leading reads
   always_comb begin
@@ -137,7 +144,7 @@ module hs_mshr_targets
     assign unused_op_top = write_target[TARGET_W-1];
     assign read_data_o[b] = {1'b0, read_stored};
 
-    assign read_row = row_of(read_mshr_i[b], slot_at(head_q[read_mshr_i[b]], read_offset_i[b]));
+    assign read_row = row_of(read_mshr_i[b], read_slot_i[b]);
     assign write_row = row_of(append_i[b].mshr, tail[b]);
 
     hs_ram_1r1w #(
@@ -157,7 +164,9 @@ module hs_mshr_targets
     `HS_ASSERT(append_not_full, append_valid_i[b] |-> !full_q[append_i[b].mshr])
     `HS_ASSERT(append_access,
                append_valid_i[b] |-> (append_i[b].target.op inside {OP_READ, OP_WRITE, OP_ATOMIC}))
-    `HS_ASSERT(read_in_list, read_valid_i[b] |-> (read_offset_i[b] < count_q[read_mshr_i[b]]))
+    `HS_ASSERT(read_in_list,
+               read_valid_i[b] |-> (COUNT_W'(slot_t'(read_slot_i[b] - head_q[read_mshr_i[b]]))
+                                    < count_q[read_mshr_i[b]]))
     `HS_ASSERT_KNOWN(append_valid_known, append_valid_i[b])
   end
 

@@ -24,6 +24,7 @@ module hs_tag_pipe
     input  logic    replay_valid_i,
     input  hs_req_t replay_i,
     output logic    replay_ready_o,
+    output logic    replay_wait_o,
 
     // Maintenance operations, one offer per bank
     input  logic    [NUM_TAG_BANKS-1:0] maint_valid_i,
@@ -154,6 +155,9 @@ module hs_tag_pipe
   );
 
   assign replay_ready_o = |replay_issue;
+
+  // A replay held by a write of its line gives way at the port
+  assign replay_wait_o = replay_valid_i && replay_hold;
 
   // Banks
   logic          [NUM_TAG_BANKS-1:0] train_valid;

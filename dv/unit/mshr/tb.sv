@@ -906,8 +906,11 @@ module tb;
       end
     end
 
+    // The port phase also lets an append share its bank's cycle with a
+    // replay, which the tag pipeline never does, so that an append and a pop
+    // of one list meet in the file
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
-      if (!used[k] && (take_all_mode == 0) && plan_append_directed(k)) used[k] = 1'b1;
+      if ((!used[k] || port_mode) && (take_all_mode == 0) && plan_append_directed(k)) used[k] = 1'b1;
     end
 
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
@@ -1133,9 +1136,9 @@ module tb;
   // error completions leave first, a failed allocating fill then invalidates,
   // and an MSHR whose list is empty (appends of this cycle included) frees
   function automatic void mshr_step(int x);
-    mshr_state_e before;
+    mshr_state_e earlier;
     if ((m_appended_now[x] != 0) && (m_list[x].size() == m_appended_now[x])) cov_append_at_step++;
-    before = m_state[x];
+    earlier = m_state[x];
     if ((m_serve[x] != 0) || (m_err_left[x] != 0)) begin
       m_state[x] = ST_LIST;
     end else if (m_alloc[x] && m_out_err[x]) begin
@@ -1146,7 +1149,7 @@ module tb;
     end else begin
       m_state[x] = ST_LIST;
     end
-    if ((before != ST_LIST) && (m_state[x] == ST_LIST)) m_step_cycle[x] = cycle;
+    if ((earlier != ST_LIST) && (m_state[x] == ST_LIST)) m_step_cycle[x] = cycle;
   endfunction
 
   // The copies of both fill beats for the served reads, queued ahead of the

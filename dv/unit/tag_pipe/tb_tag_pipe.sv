@@ -113,6 +113,7 @@ module tb;
       .replay_valid_i     (replay_valid),
       .replay_i           (replay),
       .replay_ready_o     (replay_ready),
+      .replay_wait_o      (),
       .maint_valid_i      ('0),
       .maint_i            ('0),
       .maint_hold_i       ('0),
