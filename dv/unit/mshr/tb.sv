@@ -301,6 +301,8 @@ module tb;
   hs_line_t                      hold_b_line = '0;
   int                            hold_b_until = 0;
   int                            p_app_dir = 50;
+  int                            p_rearm_fail = 5;
+  int                            force_rerr_kind = -1;
   int                            app_left                    [    NUM_MSHRS];
   int                            app_last                    [    NUM_MSHRS];
   int                            dir_app_mshr                [            $];
@@ -1192,7 +1194,7 @@ module tb;
   function automatic void plan_rearm(ref op_t op);
     int e;
     op.mshr_idx = op.req.mshr;
-    if (chance(5)) begin
+    if (chance(p_rearm_fail)) begin
       op.failed = 1'b1;
     end else if ((op.req.op != OP_WRITE) || chance(p_rearm_alloc)) begin
       op.mshr_alloc = 1'b1;
@@ -1701,7 +1703,7 @@ module tb;
 
     // The memory decides data and response now
     d    = mem_read(m_line[x]);
-    kind = chance(p_rerr) ? $urandom_range(3, 1) : 0;
+    kind = (force_rerr_kind >= 0) ? force_rerr_kind : (chance(p_rerr) ? $urandom_range(3, 1) : 0);
     code = chance(50) ? RESP_SLVERR : RESP_DECERR;
     rd_active[x] = 1'b1;
     rd_line[x]   = m_line[x];
@@ -2685,6 +2687,7 @@ module tb;
       p_berr         = 0;
       p_poison       = 0;
       p_rearm_alloc  = 0;
+      p_rearm_fail   = 0;
       p_replay_ready = 100;
       mem_lat_min    = 40;
       mem_lat_max    = 60;
@@ -2750,6 +2753,34 @@ module tb;
       wait_free(a, 3000);
       drain("give way");
     end
+    p_rearm_fail = 5;
+  endtask
+
+  // Reads served from a bypassed fill whose second beat fails
+  task automatic serve_cancel_phase();
+    hs_line_t line;
+    int       x;
+    set_defaults();
+    mem_lat_min = 40;
+    mem_lat_max = 60;
+    for (int round = 0; round < 4; round++) begin
+      line            = make_line(150 + round, 48 + round);
+      force_rerr_kind = 2;
+      push_op(K_READ_BYPASS, line, line, 0);
+      wait_directed();
+      x = mshr_of(line);
+      if (x < 0) begin
+        fail("serve-cancel phase: no MSHR for the line");
+      end else begin
+        for (int i = 0; i < 2; i++) begin
+          dir_app_mshr.push_back(x);
+          dir_app_op.push_back(OP_READ);
+        end
+        wait_free(x, 2000);
+      end
+      force_rerr_kind = -1;
+      drain("serve cancel");
+    end
   endtask
 
   function automatic void require(string what, int count);
@@ -2806,6 +2837,7 @@ module tb;
 
     port_phase();
     giveway_phase();
+    serve_cancel_phase();
 
     set_defaults();
     p_arready = 100;
