@@ -74,19 +74,31 @@ module hs_mshr_targets
   logic   [    NUM_MSHRS-1:0]                   full_q;
   slot_t  [NUM_TAG_BANKS-1:0]                   tail;
 
+  // The tail is kept beside head and count, so an append needs no add
+  slot_t  [    NUM_MSHRS-1:0]                   tail_q;
+  slot_t  [    NUM_MSHRS-1:0]                   tail_d;
+
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_tail
-    assign tail[b] = slot_at(head_q[append_i[b].mshr], count_q[append_i[b].mshr]);
+    assign tail[b] = tail_q[append_i[b].mshr];
   end
 
   always_comb begin
     head_d    = head_q;
     count_d   = count_q;
+    tail_d    = tail_q;
     is_read_d = is_read_q;
 
-    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-      if (append_valid_i[b]) begin
-        count_d[append_i[b].mshr] = count_d[append_i[b].mshr] + 1'b1;
-        is_read_d[append_i[b].mshr][tail[b]] = (append_i[b].target.op == OP_READ);
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (append_valid_i[b] && (append_i[b].mshr == hs_mshr_idx_t'(m))) begin
+          count_d[m] = count_d[m] + 1'b1;
+          tail_d[m]  = slot_at(tail_q[m], count_t'(1));
+          for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+            if (tail_q[m] == slot_t'(t)) begin
+              is_read_d[m][t] = (append_i[b].target.op == OP_READ);
+            end
+          end
+        end
       end
     end
 
@@ -100,11 +112,13 @@ module hs_mshr_targets
     if (!rst_ni) begin
       head_q    <= '0;
       count_q   <= '0;
+      tail_q    <= '0;
       is_read_q <= '0;
       full_q    <= '0;
     end else begin
       head_q    <= head_d;
       count_q   <= count_d;
+      tail_q    <= tail_d;
       is_read_q <= is_read_d;
       for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
         full_q[m] <= (32'(count_d[m]) >= LIST_MAX);
@@ -179,6 +193,7 @@ module hs_mshr_targets
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr_checks
     `HS_ASSERT(count_bounded, 32'(count_q[m]) <= LIST_MAX)
     `HS_ASSERT(full_matches, full_q[m] == (32'(count_q[m]) >= LIST_MAX))
+    `HS_ASSERT(tail_behind_list, tail_q[m] == slot_at(head_q[m], count_q[m]))
   end
 
 endmodule
