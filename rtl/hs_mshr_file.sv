@@ -336,11 +336,11 @@ module hs_mshr_file
   // Release of waiting entries. An OWT entry is offered again no earlier
   // than the second cycle after its B, so the cycle after the B sees its
   // valid bit low and its line unchanged.
-  logic     [NUM_OWT-1:0] owt_valid_q;
-  logic     [NUM_OWT-1:0] owt_fallen;
-  hs_line_t               owt_fallen_line;
-  logic                   retire_valid_q;
-  hs_line_t               retire_line_q;
+  logic     [  NUM_OWT-1:0] owt_valid_q;
+  logic     [  NUM_OWT-1:0] owt_fallen;
+  hs_line_t                 owt_fallen_line;
+  logic                     retire_valid_q;
+  hs_line_t                 retire_line_q;
   logic     [NUM_MSHRS-1:0] release_now;
 
   assign owt_fallen = owt_valid_q & ~owt_valid_i;
@@ -697,10 +697,12 @@ module hs_mshr_file
     `HS_ASSERT(served_within_fill, serve_q[m] <= list_count[m])
     `HS_ASSERT(in_flight_live, (ahead_q[m] != '0) |-> valid_q[m])
     `HS_ASSERT(waiting_live, waiting_q[m] |-> valid_q[m])
-    `HS_ASSERT(in_flight_listed,
-               ((ahead_q[m] != '0) && (state_q[m] == ST_LIST)) |-> (32'(ahead_q[m]) <= 32'(list_count[m])))
+    `HS_ASSERT(
+        in_flight_listed,
+        ((ahead_q[m] != '0) && (state_q[m] == ST_LIST)) |-> (32'(ahead_q[m]) <= 32'(list_count[m])))
     `HS_ASSERT(free_none_in_flight, free[m] |-> (ahead_d[m] == '0))
-    `HS_ASSERT(alloc_not_waiting, (valid_d[m] && !valid_q[m]) |-> ((ahead_q[m] == '0) && !waiting_q[m]))
+    `HS_ASSERT(alloc_not_waiting,
+               (valid_d[m] && !valid_q[m]) |-> ((ahead_q[m] == '0) && !waiting_q[m]))
   end
 
   // Fill beats arrive only for entries whose fetch has gone out

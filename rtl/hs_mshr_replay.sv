@@ -27,13 +27,13 @@ module hs_mshr_replay
     input logic                                        walk_hold_i,
 
     // Pick, and the target RAM read from the pick register
-    output logic                                pick_o,
-    output hs_mshr_idx_t                        pick_mshr_o,
-    output logic                                read_o,
-    output hs_mshr_idx_t                        read_mshr_o,
-    output logic            [       SLOT_W-1:0] read_slot_o,
-    output logic            [       BANK_W-1:0] read_bank_o,
-    input  hs_target_t      [NUM_TAG_BANKS-1:0] target_i,
+    output logic                             pick_o,
+    output hs_mshr_idx_t                     pick_mshr_o,
+    output logic                             read_o,
+    output hs_mshr_idx_t                     read_mshr_o,
+    output logic         [       SLOT_W-1:0] read_slot_o,
+    output logic         [       BANK_W-1:0] read_bank_o,
+    input  hs_target_t   [NUM_TAG_BANKS-1:0] target_i,
 
     // Replays into the tag pipeline
     output logic    replay_valid_o,
@@ -92,16 +92,17 @@ module hs_mshr_replay
   logic            pick_move;
   logic            pick_free;
 
-  assign fire        = replay_valid_q && replay_ready_i;
-  assign wait_now    = replay_valid_q && replay_wait_i;
+  assign fire = replay_valid_q && replay_ready_i;
+  assign wait_now = replay_valid_q && replay_wait_i;
   assign replay_free = !replay_valid_q || fire || wait_now;
-  assign copy_drop   = wait_now && copy_valid_q && (copy_mshr_q == replay_q.mshr);
-  assign copy_move   = copy_valid_q && !copy_drop && replay_free;
-  assign copy_free   = !copy_valid_q || copy_move || copy_drop;
-  assign pick_drop   = wait_now && pick_valid_q && (pick_mshr_q == replay_q.mshr);
-  assign pick_move   = pick_valid_q && !pick_drop && copy_free
-      && !(from_list(pick_kind_q) && walk_hold_i);
-  assign pick_free   = !pick_valid_q || pick_move || pick_drop;
+  assign copy_drop = wait_now && copy_valid_q && (copy_mshr_q == replay_q.mshr);
+  assign copy_move = copy_valid_q && !copy_drop && replay_free;
+  assign copy_free = !copy_valid_q || copy_move || copy_drop;
+  assign pick_drop = wait_now && pick_valid_q && (pick_mshr_q == replay_q.mshr);
+  assign pick_move = pick_valid_q && !pick_drop && copy_free && !(from_list(
+      pick_kind_q
+  ) && walk_hold_i);
+  assign pick_free = !pick_valid_q || pick_move || pick_drop;
 
   // Round-robin pick. The MSHR in the pick register is left out, because its
   // request bit was computed before that pick counted.
@@ -252,14 +253,13 @@ module hs_mshr_replay
   `HS_ASSERT(issue_or_wait, !(fire && wait_now))
   `HS_ASSERT(read_not_held, read_o |-> !walk_hold_i)
   `HS_ASSERT(replay_held,
-             (replay_valid_o && !replay_ready_i && !replay_wait_i)
-             |=> (replay_valid_o && $stable(replay_o)))
+             (replay_valid_o && !replay_ready_i && !replay_wait_i) |=> (replay_valid_o && $stable
+             (replay_o)))
   `HS_ASSERT_KNOWN(replay_ready_known, replay_ready_i)
   `HS_ASSERT_KNOWN(replay_wait_known, replay_wait_i)
 
   // A waiting report leaves nothing of its MSHR behind it
-  `HS_ASSERT(wait_drops_all,
-             wait_now |=> !(pick_valid_q && (pick_mshr_q == $past(replay_q.mshr)))
-                          && !(copy_valid_q && (copy_mshr_q == $past(replay_q.mshr))))
+  `HS_ASSERT(wait_drops_all, wait_now |=> !(pick_valid_q && (pick_mshr_q == $past(replay_q.mshr)
+                             )) && !(copy_valid_q && (copy_mshr_q == $past(replay_q.mshr))))
 
 endmodule

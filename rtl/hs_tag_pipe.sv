@@ -157,7 +157,7 @@ module hs_tag_pipe
   assign replay_ready_o = |replay_issue;
 
   // A replay held by a write of its line gives way at the port
-  assign replay_wait_o = replay_valid_i && replay_hold;
+  assign replay_wait_o  = replay_valid_i && replay_hold;
 
   // Banks
   logic          [NUM_TAG_BANKS-1:0] train_valid;

@@ -889,8 +889,8 @@ module tb;
     // the write-arounds and outstanding writes of its line, and is reported
     // waiting instead of being held.
     replay_ready = 1'b0;
-    replay_wait  = replay_valid && (take_all_mode == 0)
-        && (around_pending(replay.line) || owt_has_line(replay.line));
+    replay_wait = replay_valid && (take_all_mode == 0) &&
+        (around_pending(replay.line) || owt_has_line(replay.line));
     append_valid = '0;
     if (replay_valid && !replay_wait && (take_all_mode == 0) && chance(p_replay_ready)) begin
       b = int'(replay.line[0]);
@@ -912,7 +912,8 @@ module tb;
     // replay, which the tag pipeline never does, so that an append and a pop
     // of one list meet in the file
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
-      if ((!used[k] || port_mode) && (take_all_mode == 0) && plan_append_directed(k)) used[k] = 1'b1;
+      if ((!used[k] || port_mode) && (take_all_mode == 0) && plan_append_directed(k))
+        used[k] = 1'b1;
     end
 
     for (int k = 0; k < NUM_TAG_BANKS; k++) begin
@@ -1116,7 +1117,7 @@ module tb;
     end
     if (m_list[x].size() != 0)
       fail($sformatf("MSHR %0d freed with %0d targets left", x, m_list[x].size()));
-    m_valid[x] = 1'b0;
+    m_valid[x]  = 1'b0;
     app_left[x] = 0;
   endfunction
 
@@ -1244,8 +1245,11 @@ module tb;
       return 1'b1;
     end
     for (int x = 0; x < NUM_MSHRS; x++) begin
-      if ((app_left[x] > 0) && chance(p_app_dir)
-          && append_to(b, x, chance(60) ? OP_READ : OP_WRITE)) begin
+      if ((app_left[x] > 0) && chance(
+              p_app_dir
+          ) && append_to(
+              b, x, chance(60) ? OP_READ : OP_WRITE
+          )) begin
         app_left[x]--;
         return 1'b1;
       end
@@ -1702,14 +1706,14 @@ module tb;
     m_ar_count[x]++;
 
     // The memory decides data and response now
-    d    = mem_read(m_line[x]);
+    d = mem_read(m_line[x]);
     kind = (force_rerr_kind >= 0) ? force_rerr_kind : (chance(p_rerr) ? $urandom_range(3, 1) : 0);
     code = chance(50) ? RESP_SLVERR : RESP_DECERR;
     rd_active[x] = 1'b1;
-    rd_line[x]   = m_line[x];
-    rd_ready[x]  = cycle + $urandom_range(mem_lat_max, mem_lat_min);
-    rd_next[x]   = 0;
-    rd_seq[x]    = ar_seq++;
+    rd_line[x] = m_line[x];
+    rd_ready[x] = cycle + $urandom_range(mem_lat_max, mem_lat_min);
+    rd_next[x] = 0;
+    rd_seq[x] = ar_seq++;
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
       rd_data[x][b] = d[b*DATA_W+:DATA_W];
       if (kind[b]) rd_resp[x][b] = code;
@@ -2633,8 +2637,8 @@ module tb;
   // appends keep landing on them. Every replay is taken and the same-set
   // hold is lifted, so each list must keep the port's own rate.
   task automatic port_phase();
-    hs_line_t line[2];
-    int       x[2];
+    hs_line_t line  [2];
+    int       x     [2];
     int       lists;
     set_defaults();
     p_replay_ready  = 100;
@@ -2677,7 +2681,7 @@ module tb;
     hs_line_t held;
     hs_line_t other;
     int       a;
-    int       x[3];
+    int       x        [3];
     int       start;
     int       declined;
     bit       pending;
@@ -2724,8 +2728,8 @@ module tb;
 
       wait_cycles(40 + $urandom_range(40));
       for (int i = 0; i < 3; i++) begin
-        push_op(K_READ_MISS, make_line(140 + round, 44 + 2 * i + (round % 2)),
-                make_line(140 + round, 44 + 2 * i + (round % 2)), 0);
+        push_op(K_READ_MISS, make_line(140 + round, 44 + 2 * i + (round % 2)), make_line(
+                140 + round, 44 + 2 * i + (round % 2)), 0);
       end
       wait_directed();
       for (int i = 0; i < 3; i++) begin
@@ -2741,8 +2745,12 @@ module tb;
       pending = m_valid[a] && (hold_b_until > cycle);
       for (int i = 0; i < 3; i++) begin
         if ((x[i] >= 0) && m_valid[x[i]])
-          fail($sformatf("give-way round %0d: MSHR %0d still has targets after %0d cycles",
-                         round, x[i], cycle - start));
+          fail($sformatf(
+               "give-way round %0d: MSHR %0d still has targets after %0d cycles",
+               round,
+               x[i],
+               cycle - start
+               ));
       end
       if (!pending) fail($sformatf("give-way round %0d: held MSHR %0d finished early", round, a));
       if (cov_declined == declined)
@@ -2923,8 +2931,9 @@ module tb;
         cov_append, cov_merged, cov_served, cov_copy, cov_error_done);
     $display("replay port: %0d reported waiting (%0d list targets), %0d offered again",
              cov_declined, cov_decline_list, cov_reoffered);
-    $display("replay port: %0d list targets two cycles apart, %0d alternating, appends %0d at pick, %0d at issue",
-             cov_back_to_back, cov_alternate, cov_append_at_pick, cov_append_at_pop);
+    $display(
+        "replay port: %0d list targets two cycles apart, %0d alternating, appends %0d at pick, %0d at issue",
+        cov_back_to_back, cov_alternate, cov_append_at_pick, cov_append_at_pop);
     $display("re-arms: %0d, %0d fetching, %0d full-line, %0d written around", cov_rearm,
              cov_rearm_fetch, cov_rearm_full, cov_rearm_around);
     $display("writebacks: %0d victims, %0d write-arounds, %0d poisoned", cov_wb_victim,
