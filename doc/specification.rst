@@ -1111,8 +1111,9 @@ follows its state, and within its list the kind comes from its counts:
 
 The request bit is clear while a fetch or a fill is outstanding, while a
 re-arm or an invalidate is between its pick and its commit, while a
-primary replay is between pick and issue, while the MSHR waits (below), and
-while the MSHR is in the pick register. Otherwise it is set when a kind is
+primary replay is between pick and issue, and while the MSHR waits (below).
+It does not count a pick of its own cycle, so an MSHR in the pick register
+is never picked, whatever its bit. Otherwise the bit is set when a kind is
 due and either
 
 * nothing of the MSHR is between pick and issue; or
