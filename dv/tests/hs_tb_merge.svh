@@ -220,15 +220,15 @@ task automatic test_merge_ids();
 endtask
 
 // Read B and partial write C merge onto a fill that fails and get SLVERR.
-// Read D arrives from 0 to 20 cycles after the failing beat, around the
+// Read D arrives from 0 to 27 cycles after the failing beat, around the
 // invalidate's commit, and re-arms the MSHR or misses after it.
 task automatic test_merge_fill_error();
   int before_inval = 0;
   int after_inval = 0;
   u_mem.read_latency = 100;
-  for (int k = 0; k < 42; k++) begin
-    int unsigned delay = k % 21;
-    bit bypassed = k >= 21;
+  for (int k = 0; k < 56; k++) begin
+    int unsigned delay = k % 28;
+    bit bypassed = k >= 28;
     int unsigned failing_beat = delay % 2;
     hs_addr_t l = merge_addr(100 + k, 760 + k);
     hs_line_t line = line_at(l);
@@ -241,7 +241,7 @@ task automatic test_merge_fill_error();
     hs_txn b;
     hs_txn cw;
     hs_txn d;
-    if (k == 0 || k == 21) bypass_all(bypassed);
+    if (k == 0 || k == 28) bypass_all(bypassed);
     u_mem.fail_resp = RESP_SLVERR;
     u_mem.fail_next_read[line] = BEATS_PER_LINE'(1 << failing_beat);
     void'(read_line(l, 12'h740, make_user(16'h7400)));
