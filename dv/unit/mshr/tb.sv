@@ -487,6 +487,7 @@ module tb;
   int                            cov_declined = 0;
   int                            cov_decline_list = 0;
   int                            cov_reoffered = 0;
+  int                            cov_decline_streaming = 0;
   int                            cov_back_to_back = 0;
   int                            cov_alternate = 0;
   int                            cov_append_at_pick = 0;
@@ -1958,6 +1959,7 @@ module tb;
     if (waiting) begin
       cov_declined++;
       if (m_state[x] == ST_LIST) cov_decline_list++;
+      if (!m_waiting[x] && (m_last_fire[x] >= cycle - 6)) cov_decline_streaming++;
       m_waiting[x] = 1'b1;
     end else if (m_waiting[x]) begin
       cov_reoffered++;
@@ -2676,7 +2678,9 @@ module tb;
   // response that memory holds back, while the lists of three other MSHRs
   // must replay completely. Even rounds hold a re-arm behind A's own
   // write-around, odd rounds hold replays into the way behind the writeback
-  // of a dirty victim that A's fill was forwarded from.
+  // of a dirty victim that A's fill was forwarded from. In rounds 5 and 7
+  // that writeback's AW waits behind two others until A's list is
+  // replaying, so the hold starts while later targets of A are in the port.
   task automatic giveway_phase();
     hs_line_t held;
     hs_line_t other;
@@ -2715,15 +2719,27 @@ module tb;
         end
       end else begin
         other = make_line(130 + round, 40 + 2 * (round % 4));
-        push_op(K_WRITE_FULL, other, held, 40);
+        if (round >= 4) begin
+          aw_stall = 1'b1;
+          push_op(K_WRITE_FULL, make_line(160 + round, 50), make_line(161 + round, 50), 0);
+          push_op(K_WRITE_FULL, make_line(162 + round, 53), make_line(163 + round, 53), 0);
+          wait_directed();
+          wait_cycles(10);
+        end
+        push_op(K_WRITE_FULL, other, held, (round >= 4) ? 0 : 40);
         push_op(K_READ_MISS, held, held, 0);
         wait_directed();
         a = mshr_of(held);
         if (a < 0) begin
           fail("give-way phase: no MSHR for the held line");
+          aw_stall = 1'b0;
           continue;
         end
         app_left[a] = 30;
+        if (round >= 4) begin
+          wait_cycles(60 + $urandom_range(20));
+          aw_stall = 1'b0;
+        end
       end
 
       wait_cycles(40 + $urandom_range(40));
@@ -2918,6 +2934,7 @@ module tb;
     require("replay reported waiting", cov_declined);
     require("list target reported waiting", cov_decline_list);
     require("replay offered again after waiting", cov_reoffered);
+    require("list reported waiting while it was replaying", cov_decline_streaming);
     require("one list's targets two cycles apart", cov_back_to_back);
     require("two lists alternating", cov_alternate);
     require("append in the pick cycle of its MSHR", cov_append_at_pick);
@@ -2929,8 +2946,9 @@ module tb;
     $display(
         "merging: %0d appends, %0d replays into the way, %0d served (%0d copies), %0d error completions",
         cov_append, cov_merged, cov_served, cov_copy, cov_error_done);
-    $display("replay port: %0d reported waiting (%0d list targets), %0d offered again",
-             cov_declined, cov_decline_list, cov_reoffered);
+    $display(
+        "replay port: %0d reported waiting (%0d list targets, %0d while replaying), %0d offered again",
+        cov_declined, cov_decline_list, cov_decline_streaming, cov_reoffered);
     $display(
         "replay port: %0d list targets two cycles apart, %0d alternating, appends %0d at pick, %0d at issue",
         cov_back_to_back, cov_alternate, cov_append_at_pick, cov_append_at_pop);
