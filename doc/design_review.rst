@@ -263,7 +263,8 @@ Replay port review
        assert it.
      - built
      - ``dv/unit/mshr`` (give-way phase, and every replay held by a write
-       reported waiting in the random phases)
+       reported waiting in the random phases); ``replay_giveway``,
+       ``merge_around``
    * - P2
      - After a failed fill with a way, a target appended after the first
        beat is sent ahead of the invalidate and hits the half-written way.
