@@ -1012,9 +1012,11 @@ targets themselves, 64 x 8 of them with the request fields that a replay
 needs, are too many for flip-flops and sit in two 1R1W RAMs of 512 rows,
 one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
-cycle. Each RAM gives one target per cycle, at a known offset from the head
-of a list, for replays, served reads and error completions, so no RAM is
-ever searched.
+cycle. Each MSHR also keeps its list's tail in flip-flops, so an append
+writes its row without an add. Each RAM gives one target per cycle, at a
+ring slot that the reader holds in a register (the replay port's pick
+register, or the head and offset of the copy walk below), so no RAM is ever
+searched and no read address passes through a choice among the MSHRs.
 
 The reads that a fill serves are fixed when its first beat arrives. The
 file keeps that beat in a RAM with one beat per MSHR until the second beat
