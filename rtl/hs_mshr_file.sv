@@ -288,6 +288,7 @@ module hs_mshr_file
   hs_replay_kind_e                 fire_kind;
   logic                            replay_wait;
   hs_mshr_idx_t                    wait_mshr;
+  logic            [NUM_MSHRS-1:0] release_now;
 
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_slot
     assign replay_slot[m] = slot_t'(list_head[m] + slot_t'(ahead_q[m]));
@@ -317,7 +318,10 @@ module hs_mshr_file
       .fire_mshr_o   (fire_mshr),
       .fire_kind_o   (fire_kind),
       .wait_o        (replay_wait),
-      .wait_mshr_o   (wait_mshr)
+      .wait_mshr_o   (wait_mshr),
+      .owt_valid_i   (owt_valid_i),
+      .owt_line_i    (owt_line_i),
+      .release_o     (release_now)
   );
 
   // A target leaves its list only when it issues
@@ -331,43 +335,6 @@ module hs_mshr_file
         || (port_read && (port_read_bank == bank_t'(b)));
     assign ram_read_mshr[b] = walk_read ? walk_mshr : port_read_mshr;
     assign ram_read_slot[b] = walk_read ? walk_slot : port_read_slot;
-  end
-
-  // Release of waiting entries. An OWT entry is offered again no earlier
-  // than the second cycle after its B, so the cycle after the B sees its
-  // valid bit low and its line unchanged.
-  logic     [  NUM_OWT-1:0] owt_valid_q;
-  logic     [  NUM_OWT-1:0] owt_fallen;
-  hs_line_t                 owt_fallen_line;
-  logic                     retire_valid_q;
-  hs_line_t                 retire_line_q;
-  logic     [NUM_MSHRS-1:0] release_now;
-
-  assign owt_fallen = owt_valid_q & ~owt_valid_i;
-
-  always_comb begin
-    owt_fallen_line = '0;
-    for (int unsigned o = 0; o < NUM_OWT; o++) begin
-      owt_fallen_line |= owt_fallen[o] ? owt_line_i[o] : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owt_valid_q    <= '0;
-      retire_valid_q <= 1'b0;
-      retire_line_q  <= '0;
-    end else begin
-      owt_valid_q    <= owt_valid_i;
-      retire_valid_q <= owt_fallen != '0;
-      if (owt_fallen != '0) begin
-        retire_line_q <= owt_fallen_line;
-      end
-    end
-  end
-
-  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_release
-    assign release_now[m] = retire_valid_q && (line_q[m] == retire_line_q);
   end
 
   // What a re-arm's commit asks of its MSHR. The commit reports every
@@ -645,9 +612,7 @@ module hs_mshr_file
   logic unused_commit;
   assign unused_commit = ^{commit_i, free};
 
-  // One OWT entry retires per cycle, and the walk and the port never read a
-  // RAM in one cycle
-  `HS_ASSERT(one_retire, $onehot0(owt_fallen))
+  // The walk and the port never read a RAM in one cycle
   `HS_ASSERT(walk_or_port, !(walk_read && port_read))
 
   // Reservations, allocation and appends

@@ -6,7 +6,8 @@
 // alone, and the read copy keeps the RAM data while it waits. The request is
 // then built into the replay register. A replay that the tag pipeline reports
 // waiting is dropped here with every later target of its MSHR, which are all
-// still on their list.
+// still on their list, and its MSHR is released when an OWT entry of its line
+// retires.
 
 module hs_mshr_replay
   import hs_pkg::*;
@@ -46,7 +47,12 @@ module hs_mshr_replay
     output hs_mshr_idx_t    fire_mshr_o,
     output hs_replay_kind_e fire_kind_o,
     output logic            wait_o,
-    output hs_mshr_idx_t    wait_mshr_o
+    output hs_mshr_idx_t    wait_mshr_o,
+
+    // Outstanding writes, and the waiting MSHRs that a retired one releases
+    input  logic     [  NUM_OWT-1:0] owt_valid_i,
+    input  hs_line_t [  NUM_OWT-1:0] owt_line_i,
+    output logic     [NUM_MSHRS-1:0] release_o
 );
 
   `include "hs_assert.svh"
@@ -248,6 +254,43 @@ module hs_mshr_replay
   assign wait_o         = wait_now;
   assign wait_mshr_o    = replay_q.mshr;
 
+  // Release of waiting MSHRs. An OWT entry is offered again no earlier than
+  // the second cycle after its B, so the cycle after the B sees its valid
+  // bit low and its line unchanged.
+  logic     [NUM_OWT-1:0] owt_valid_q;
+  logic     [NUM_OWT-1:0] owt_fallen;
+  hs_line_t               owt_fallen_line;
+  logic                   retire_valid_q;
+  hs_line_t               retire_line_q;
+
+  assign owt_fallen = owt_valid_q & ~owt_valid_i;
+
+  always_comb begin
+    owt_fallen_line = '0;
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      owt_fallen_line |= owt_fallen[o] ? owt_line_i[o] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owt_valid_q    <= '0;
+      retire_valid_q <= 1'b0;
+      retire_line_q  <= '0;
+    end else begin
+      owt_valid_q    <= owt_valid_i;
+      retire_valid_q <= owt_fallen != '0;
+      if (owt_fallen != '0) begin
+        retire_line_q <= owt_fallen_line;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_release
+    assign release_o[m] = retire_valid_q && (line_i[m] == retire_line_q);
+  end
+
+  `HS_ASSERT(one_retire, $onehot0(owt_fallen))
   `HS_ASSERT(pick_requested, pick_o |-> req_i[grant_idx])
   `HS_ASSERT(fresh_copy_valid, copy_fresh_q |-> copy_valid_q)
   `HS_ASSERT(issue_or_wait, !(fire && wait_now))
