@@ -502,54 +502,94 @@ module hs_mshr_file
     end
   end
 
+  // What an entry sends right after its fill is done, from its registered
+  // state, as the entry updates above decide it
+  hs_mshr_idx_t    done_idx;
+  logic            done_due;
+  hs_replay_kind_e done_kind;
+  count_t          done_err_left;
+
+  assign done_idx = fill_done_mshr;
+
+  always_comb begin
+    done_err_left = err_q[done_idx] ? count_t'(fill_targets_q[done_idx] - serve_q[done_idx])
+                                    : err_left_q[done_idx];
+    done_due = 1'b1;
+    done_kind = KIND_REARM;
+    if (alloc_q[done_idx] && !err_q[done_idx] && (primary_q[done_idx].op != OP_READ)) begin
+      done_kind = KIND_PRIMARY;
+    end else if (serve_q[done_idx] != '0) begin
+      done_kind = KIND_SERVED;
+    end else if (done_err_left != '0) begin
+      done_kind = KIND_ERROR;
+    end else if (alloc_q[done_idx] && err_q[done_idx]) begin
+      done_kind = KIND_INVAL;
+    end else if (list_count[done_idx] != '0) begin
+      done_kind = (alloc_q[done_idx] && !err_q[done_idx]) ? KIND_MERGED : KIND_REARM;
+    end else begin
+      done_due = 1'b0;
+    end
+  end
+
   // Targets in flight, waiting marks, and the request bits and kinds of the
-  // next cycle. The request bits leave out this cycle's pick, because the
-  // picked entry sits in the pick register next cycle and is not picked then.
+  // next cycle. The request bits come from the registered state, and only a
+  // fill that is done and a waiting report act on them in the same cycle,
+  // because appends and issues come late from the tag pipeline. An issue
+  // leaves them right, since a list's count and its targets in flight drop
+  // together, and an append, a commit or a release reaches them one cycle
+  // later, which only ever delays a pick. The request bits also leave out
+  // this cycle's pick, because the picked entry sits in the pick register
+  // next cycle and is not picked then.
   always_comb begin
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       ahead_t          left;
       logic            due;
       logic            more;
+      logic            wait_here;
       hs_replay_kind_e kind;
 
+      wait_here = replay_wait && (wait_mshr == hs_mshr_idx_t'(m));
       left = ahead_q[m] - ahead_t'(replay_fire && (fire_mshr == hs_mshr_idx_t'(m)));
-      if (replay_wait && (wait_mshr == hs_mshr_idx_t'(m))) begin
+      if (wait_here) begin
         left = '0;
       end
-      ahead_d[m] = left + ahead_t'(pick && (pick_mshr == hs_mshr_idx_t'(m)));
+      ahead_d[m]   = left + ahead_t'(pick && (pick_mshr == hs_mshr_idx_t'(m)));
 
-      waiting_d[m] = (waiting_q[m] && !release_now[m])
-          || (replay_wait && (wait_mshr == hs_mshr_idx_t'(m)));
-      if (!valid_d[m]) begin
+      waiting_d[m] = (waiting_q[m] && !release_now[m]) || wait_here;
+      if (!valid_q[m]) begin
         waiting_d[m] = 1'b0;
       end
 
-      if (state_d[m] == ST_PRIMARY) begin
+      if (state_q[m] == ST_PRIMARY) begin
         kind = KIND_PRIMARY;
-      end else if (state_d[m] == ST_INVAL) begin
+      end else if (state_q[m] == ST_INVAL) begin
         kind = KIND_INVAL;
-      end else if (serve_d[m] != '0) begin
+      end else if (serve_q[m] != '0) begin
         kind = KIND_SERVED;
-      end else if (err_left_d[m] != '0) begin
+      end else if (err_left_q[m] != '0) begin
         kind = KIND_ERROR;
-      end else if (alloc_d[m] && !err_d[m]) begin
+      end else if (alloc_q[m] && !err_q[m]) begin
         kind = KIND_MERGED;
       end else begin
         kind = KIND_REARM;
       end
 
-      due = (state_d[m] == ST_PRIMARY) || (state_d[m] == ST_INVAL)
-          || ((state_d[m] == ST_LIST) && (list_next[m] != '0));
+      due = (state_q[m] == ST_PRIMARY) || (state_q[m] == ST_INVAL)
+          || ((state_q[m] == ST_LIST) && (list_count[m] != '0));
       unique case (kind)
-        KIND_SERVED: more = serve_d[m] > count_t'(left);
-        KIND_ERROR:  more = err_left_d[m] > count_t'(left);
-        KIND_MERGED: more = list_next[m] > count_t'(left);
+        KIND_SERVED: more = serve_q[m] > count_t'(ahead_q[m]);
+        KIND_ERROR:  more = err_left_q[m] > count_t'(ahead_q[m]);
+        KIND_MERGED: more = list_count[m] > count_t'(ahead_q[m]);
         default:     more = 1'b0;
       endcase
 
       replay_kind_d[m] = kind;
-      replay_req_d[m]  = valid_d[m] && !waiting_d[m]
-          && ((left == '0) ? due : ((state_d[m] == ST_LIST) && more));
+      replay_req_d[m]  = valid_q[m] && !waiting_q[m] && !wait_here
+          && ((ahead_q[m] == '0) ? due : ((state_q[m] == ST_LIST) && more));
+      if (fill_done && (done_idx == hs_mshr_idx_t'(m))) begin
+        replay_kind_d[m] = done_kind;
+        replay_req_d[m]  = done_due && !waiting_q[m];
+      end
     end
   end
 

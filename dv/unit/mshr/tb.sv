@@ -1907,7 +1907,7 @@ module tb;
   endtask
 
   // Replay port rate: with the same-set hold lifted and every replay taken,
-  // a list target appended in cycle a issues by a + 4, the first target after
+  // a list target appended in cycle a issues by a + 5, the first target after
   // a step by the step + 4, and the next target of a list two cycles after
   // the one before
   function automatic void check_port_rate(int x);
@@ -1915,7 +1915,7 @@ module tb;
     int appended;
     appended = m_list_cycle[x][0];
     bound = (m_last_fire[x] > m_step_cycle[x]) ? m_last_fire[x] + 2 : m_step_cycle[x] + 4;
-    if (appended + 4 > bound) bound = appended + 4;
+    if (appended + 5 > bound) bound = appended + 5;
     // Another list may take the cycle, as long as the port is never idle
     if ((cycle > bound) && !((last_fire_cycle == cycle - 1) && (busy_since <= bound + 1))) begin
       fail($sformatf(
