@@ -1071,17 +1071,22 @@ that serves reads holds the RAM's read port, if its kind needs the RAM. The
 read copy keeps the RAM data of its first cycle, because a later read
 replaces it on the port.
 
-An append writes its target into the RAM in its own cycle, and its count
-reaches the request bits in the next, so the row is read two cycles after
-the append at the earliest. A read and a write of one row never fall in
-one cycle.
+An append writes its target into the RAM in its own cycle, and the request
+bits see it one cycle after its count does, so the target is picked two
+cycles after the append and read three cycles after it at the earliest. A
+read and a write of one row never fall in one cycle.
 
 Request bits and kinds
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each MSHR has a request bit and a kind in flip-flops, computed from its
-next state, so they are exact in the cycle of the pick. What an MSHR sends
-follows its state, and within its list the kind comes from its counts:
+Each MSHR has a request bit and a kind in flip-flops. They are computed
+from the MSHR's registered state, and in the same cycle only a fill that is
+done and a waiting report act on them, because appends and issues arrive
+late in the cycle from the tag pipeline. An issue leaves them right, since a
+list's count and its count in flight drop together. An append, a commit or
+a release reaches them one cycle later, which can only delay a pick, never
+make a wrong one. What an MSHR sends follows its state, and within its list
+the kind comes from its counts:
 
 .. list-table::
    :header-rows: 1
@@ -1114,8 +1119,8 @@ follows its state, and within its list the kind comes from its counts:
 The request bit is clear while a fetch or a fill is outstanding, while a
 re-arm or an invalidate is between its pick and its commit, while a
 primary replay is between pick and issue, and while the MSHR waits (below).
-It does not count a pick of its own cycle, so an MSHR in the pick register
-is never picked, whatever its bit. Otherwise the bit is set when a kind is
+It does not count a pick of its own cycle either, so an MSHR in the pick
+register is never picked, whatever its bit. Otherwise the bit is set when a kind is
 due and either
 
 * nothing of the MSHR is between pick and issue; or
@@ -1156,7 +1161,8 @@ such targets on k different sets, the port therefore issues about min(k, 5)
 replays in five cycles. The MSHR unit test (``make test``, ``unit.mshr``)
 measures the port's own rate with the same-set hold lifted. The first
 target after a fill issues 3 cycles after the MSHR's state changes, one
-cycle later than with a combinational pick.
+cycle later than with a combinational pick, and the first target after the
+commit of an invalidate or a re-arm 4 cycles after.
 
 A replay in the replay register issues ahead of new requests in its bank,
 and a predicted replay takes the one-prediction slot ahead of the other
