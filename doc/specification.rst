@@ -226,7 +226,9 @@ cycle before issue.
 Maintenance operations follow these rules with the differences given in
 "Maintenance".
 
-Replays from the MSHR file go ahead of new requests. Each bank takes the
+Replays from the MSHR file go ahead of new requests, and a replay that
+hold rule 4 holds gives way at the port and returns to its MSHR ("Giving
+way"). Each bank takes the
 oldest eligible request from its queue, with appends after lookups as given
 in "Appends", so a held request can be passed by a younger one to another
 line, and two requests to one line always issue or append in arrival order.
@@ -999,7 +1001,8 @@ forwarded from the line's newest full WBB entry if there is one. A full-line
 write that allocates writes the line at commit, and the MSHR holds the new
 way and replays the rest of its list into it. A write that is written
 around completes, and the next target re-arms once the write-around has
-retired. Every round completes at least one target, so a target waits for
+retired. Until then that target waits in its MSHR while other MSHRs' replays
+pass it ("Giving way"). Every round completes at least one target, so a target waits for
 at most 8 rounds.
 
 Commits of merged requests
@@ -1061,9 +1064,11 @@ targets themselves, 64 x 8 of them with the request fields that a replay
 needs, are too many for flip-flops and sit in two 1R1W RAMs of 512 rows,
 one per tag bank, at row ``{mshr, slot}``. Only the bank of an MSHR's line
 appends to it, so each RAM has one writer, and both banks can append in one
-cycle. Each RAM gives one target per cycle, at a known offset from the head
-of a list, for replays, served reads and error completions, so no RAM is
-ever searched.
+cycle. Each MSHR also keeps its list's tail in flip-flops, so an append
+writes its row without an add. Each RAM gives one target per cycle, at a
+ring slot that the reader holds in a register (the replay port's pick
+register, or the head and offset of the copy walk below), so no RAM is ever
+searched and no read address passes through a choice among the MSHRs.
 
 The reads that a fill serves are fixed when its first beat arrives. The
 file keeps that beat in a RAM with one beat per MSHR until the second beat
@@ -1081,10 +1086,202 @@ bank a registered full flag per MSHR that includes every append up to the
 cycle before. An MSHR that re-arms keeps its list, and the re-arming target
 takes the primary's place in the count.
 
-The file has one replay port and picks among the MSHRs that have a target
-to send round-robin, one target of an MSHR at a time. A re-arm that must
-wait at issue for a write-around of its line to retire (hold rule 4) holds
-the replays of other MSHRs behind it until then.
+Replay port
+~~~~~~~~~~~
+
+Replays, served reads, error completions, re-arms, primary replays and
+invalidates all leave the file through one replay port into the tag
+pipeline. The port has three registers in a row, so that no 64-way choice
+sits in front of the target RAMs' addresses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Register
+     - Loaded in
+     - Work in that cycle
+   * - Pick register
+     - t
+     - round-robin choice over the registered request bits of the 64 MSHRs;
+       the MSHR index, its registered kind, its bank and the slot of its
+       target are loaded
+   * - Read copy
+     - t + 1
+     - the bank's target RAM is read at row ``{mshr, slot}`` from the pick
+       register alone, for the kinds that come from the list
+   * - Replay register
+     - t + 2
+     - the request is formed from the RAM data on the port, or from the
+       primary for a primary replay or an invalidate, and loaded; the tag
+       pipeline sees it from t + 3
+
+A register takes a new entry when it is empty, or when its own entry moves
+on in that cycle, so with every replay taken the port moves one replay per
+cycle. The pick register does not move on while the copy walk of a fill
+that serves reads holds the RAM's read port, if its kind needs the RAM. The
+read copy keeps the RAM data of its first cycle, because a later read
+replaces it on the port.
+
+An append writes its target into the RAM in its own cycle, and the request
+bits see it one cycle after its count does, so the target is picked two
+cycles after the append and read three cycles after it at the earliest. A
+read and a write of one row never fall in one cycle.
+
+Request bits and kinds
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each MSHR has a request bit and a kind in flip-flops. They are computed
+from the MSHR's registered state, and in the same cycle only a fill that is
+done and a waiting report act on them, because appends and issues arrive
+late in the cycle from the tag pipeline. An issue leaves them right, since a
+list's count and its count in flight drop together. An append, a commit or
+a release reaches them one cycle later, which can only delay a pick, never
+make a wrong one. What an MSHR sends follows its state, and within its list
+the kind comes from its counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kind
+     - Due when
+   * - Primary replay
+     - a write or atomic primary has allocated, and both fill beats have
+       been queued to the data array without error; nothing else of the
+       MSHR is sent before it
+   * - Served read
+     - the list holds served reads of a fill that allocated nothing, after
+       both beats are queued
+   * - Error completion
+     - the list holds targets of a failed fill, after both beats are queued
+   * - Invalidate
+     - a failed fill had allocated a way, and its error completions have all
+       issued
+   * - Replay into the filled way
+     - the MSHR holds a way, its fill was good and its primary is done, and
+       the list is not empty
+   * - Re-arm
+     - anything else with a non-empty list: after a fill that allocated
+       nothing once the served reads have issued, after the invalidate
+       commits, after a failed fill without a way once the error
+       completions have issued, or after a re-arm that did not allocate
+       commits
+
+The request bit is clear while a fetch or a fill is outstanding, while a
+re-arm or an invalidate is between its pick and its commit, while a
+primary replay is between pick and issue, and while the MSHR waits (below).
+It does not count a pick of its own cycle either, so an MSHR in the pick
+register is never picked, whatever its bit. Otherwise the bit is set when a kind is
+due and either
+
+* nothing of the MSHR is between pick and issue; or
+* every target of it between pick and issue has the kind due now, that kind
+  is a served read, an error completion or a replay into the filled way,
+  and the MSHR holds at least one more target of that kind than it has in
+  flight.
+
+A re-arm, a primary replay and an invalidate are therefore picked alone, and
+a change of kind waits until the targets before it have issued.
+
+The round-robin pointer moves past an MSHR when it is picked. A cycle with
+no pick, because the pick register holds or the pick is dropped (below),
+leaves the pointer where it is.
+
+The list, its head, its counts and the MSHR's state change only when a
+target issues, never at the pick. A target's slot is the list head plus the
+number of its MSHR's targets between pick and issue, fixed at the pick. When
+an earlier target of the same MSHR issues, the head moves up by one and the
+count in flight drops by one, so the slot held in the pick register stays
+right without a look back through the 64 heads. An append writes behind the
+tail and changes no slot in flight. Each list therefore leaves in order.
+A re-arming target leaves the list when it issues, its fields travel with
+it, and its commit records them as the MSHR's primary, so its slot can be
+reused by a later append at once. Between that issue and the commit the
+list can take appends up to 7 again, so with the re-arm as its new primary
+the MSHR still holds at most 8 targets.
+
+Throughput
+~~~~~~~~~~
+
+With every replay taken, the port sends one replay per cycle across MSHRs,
+and one MSHR's list reaches the replay register at one target every two
+cycles. A replay into a filled way, a served read and an error completion
+of one line then still wait in the replay register for the same-set hold,
+which spaces the issues of one line five cycles apart. With k MSHRs sending
+such targets on k different sets, the port therefore issues about min(k, 5)
+replays in five cycles. The MSHR unit test (``make test``, ``unit.mshr``)
+measures the port's own rate with the same-set hold lifted. The first
+target after a fill issues 3 cycles after the MSHR's state changes, one
+cycle later than with a combinational pick, and the first target after the
+commit of an invalidate or a re-arm 4 cycles after.
+
+A replay in the replay register issues ahead of new requests in its bank,
+and a predicted replay takes the one-prediction slot ahead of the other
+bank. While it waits for a hold, its bank's queue issues as usual. The
+holds it can wait for at the port (the same-set hold, a reserved WBB index,
+a data queue credit, the prediction engine, the lookup slot and a
+configuration drain) end without any action of the MSHR file.
+
+Giving way
+~~~~~~~~~~
+
+A replay that hold rule 4 holds (a write-around WBB entry or an OWT entry for
+its line) can wait for a memory write response, hundreds of cycles, so it
+does not wait at the port. Every kind that the port sends obeys hold rule 4,
+the invalidate included. The tag pipeline reports the replay as waiting in
+any cycle in which it is in the replay register and hold rule 4 holds it.
+In that cycle the file drops it from the replay register, drops every other
+target of the same MSHR in the read copy and the pick register, drops a
+pick of that MSHR made in the same cycle, and marks the MSHR waiting.
+Because nothing of the MSHR changed at their picks, the dropped targets are
+still at the head of its list in the same order, and a primary replay or an
+invalidate is still due from its state. The port goes on with other MSHRs
+in the next cycle. A reported replay never issues in its cycle, and an
+append to its MSHR in that cycle goes to the list as usual.
+
+A waiting MSHR is never picked. Hold rule 4 for a line ends only when an
+OWT entry of that line retires, because a write-around WBB entry always
+passes through the OWT. The file therefore keeps the OWT's valid bits of
+the cycle before, and when one falls, it registers that entry's line and
+compares it with the line of every waiting MSHR. An OWT entry is offered for
+a new write no earlier than the second cycle after its B, because its
+offer is registered from the valid bits, so its valid bit is low for at
+least one cycle and its line still reads the retired line in the cycle
+after the B. (The offer register's free check and the OWT's allocation
+check assert this.) A match clears the waiting mark in the second cycle
+after the B handshake, and the MSHR can be picked from the third. A report
+in the same cycle as a release sets the mark again, because the report
+already sees the OWT of that cycle.
+
+If another write of the line is still outstanding, its first target is
+reported again and waits again. While an MSHR waits, no new write of its
+line can start, because every access to the line is one of its targets and
+maintenance by address waits for the MSHR, so it is offered at most once
+more per write of the line that was outstanding when it first waited. A
+release can also come from a write of the line that retired in the cycle
+before the report, which costs one more pass through the port. An MSHR is
+never waiting when it is allocated.
+
+Giving way adds the wait for every write of the line outstanding when a
+target is first offered to the time that target leaves its MSHR. The
+target and MSHR bounds of the proofs assume no write of the line is
+outstanding.
+
+Errors and reset at the port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fill arrives only for an MSHR that waits for it, and such an MSHR has no
+target between pick and issue: its replays start after both fill beats are
+queued to the data array, and a re-arm, the last target it sends before the
+next fetch, is picked alone. A fill error therefore never meets a picked
+target of its own MSHR, and the targets it counts at its first beat are
+exactly its list. A fill error of another MSHR changes nothing in the
+port's registers.
+
+The slice has one reset, so the port's registers, the waiting marks and the
+counts in flight reset with the MSHRs, the tag pipeline and the tables. No
+replay is half issued across a reset or sent again after it.
 
 Request queue depth
 ~~~~~~~~~~~~~~~~~~~
@@ -1518,6 +1715,11 @@ serving a read behind it commits the read out of arrival order. A re-arm
 keeps the write holds of its line and takes a WBB credit. Every merged
 target commits through the tag pipeline in list order, so the commits of one
 line stay in arrival order.
+
+The pipeline model issues a replay straight from its MSHR. It models neither
+the stages of the replay port nor giving way, so the order of a list through
+the port is checked by the MSHR unit test and the MSHR proofs, and giving
+way by the MSHR unit test alone.
 
 Reset and initialisation
 ------------------------
