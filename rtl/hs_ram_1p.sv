@@ -3,8 +3,8 @@
 // Read data is registered and held until the next read. Simulation and lint
 // builds use the behavioural model below. The synthesis build (HS_MACROS)
 // places every array over 4,096 bits on a grid of ASAP7 one-port macros, tiled
-// in depth and width, with the macro shape of least placed area taken from the
-// table below; smaller arrays stay flip-flops.
+// in depth and width, with the macro shape of least placed area
+// (hs_ram_shapes.svh); smaller arrays stay flip-flops.
 
 module hs_ram_1p #(
     parameter int unsigned DEPTH = 64,
@@ -22,80 +22,9 @@ module hs_ram_1p #(
   `include "hs_assert.svh"
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam longint unsigned BITS = longint'(DEPTH) * longint'(WIDTH);
+  localparam bit TWO_PORT = 1'b0;
 
-  // Macro shapes: words, bits and LEF outline in nm
-  typedef struct packed {
-    longint unsigned depth;
-    longint unsigned width;
-    longint unsigned x_nm;
-    longint unsigned y_nm;
-  } shape_t;
-
-  localparam int unsigned NUM_SHAPES = 15;
-  localparam shape_t SHAPES[NUM_SHAPES] = '{
-      '{64, 21, 5510, 11200},  // fakeram7_64x21
-      '{64, 25, 13110, 6000},  // fakeram7_64x25
-      '{64, 28, 14630, 6000},  // fakeram7_64x28
-      '{64, 256, 33250, 46800},  // fakeram7_64x256
-      '{128, 64, 16720, 21600},  // fakeram7_128x64
-      '{256, 32, 8360, 42000},  // fakeram7_256x32
-      '{256, 34, 8930, 42000},  // fakeram7_256x34
-      '{256, 256, 33250, 84000},  // fakeram7_256x256
-      '{2048, 39, 20330, 166600},  // fakeram7_2048x39
-      '{32, 46, 6080, 11200},  // fakeram_32x46
-      '{64, 20, 5320, 11200},  // fakeram_64x20
-      '{64, 22, 5890, 11200},  // fakeram_64x22
-      '{256, 64, 16720, 42000},  // fakeram_256x64
-      '{256, 128, 16720, 84000},  // fakeram_256x128
-      '{512, 8, 4180, 42000}  // fakeram_512x8
-  };
-
-  // A macro costs its outline with the 2 um placement halo on every side,
-  // plus 100 square um for its share of the read mux and wiring, so that
-  // grids of many small macros lose against a few large ones.
-  localparam longint unsigned HALO_NM = 2000;
-  localparam longint unsigned TILE_OVERHEAD_NM2 = 64'd100_000_000;
-
-  function automatic longint unsigned tile_count(longint unsigned depth, longint unsigned width);
-    longint unsigned rows;
-    longint unsigned cols;
-    rows = (longint'(DEPTH) + depth - 1) / depth;
-    cols = (longint'(WIDTH) + width - 1) / width;
-    return rows * cols;
-  endfunction
-
-  function automatic longint unsigned grid_cost(shape_t shape);
-    longint unsigned outline;
-    outline = (shape.x_nm + 2 * HALO_NM) * (shape.y_nm + 2 * HALO_NM);
-    return tile_count(shape.depth, shape.width) * (outline + TILE_OVERHEAD_NM2);
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned i = 1; i < NUM_SHAPES; i++) begin
-      if (grid_cost(SHAPES[i]) < grid_cost(SHAPES[best])) best = i;
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
-
-  // An array of at least 1,024 bits that fills nine tenths of one macro is
-  // mapped as well. The predictor's 64 x 24 counter tables are the case: as
-  // flip-flops with their read muxes they would be ten times the area.
-  localparam longint unsigned SHAPE_BITS = SHAPES[SHAPE].depth * SHAPES[SHAPE].width;
-  localparam bit LARGE = BITS > 4096;
-  localparam bit ONE_TILE = tile_count(SHAPES[SHAPE].depth, SHAPES[SHAPE].width) == 1;
-  localparam bit FILLS_ONE = (BITS >= 1024) && ONE_TILE && (10 * BITS >= 9 * SHAPE_BITS);
-
-`ifdef HS_MACROS
-  localparam bit MACROS = 1'b1;
-`else
-  localparam bit MACROS = 1'b0;
-`endif
-  localparam bit USE_MACRO = MACROS && (LARGE || FILLS_ONE);
+  `include "hs_ram_shapes.svh"
 
   if (USE_MACRO) begin : g_macro
     localparam int unsigned MACRO_DEPTH = int'(SHAPES[SHAPE].depth);
@@ -137,7 +66,7 @@ module hs_ram_1p #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         case (SHAPE)
-          0: begin : g_64x21
+          FAKERAM7_64X21: begin : g_64x21
             fakeram7_64x21 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -147,7 +76,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          1: begin : g_64x25
+          FAKERAM7_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -157,7 +86,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          2: begin : g_64x28
+          FAKERAM7_64X28: begin : g_64x28
             fakeram7_64x28 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -167,7 +96,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          3: begin : g_64x256
+          FAKERAM7_64X256: begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -177,7 +106,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          4: begin : g_128x64
+          FAKERAM7_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -187,7 +116,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          5: begin : g_256x32
+          FAKERAM7_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -197,7 +126,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          6: begin : g_256x34
+          FAKERAM7_256X34: begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -207,7 +136,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          7: begin : g_256x256
+          FAKERAM7_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -217,7 +146,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          8: begin : g_2048x39
+          FAKERAM7_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -227,7 +156,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          9: begin : g_32x46
+          FAKERAM_32X46: begin : g_32x46
             fakeram_32x46 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -237,7 +166,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          10: begin : g_64x20
+          FAKERAM_64X20: begin : g_64x20
             fakeram_64x20 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -247,7 +176,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          11: begin : g_64x22
+          FAKERAM_64X22: begin : g_64x22
             fakeram_64x22 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -257,7 +186,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          12: begin : g_256x64
+          FAKERAM_256X64: begin : g_256x64
             fakeram_256x64 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -267,7 +196,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          13: begin : g_256x128
+          FAKERAM_256X128: begin : g_256x128
             fakeram_256x128 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),
@@ -277,7 +206,7 @@ module hs_ram_1p #(
                 .rd_out (tile_rdata[r][c])
             );
           end
-          14: begin : g_512x8
+          FAKERAM_512X8: begin : g_512x8
             fakeram_512x8 u_macro (
                 .clk    (clk_i),
                 .ce_in  (row_ce[r]),

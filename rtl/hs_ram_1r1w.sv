@@ -24,63 +24,9 @@ module hs_ram_1r1w #(
   `include "hs_assert.svh"
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam longint unsigned BITS = longint'(DEPTH) * longint'(WIDTH);
+  localparam bit TWO_PORT = 1'b1;
 
-  // Macro shapes: words, bits and LEF outline in nm
-  typedef struct packed {
-    longint unsigned depth;
-    longint unsigned width;
-    longint unsigned x_nm;
-    longint unsigned y_nm;
-  } shape_t;
-
-  localparam int unsigned NUM_SHAPES = 3;
-  localparam shape_t SHAPES[NUM_SHAPES] = '{
-      '{32, 46, 6080, 16800},  // fakeregfile_32x46
-      '{64, 64, 8360, 28000},  // fakeregfile_64x64
-      '{128, 64, 8360, 33600}  // fakeregfile_128x64
-  };
-
-  // Cost of a grid as in hs_ram_1p: halo outline plus a share of mux and wiring
-  localparam longint unsigned HALO_NM = 2000;
-  localparam longint unsigned TILE_OVERHEAD_NM2 = 64'd100_000_000;
-
-  function automatic longint unsigned tile_count(longint unsigned depth, longint unsigned width);
-    longint unsigned rows;
-    longint unsigned cols;
-    rows = (longint'(DEPTH) + depth - 1) / depth;
-    cols = (longint'(WIDTH) + width - 1) / width;
-    return rows * cols;
-  endfunction
-
-  function automatic longint unsigned grid_cost(shape_t shape);
-    longint unsigned outline;
-    outline = (shape.x_nm + 2 * HALO_NM) * (shape.y_nm + 2 * HALO_NM);
-    return tile_count(shape.depth, shape.width) * (outline + TILE_OVERHEAD_NM2);
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned i = 1; i < NUM_SHAPES; i++) begin
-      if (grid_cost(SHAPES[i]) < grid_cost(SHAPES[best])) best = i;
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned SHAPE = best_shape();
-
-  localparam longint unsigned SHAPE_BITS = SHAPES[SHAPE].depth * SHAPES[SHAPE].width;
-  localparam bit LARGE = BITS > 4096;
-  localparam bit ONE_TILE = tile_count(SHAPES[SHAPE].depth, SHAPES[SHAPE].width) == 1;
-  localparam bit FILLS_ONE = (BITS >= 1024) && ONE_TILE && (10 * BITS >= 9 * SHAPE_BITS);
-
-`ifdef HS_MACROS
-  localparam bit MACROS = 1'b1;
-`else
-  localparam bit MACROS = 1'b0;
-`endif
-  localparam bit USE_MACRO = MACROS && (LARGE || FILLS_ONE);
+  `include "hs_ram_shapes.svh"
 
   if (USE_MACRO) begin : g_macro
     localparam int unsigned MACRO_DEPTH = int'(SHAPES[SHAPE].depth);
@@ -130,7 +76,7 @@ module hs_ram_1r1w #(
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         case (SHAPE)
-          0: begin : g_32x46
+          FAKEREGFILE_32X46: begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
@@ -143,7 +89,7 @@ module hs_ram_1r1w #(
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
           end
-          1: begin : g_64x64
+          FAKEREGFILE_64X64: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
@@ -156,7 +102,7 @@ module hs_ram_1r1w #(
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
           end
-          2: begin : g_128x64
+          FAKEREGFILE_128X64: begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
