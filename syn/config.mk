@@ -27,8 +27,20 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Floorplan
-export CORE_UTILIZATION  = 35
+# Floorplan. The macros are about 70% of the cell area, so the core is sized
+# for them and the standard cells fill it at low density.
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY     = 0.55
-export MACRO_PLACE_HALO  = 2 2
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.50
+
+# Macro placement. Each macro keeps a 5 um halo free of cells, which leaves
+# 10 um channels between neighbours for their pins on M4.
+export MACRO_PLACE_HALO    = 5 5
+export MACRO_BLOCKAGE_HALO = 5 5
+
+# The reset is left out of timing until placement has buffered it
+export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_reset_timing.tcl
+
+# Slack of each corner and unrouted nets, after the final extraction
+export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl

@@ -31,4 +31,10 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 set_input_delay -max $input_max -clock clk [get_ports rst_ni]
 set_input_delay -min $input_min -clock clk [get_ports rst_ni]
 
+# Until placement the reset is one unbuffered net to every register, so its
+# recovery and removal checks are left out of synthesis, floorplan and
+# placement. The layout flow takes this exception back before clock tree
+# synthesis (hs_reset_timing.tcl), and the routed design times the reset.
+set_false_path -from [get_ports rst_ni]
+
 set_load 2.0 [all_outputs]
