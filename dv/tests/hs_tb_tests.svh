@@ -785,6 +785,7 @@ endtask
 `include "hs_tb_atomic_traffic.svh"
 `include "hs_tb_merge.svh"
 `include "hs_tb_merge_traffic.svh"
+`include "hs_tb_gate.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
 // runs from the one that knows its name. Verilator inlines every task into its
@@ -828,6 +829,7 @@ initial begin
   `HS_RUN_TESTS(run_atomic_traffic_test)
   `HS_RUN_TESTS(run_merge_test)
   `HS_RUN_TESTS(run_merge_traffic_test)
+  `HS_RUN_TESTS(run_gate_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end

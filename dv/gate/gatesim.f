@@ -1,0 +1,3 @@
+-f dv/tb.f
+-f rtl/macros/macros.f
+dv/gate/hs_gate_shadow.sv

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/hs_pkg.sv
+-f rtl/macros/macros.f
+dv/gate/tb_xstart.sv
