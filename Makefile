@@ -5,6 +5,7 @@ ROOT  := $(abspath .)
 BUILD := $(ROOT)/build
 
 include tools/flow.mk
+include tools/pnr.mk
 
 RTL_F      := rtl/hs_llc.f
 TB_F       := dv/tb.f
@@ -14,7 +15,7 @@ TEST_LIST_PNR := dv/tests_pnr.list
 # Jobs at once in test, mutants, coverage and formal; each job runs on one core
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test elab mutants coverage formal formal-runs force model gen synth synth-unit clean
+.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test elab mutants coverage formal formal-runs force model gen synth synth-unit pnr pnr-synth eqcheck gatesim xstart clean
 
 all: ci
 
@@ -161,6 +162,39 @@ synth:
 synth-unit:
 	@export HS_PORT_SHARE=0.15; $(call synth_run,$(RTL_F),$(UNIT),$(BUILD)/synth/$(UNIT),) || { tail -20 $(BUILD)/synth/$(UNIT)/synth.log; exit 1; }
 	@cat $(BUILD)/synth/$(UNIT)/results.txt
+
+# Release checks of the 256-set build, outside CI (tools/pnr.mk): synthesis
+# and layout to the final report, equivalence of the routed netlist, one
+# top-level test with the synthesized netlist beside the RTL, and reset of
+# the netlist from unknown registers
+GATE_TEST := gate_paths
+GATE_SEED := 1
+
+pnr-synth:
+	@$(pnr_synth) || { tail -20 $(PNR_BUILD)/synth/synth.log; exit 1; }
+	@cat $(PNR_BUILD)/synth/results.txt
+
+pnr: pnr-synth
+	@start=$$(date +%s); $(pnr_layout) || { tail -30 $(PNR_BUILD)/flow.log; exit 1; }; \
+	  echo "layout: $$(( ($$(date +%s) - start) / 60 )) minutes"
+	@$(pnr_check)
+
+eqcheck:
+	@$(call eq_run,$(PNR_RESULTS)/6_final.v); status=$$?; tail -5 $(EQ_DIR)/eqcheck.log; exit $$status
+
+gatesim: gen
+	@$(gate_netlist)
+	@log=$(PNR_BUILD)/gatesim.log; \
+	if $(call gate_sim,$(GATE_TEST),$(GATE_SEED),$$log) && grep -q "^TEST PASSED" $$log; then \
+	  grep "^gates:" $$log; echo "PASS $(GATE_TEST) seed $(GATE_SEED) on the synthesized netlist"; \
+	else echo "FAIL $(GATE_TEST) seed $(GATE_SEED) on the synthesized netlist ($$log)"; exit 1; fi
+
+xstart:
+	@$(gate_netlist)
+	@log=$(PNR_BUILD)/xstart.log; \
+	if $(call xstart_sim,$$log) && grep -q "^TEST PASSED" $$log; then \
+	  grep "^xstart:" $$log; \
+	else echo "FAIL reset from unknown registers ($$log)"; exit 1; fi
 
 # Murphi models of the line protocol, outside CI. Rumur fixes the verifier's
 # thread count when it generates the C, so --threads goes to rumur. A model
