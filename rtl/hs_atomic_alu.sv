@@ -1,10 +1,10 @@
 // Near-data ALU for the AXI5 atomics of one data bank.
 //
 // It takes one 32-byte row and the operand row and returns the row with the
-// atomic's bytes replaced, three cycles after its inputs are registered.
-// Arithmetic values are first left-aligned in a 64-bit word, with the low
-// bytes cleared, so one 64-bit adder and one pair of comparators serve every
-// size and both endiannesses. The result is held until the next atomic.
+// atomic's bytes replaced, three cycles after its inputs are registered. The
+// inputs are held until the next atomic, so only the arithmetic word moves down
+// the stages, left-aligned in 64 bits with the low bytes cleared so that one
+// adder and one pair of comparators serve every size and both endiannesses.
 
 module hs_atomic_alu
   import hs_pkg::*;
@@ -75,7 +75,7 @@ module hs_atomic_alu
     return value >> (8 * (low_bytes - (BYTE_SEL_W + 1)'(offset)));
   endfunction
 
-  // Inputs
+  // Inputs, held until the next atomic
   logic       in_valid_q;
   hs_data_t   old_q;
   hs_data_t   operand_q;
@@ -99,7 +99,7 @@ module hs_atomic_alu
     end
   end
 
-  // Stage A: value bytes, alignment and byte compares
+  // Value bytes and lanes
   logic     [LOG_BYTES_W-1:0] log_bytes;
   logic     [BEAT_OFFSET_W:0] value_bytes;
   logic     [ WORD_SEL_W-1:0] word_sel;
@@ -136,19 +136,10 @@ module hs_atomic_alu
     end
   end
 
-  logic                              a_valid_q;
-  word_t                             a_old_q;
-  word_t                             a_operand_q;
-  logic            [ BEAT_BYTES-1:0] a_equal_q;
-  hs_strb_t                          a_lanes_q;
-  hs_data_t                          a_row_q;
-  hs_data_t                          a_new_bytes_q;
-  hs_atomic_kind_e                   a_kind_q;
-  hs_atomic_fn_e                     a_fn_q;
-  logic                              a_big_endian_q;
-  logic            [ BYTE_SEL_W-1:0] a_byte_sel_q;
-  logic            [LOG_BYTES_W-1:0] a_log_bytes_q;
-  logic                              a_fail_q;
+  // Stage A: alignment
+  logic  a_valid_q;
+  word_t a_old_q;
+  word_t a_operand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,18 +151,8 @@ module hs_atomic_alu
 
   always_ff @(posedge clk_i) begin
     if (in_valid_q) begin
-      a_old_q <= left_align(old_word, atomic_q.big_endian, byte_sel, log_bytes);
+      a_old_q     <= left_align(old_word, atomic_q.big_endian, byte_sel, log_bytes);
       a_operand_q <= left_align(operand_word, atomic_q.big_endian, byte_sel, log_bytes);
-      a_equal_q <= equal;
-      a_lanes_q <= lanes;
-      a_row_q <= old_q;
-      a_new_bytes_q <= new_bytes;
-      a_kind_q <= atomic_q.kind;
-      a_fn_q <= atomic_q.fn;
-      a_big_endian_q <= atomic_q.big_endian;
-      a_byte_sel_q <= byte_sel;
-      a_log_bytes_q <= log_bytes;
-      a_fail_q <= fail_q;
     end
   end
 
@@ -180,15 +161,13 @@ module hs_atomic_alu
   logic  signed_less;
   logic  unsigned_less;
   word_t value_new;
-  logic  match;
 
   assign value_sum = a_old_q + a_operand_q;
   assign signed_less = $signed(a_old_q) < $signed(a_operand_q);
   assign unsigned_less = a_old_q < a_operand_q;
-  assign match = &(a_equal_q | ~a_lanes_q);
 
   always_comb begin
-    unique case (a_fn_q)
+    unique case (atomic_q.fn)
       ATOMIC_ADD:  value_new = value_sum;
       ATOMIC_CLR:  value_new = a_old_q & ~a_operand_q;
       ATOMIC_EOR:  value_new = a_old_q ^ a_operand_q;
@@ -200,17 +179,8 @@ module hs_atomic_alu
     endcase
   end
 
-  logic                              b_valid_q;
-  word_t                             b_value_q;
-  logic                              b_match_q;
-  hs_strb_t                          b_lanes_q;
-  hs_data_t                          b_row_q;
-  hs_data_t                          b_new_bytes_q;
-  hs_atomic_kind_e                   b_kind_q;
-  logic                              b_big_endian_q;
-  logic            [ BYTE_SEL_W-1:0] b_byte_sel_q;
-  logic            [LOG_BYTES_W-1:0] b_log_bytes_q;
-  logic                              b_fail_q;
+  logic  b_valid_q;
+  word_t b_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,42 +193,13 @@ module hs_atomic_alu
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
       b_value_q <= value_new;
-      b_match_q <= match;
-      b_lanes_q <= a_lanes_q;
-      b_row_q <= a_row_q;
-      b_new_bytes_q <= a_new_bytes_q;
-      b_kind_q <= a_kind_q;
-      b_big_endian_q <= a_big_endian_q;
-      b_byte_sel_q <= a_byte_sel_q;
-      b_log_bytes_q <= a_log_bytes_q;
-      b_fail_q <= a_fail_q;
     end
   end
 
-  // Stage C: the value back into its lanes
-  word_t    value_word;
-  hs_data_t merged;
-
-  assign value_word = unalign(b_value_q, b_big_endian_q, b_byte_sel_q, b_log_bytes_q);
-
-  always_comb begin
-    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
-      merged[8*j+:8] = b_row_q[8*j+:8];
-      if (b_lanes_q[j]) begin
-        unique case (b_kind_q)
-          ATOMIC_SWAP: merged[8*j+:8] = b_new_bytes_q[8*j+:8];
-          ATOMIC_COMPARE: begin
-            if (b_match_q) begin
-              merged[8*j+:8] = b_new_bytes_q[8*j+:8];
-            end
-          end
-          default: merged[8*j+:8] = value_word[8*(j%WORD_BYTES)+:8];
-        endcase
-      end
-    end
-  end
-
-  logic out_valid_q;
+  // Stage C: the value back into its lanes of the held row
+  logic  out_valid_q;
+  word_t value_word;
+  logic  match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,14 +209,28 @@ module hs_atomic_alu
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
-      result_o <= merged;
-      strb_o   <= b_lanes_q;
-      fail_o   <= b_fail_q;
+  assign value_word = unalign(b_value_q, atomic_q.big_endian, byte_sel, log_bytes);
+  assign match = &(equal | ~lanes);
+
+  always_comb begin
+    for (int unsigned j = 0; j < BEAT_BYTES; j++) begin
+      result_o[8*j+:8] = old_q[8*j+:8];
+      if (lanes[j]) begin
+        unique case (atomic_q.kind)
+          ATOMIC_SWAP: result_o[8*j+:8] = new_bytes[8*j+:8];
+          ATOMIC_COMPARE: begin
+            if (match) begin
+              result_o[8*j+:8] = new_bytes[8*j+:8];
+            end
+          end
+          default: result_o[8*j+:8] = value_word[8*(j%WORD_BYTES)+:8];
+        endcase
+      end
     end
   end
 
+  assign strb_o      = lanes;
+  assign fail_o      = fail_q;
   assign out_valid_o = out_valid_q;
 
   // One atomic at a time per bank
