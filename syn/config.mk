@@ -44,3 +44,8 @@ export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_reset_timing.tcl
 
 # Slack of each corner and unrouted nets, after the final extraction
 export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl
+
+# Timing repair works on the worst tenth of the failing endpoints and skips
+# its last gasp, which bounds the run on half a million cells at four cores
+export TNS_END_PERCENT = 10
+export SKIP_LAST_GASP  = 1
