@@ -11,6 +11,12 @@ CHECKS = ("setup", "hold")
 CORNER_LINE = re.compile(r"corner (\S+) (setup|hold) worst (-?\d+\.\d+) total (-?\d+\.\d+)")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)")
 DRC_METRIC = "detailedroute__route__drc_errors"
+DESIGN_METRICS = (
+    ("standard cells", "finish__design__instance__count__stdcell"),
+    ("macros", "finish__design__instance__count__macros"),
+    ("core area (um2)", "finish__design__core__area"),
+    ("utilization", "finish__design__instance__utilization"),
+)
 
 
 def read_corners(path, failures):
@@ -60,6 +66,7 @@ def main():
         "corners": reports / "6_corners.rpt",
         "drc": reports / "5_route_drc.rpt",
         "route": logs / "5_2_route.json",
+        "final": logs / "6_report.json",
     }
     missing = [str(path) for path in files.values() if not path.is_file()]
     if missing:
@@ -69,6 +76,13 @@ def main():
 
     slack, unrouted = read_corners(files["corners"], failures)
     violations = read_drc(files["drc"], files["route"], failures)
+
+    final = json.loads(files["final"].read_text())
+    for label, key in DESIGN_METRICS:
+        if key in final:
+            print(f"{label}: {final[key]}")
+        else:
+            failures.append(f"{files['final'].name}: no {key}")
 
     print("| Check | Worst (ps) | Total (ps) |")
     print("| --- | --- | --- |")
