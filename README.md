@@ -100,6 +100,31 @@ four policies and stealing off, except the flush, which runs on the 256-set
 build with a 20-cycle memory write latency. Coverage is measured in Verilator over every
 top-level and unit test.
 
+### Release checks of the 256-set build
+
+These run outside CI. The layout figures are from the one run of the flow so
+far, on the netlist of the RTL before the atomic ALU change below (494,136
+cells), with the commands of `make pnr` run by hand stage by stage on four
+cores of a shared machine. It was stopped during the hold repair after clock
+tree synthesis, so routing, DRC, extraction and the final report were not
+reached (see Known issues).
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Synthesized cells and registers | none set | 476,648 cells, 84,549 registers (494,136 and 90,285 before the ALU change) | `make pnr-synth` |
+| Registers of the four data banks | none set | 16,681 (22,417 before) | `make pnr-synth` |
+| Macros | none set | 257 | `make pnr-synth` |
+| Core area and utilization | none set | 604,830 um2 at 41.4% (standard cells 18.7%) after placement | `make pnr` (by hand, to CTS) |
+| Cells after placement, with taps, ties and buffers | none set | 676,262 standard cells | `make pnr` (by hand, to CTS) |
+| Setup slack at WC after placement | 0 ps or better | worst -154 ps, total -22.1 ns | `make pnr` (by hand, to CTS) |
+| Setup slack at WC after the clock tree and its setup repair | 0 ps or better | worst -293 ps, total -58.4 ns (360 endpoints) | `make pnr` (by hand, to CTS) |
+| Hold slack after the clock tree, before hold repair | 0 ps or better | worst -778 ps, total -2,878 ns (53,896 endpoints) | `make pnr` (by hand, to CTS) |
+| Router DRC violations, unrouted nets, BC setup | 0 | not reached | `make pnr` |
+| Flow run time to the stop | none set | 85 minutes (floorplan 4, placement 39, clock tree 42 before the stop) | `make pnr` (by hand, to CTS) |
+| Routed netlist equal to the RTL | proved | not run (no routed netlist) | `make eqcheck` |
+| Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
+| `gate_paths` on the synthesized netlist beside the RTL | passes | not finished: the netlist had not left reset after 30 minutes of simulation on a shared machine | `make gatesim` |
+
 ## Using it
 
 | Command | What it runs |
@@ -112,6 +137,10 @@ top-level and unit test.
 | `make formal` | SymbiYosys proofs on the proof build (`doc/formal.rst`) |
 | `make model` | the Murphi models of the line protocol (`doc/models.rst`, outside CI) |
 | `make synth` | synthesis of the full slice at the slow corner, with a timing report (outside CI) |
+| `make pnr` | synthesis of the 256-set build with every RAM as a macro, the layout flow of `syn/config.mk` to its final report, and the release check of its reports (outside CI) |
+| `make eqcheck` | proof that the routed netlist of `make pnr` equals the RTL of the 256-set build, macros compared at their pins (outside CI) |
+| `make gatesim` | the top-level test `gate_paths` with the synthesized netlist of the 256-set build running beside the RTL (outside CI) |
+| `make xstart` | the synthesized netlist from unknown register contents through reset, with every control output known afterwards (outside CI) |
 
 `make ci` (lint, test, elab, mutants, coverage and formal) is the test
 command, and `.ci/run` runs it on a clean clone. The tools behind each step
@@ -120,7 +149,7 @@ and their versions are in `tools/README.rst`.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | the RTL and its file lists (`hs_llc.f`, `hs_llc_pnr.f`, `hs_llc_formal.f`) |
-| `dv/` | reference model, testbench, top-level tests, unit testbenches, coverage, mutants |
+| `dv/` | reference model, testbench, top-level tests, unit testbenches, coverage, mutants, gate-level harnesses |
 | `formal/` | proof harnesses and the bind module of the proved properties |
 | `model/` | Murphi models of the line protocol |
 | `doc/` | specification, interface, design review, models, formal, mutants |
@@ -159,9 +188,24 @@ and their versions are in `tools/README.rst`.
   at the top level. The replacement-state write path that led the previous
   run (-500 ps) now writes one cycle after commit, and the same run before
   merging gave -216 ps (501,406 cells). The worst path also moves from run
-  to run by more than the changes between runs explain. Layout
-  (`make pnr`), equivalence of the routed netlist and gate-level simulation
-  have not been run.
+  to run by more than the changes between runs explain.
+* The layout of the 256-set build (`make pnr`) has not reached routing. The
+  one run, on the netlist before the ALU change, left 360 setup endpoints
+  failing at WC after the clock tree (worst -293 ps, at `s_rdata_o` and the
+  predictor's partial sums), and the hold repair that followed began with
+  53,896 failing endpoints (worst -778 ps, at the first registers behind the
+  manager's R channel). The ports carry their minimum delays against the
+  ideal clock at the port, while their registers see the full clock tree, so
+  a port's hold check loses the whole tree latency. Timing the ports against
+  a virtual clock that follows the tree's latency is the likely fix, and is
+  not yet made. The run was stopped there, after 85 minutes, so DRC, routing
+  and the per-corner report of `syn/hs_corner_report.tcl` were not reached.
+  The settings that bound repair (`TNS_END_PERCENT`, `SKIP_LAST_GASP`) and
+  the 5 um macro halos are untried beyond this stage.
+* Equivalence of the routed netlist (`make eqcheck`) has not been run, since
+  no routed netlist exists. Two trial runs on the synthesized netlist against
+  its RTL were stopped after 19 and 12 minutes, with no answer yet, because
+  they held 7 to 8 GB beside the layout on a shared machine.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
   gives -126 ps on ideal clocks, in the decide stage from the check
   register to the commit register (the sum of the partial predictor sums,
