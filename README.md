@@ -116,11 +116,11 @@ reached (see Known issues).
 | Macros | none set | 257 | `make pnr-synth` |
 | Core area and utilization | none set | 604,830 um2 at 41.4% (standard cells 18.7%) after placement | `make pnr` (by hand, to CTS) |
 | Cells after placement, with taps, ties and buffers | none set | 676,262 standard cells | `make pnr` (by hand, to CTS) |
-| Setup slack at WC after placement | 0 ps or better | worst -154 ps, total -22.1 ns | `make pnr` (by hand, to CTS) |
-| Setup slack at WC after the clock tree and its setup repair | 0 ps or better | worst -293 ps, total -58.4 ns (360 endpoints) | `make pnr` (by hand, to CTS) |
+| Setup slack after placement, worst corner | 0 ps or better | worst -154 ps, total -22.1 ns | `make pnr` (by hand, to CTS) |
+| Setup slack after the clock tree and its setup repair, worst corner | 0 ps or better | worst -293 ps, total -58.4 ns (360 endpoints) | `make pnr` (by hand, to CTS) |
 | Hold slack after the clock tree, before hold repair | 0 ps or better | worst -778 ps, total -2,878 ns (53,896 endpoints) | `make pnr` (by hand, to CTS) |
 | Router DRC violations, unrouted nets, BC setup | 0 | not reached | `make pnr` |
-| Flow run time to the stop | none set | 85 minutes (floorplan 4, placement 39, clock tree 42 before the stop) | `make pnr` (by hand, to CTS) |
+| Flow run time to the stop | none set | 85 minutes (floorplan 4, placement 49 with 3 lost to a restart of resizing, clock tree 33 before the stop) | `make pnr` (by hand, to CTS) |
 | Routed netlist equal to the RTL | proved | not run (no routed netlist) | `make eqcheck` |
 | Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
 | `gate_paths` on the synthesized netlist beside the RTL | passes | not finished: the netlist had not left reset after 30 minutes of simulation on a shared machine | `make gatesim` |
@@ -190,8 +190,8 @@ and their versions are in `tools/README.rst`.
   merging gave -216 ps (501,406 cells). The worst path also moves from run
   to run by more than the changes between runs explain.
 * The layout of the 256-set build (`make pnr`) has not reached routing. The
-  one run, on the netlist before the ALU change, left 360 setup endpoints
-  failing at WC after the clock tree (worst -293 ps, at `s_rdata_o` and the
+  one run, on the netlist before the ALU change, left 360 endpoints failing
+  setup after the clock tree (worst -293 ps, at `s_rdata_o` and the
   predictor's partial sums), and the hold repair that followed began with
   53,896 failing endpoints (worst -778 ps, at the first registers behind the
   manager's R channel). The ports carry their minimum delays against the
