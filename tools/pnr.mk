@@ -35,6 +35,7 @@ pnr_check = python3 tools/check_pnr.py $(PNR_REPORTS) $(PNR_LOGS)
 # at their pins: $(call eq_run,NETLIST). eqcheck takes no linked path and
 # wants its inputs one folder below the one it runs in.
 EQ_DIR   := $(PNR_BUILD)/eqcheck
+EQ_LOG   := $(EQ_DIR)/eqcheck.log
 EQ_CELLS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
               $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
@@ -46,7 +47,7 @@ eq_run = rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in && \
   cp $(1) $(EQ_DIR)/in/hs_llc.v && cp -r $(PNR_BUILD)/synth/stages $(EQ_DIR)/in/stages && \
   libs=$$(for lib in $(EQ_LIBS); do printf "'%s', " $$lib; done) && \
   sed -e "s|@LIBS@|$${libs%, }|" tools/eqcheck.yml > $(EQ_DIR)/job.yml && \
-  cd $(EQ_DIR) && $(EQCHECK) --config job.yml > eqcheck.log 2>&1
+  cd $(EQ_DIR) && $(EQCHECK) --config job.yml > $(EQ_LOG) 2>&1
 
 # Gate-level runs of the synthesized netlist in Poppy with the kit's cell
 # models (timing off) and the macros' models. Its top is renamed so that it
