@@ -180,7 +180,7 @@ pnr: pnr-synth
 	@$(pnr_check)
 
 eqcheck:
-	@$(call eq_run,$(PNR_RESULTS)/6_final.v); status=$$?; tail -5 $(EQ_DIR)/eqcheck.log; exit $$status
+	@$(call eq_run,$(PNR_RESULTS)/6_final.v); status=$$?; tail -5 $(EQ_LOG); exit $$status
 
 gatesim: gen
 	@$(gate_netlist)
