@@ -103,8 +103,8 @@ top-level and unit test.
 ### Release checks of the 256-set build
 
 These run outside CI. The layout figures are from the one run of the flow so
-far, on the netlist of the RTL before the atomic ALU change below (494,136
-cells), with the commands of `make pnr` run by hand stage by stage on four
+far, on the netlist of the RTL from before the atomic ALUs stopped carrying
+copies of the row down their stages (494,136 cells), with the commands of `make pnr` run by hand stage by stage on four
 cores of a shared machine. It was stopped during the hold repair after clock
 tree synthesis, so routing, DRC, extraction and the final report were not
 reached (see Known issues).
