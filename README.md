@@ -203,9 +203,10 @@ and their versions are in `tools/README.rst`.
   The settings that bound repair (`TNS_END_PERCENT`, `SKIP_LAST_GASP`) and
   the 5 um macro halos are untried beyond this stage.
 * Equivalence of the routed netlist (`make eqcheck`) has not been run, since
-  no routed netlist exists. Two trial runs on the synthesized netlist against
-  its RTL were stopped after 19 and 12 minutes, with no answer yet, because
-  they held 7 to 8 GB beside the layout on a shared machine.
+  no routed netlist exists. Trial runs of the same job on the synthesized
+  netlist against its RTL gave no answer: two beside the layout were stopped
+  after 19 and 12 minutes because they held 7 to 8 GB on a shared machine,
+  and one on the current RTL was stopped after 39 of its 60 minutes.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
   gives -126 ps on ideal clocks, in the decide stage from the check
   register to the commit register (the sum of the partial predictor sums,
