@@ -4,9 +4,12 @@
 // or inserted line takes in the set's recency order (0 is the most protected,
 // POS_MAX is evicted first). The victim search needs only the state row, so two
 // priority trees over positions (dead candidates and all candidates) run beside
-// the prediction add. The set's policy thresholds then give the target position.
-// The row itself is rewritten a cycle later by hs_repl_update, from the accessed
-// way, its old and new positions and its new reuse and lastmiss bits.
+// the prediction add. Every policy's thresholds are compared at once and the
+// set's policy picks the results. A hit is placed by the y_out that a hit has
+// and a miss by the one that a miss has, which the finishing add forms apart
+// so that neither waits for the other's bits. The row itself is rewritten a
+// cycle later by hs_repl_update, from the accessed way, its old and new
+// positions and its new reuse and lastmiss bits.
 
 module hs_repl_decide
   import hs_pkg::*;
@@ -20,6 +23,8 @@ module hs_repl_decide
     input  logic                            predicted_i,
     input  hs_policy_t                      policy_i,
     input  hs_yout_t     [NUM_POLICIES-1:0] yout_i,
+    input  hs_yout_t     [NUM_POLICIES-1:0] hit_yout_i,
+    input  hs_yout_t     [NUM_POLICIES-1:0] miss_yout_i,
     output logic                            bypass_o,
     output logic                            victim_valid_o,
     output hs_way_t                         victim_way_o,
@@ -81,33 +86,49 @@ module hs_repl_decide
     return (tau > TAU_W'(POS_MAX)) ? hs_pos_t'(POS_MAX) : hs_pos_t'(tau);
   endfunction
 
+  // Threshold compares of every policy
+  logic [NUM_POLICIES-1:0]      bypass_all;
+  logic [NUM_POLICIES-1:0][3:0] pi_hit_all;
+  logic [NUM_POLICIES-1:0][2:0] pi_ins_all;
+  logic [NUM_POLICIES-1:0]      revive;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
+      bypass_all[p] = $signed(miss_yout_i[p]) > $signed(cfg_i.policy[p].t_bypass);
+      for (int unsigned i = 0; i < 4; i++) begin
+        pi_hit_all[p][i] = $signed(hit_yout_i[p]) >= $signed(cfg_i.policy[p].pi_hit[i]);
+      end
+      for (int unsigned i = 0; i < 3; i++) begin
+        pi_ins_all[p][i] = $signed(miss_yout_i[p]) > $signed(cfg_i.policy[p].pi_ins[i]);
+      end
+      revive[p] = $signed(yout_i[p]) < $signed(cfg_i.policy[p].t_revive);
+    end
+  end
+
   // Set's policy
-  hs_yout_t                      yout;
+  logic                          over_bypass;
+  logic         [3:0]            at_pi_hit;
+  logic         [2:0]            over_pi_ins;
   hs_way_mask_t                  reuse;
-  hs_yout_t                      t_bypass;
-  hs_yout_t     [3:0]            pi_hit;
   logic         [2:0][TAU_W-1:0] tau_hit;
-  hs_yout_t     [2:0]            pi_ins;
   logic         [2:0][TAU_W-1:0] tau_ins;
 
   always_comb begin
-    yout     = yout_i[0];
-    t_bypass = cfg_i.policy[0].t_bypass;
-    pi_hit   = cfg_i.policy[0].pi_hit;
-    tau_hit  = cfg_i.policy[0].tau_hit;
-    pi_ins   = cfg_i.policy[0].pi_ins;
-    tau_ins  = cfg_i.policy[0].tau_ins;
+    over_bypass = bypass_all[0];
+    at_pi_hit   = pi_hit_all[0];
+    over_pi_ins = pi_ins_all[0];
+    tau_hit     = cfg_i.policy[0].tau_hit;
+    tau_ins     = cfg_i.policy[0].tau_ins;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       reuse[w] = row_i[w].reuse[0];
     end
     for (int unsigned p = 1; p < NUM_POLICIES; p++) begin
       if (policy_i == hs_policy_t'(p)) begin
-        yout     = yout_i[p];
-        t_bypass = cfg_i.policy[p].t_bypass;
-        pi_hit   = cfg_i.policy[p].pi_hit;
-        tau_hit  = cfg_i.policy[p].tau_hit;
-        pi_ins   = cfg_i.policy[p].pi_ins;
-        tau_ins  = cfg_i.policy[p].tau_ins;
+        over_bypass = bypass_all[p];
+        at_pi_hit   = pi_hit_all[p];
+        over_pi_ins = pi_ins_all[p];
+        tau_hit     = cfg_i.policy[p].tau_hit;
+        tau_ins     = cfg_i.policy[p].tau_ins;
         for (int unsigned w = 0; w < NUM_WAYS; w++) begin
           reuse[w] = row_i[w].reuse[p];
         end
@@ -134,26 +155,6 @@ module hs_repl_decide
   assign dead_pick = highest_pos(at_pos, cand_i & dead);
   assign any_pick  = highest_pos(at_pos, cand_i);
   assign victim    = (dead_pick.found && !cfg_i.force_lru) ? dead_pick : any_pick;
-
-  // Threshold compares
-  logic                    over_bypass;
-  logic [             3:0] at_pi_hit;
-  logic [             2:0] over_pi_ins;
-  logic [NUM_POLICIES-1:0] revive;
-
-  assign over_bypass = $signed(yout) > $signed(t_bypass);
-
-  always_comb begin
-    for (int unsigned i = 0; i < 4; i++) begin
-      at_pi_hit[i] = $signed(yout) >= $signed(pi_hit[i]);
-    end
-    for (int unsigned i = 0; i < 3; i++) begin
-      over_pi_ins[i] = $signed(yout) > $signed(pi_ins[i]);
-    end
-    for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
-      revive[p] = $signed(yout_i[p]) < $signed(cfg_i.policy[p].t_revive);
-    end
-  end
 
   // Outcome
   logic    miss;

@@ -1,14 +1,11 @@
 // Decide stage of a tag bank: candidates, prediction, victim and outcome
 //
-// The candidate ways are the request's partition mask less the ways that an
-// MSHR holds and the ways whose tag cannot be corrected. The pending mask comes
-// registered from check and only drops the ways whose MSHR has freed since. The
-// prediction is finished and the replacement decision taken, and from hit,
-// bypass and victim the stage derives every action of the commit: tag writes,
-// the recency move, MSHR and WBB allocations, the data array operation,
-// responses and the commit record. A merged target completed from its MSHR's
-// fill looks up its set only for the owner, the prediction and the error
-// checks, and changes nothing in it.
+// The candidates are the partition mask less the ways an MSHR holds (registered
+// in check, less those freed since) and the ways with uncorrectable tags. From
+// hit, bypass and victim the stage derives every action of the commit: tag and
+// recency writes, MSHR and WBB allocations, the data operation, responses and
+// the record. A merged target completed from its MSHR's fill looks up its set
+// only for the owner, the prediction and the error checks, and changes nothing.
 
 module hs_tag_decide
   import hs_pkg::*;
@@ -71,17 +68,22 @@ module hs_tag_decide
 
   // Prediction and replacement
   hs_yout_t      [NUM_POLICIES-1:0] yout;
+  hs_yout_t      [NUM_POLICIES-1:0] hit_yout;
+  hs_yout_t      [NUM_POLICIES-1:0] miss_yout;
   logic                             bypass;
   logic                             victim_valid;
   hs_way_t                          victim_way;
   hs_pos_t                          new_pos;
-  logic                             move_valid;
+  logic                             unused_move_valid;
   hs_repl_move_t                    move;
 
+  // y_out for the lookup's bits, for a hit and for a miss
   hs_pred_finish u_finish (
-      .partial_i(pred_partial_i),
-      .bits_i   (bits),
-      .yout_o   (yout)
+      .partial_i  (pred_partial_i),
+      .bits_i     (bits),
+      .yout_o     (yout),
+      .hit_yout_o (hit_yout),
+      .miss_yout_o(miss_yout)
   );
 
   hs_repl_decide u_repl (
@@ -94,11 +96,14 @@ module hs_tag_decide
       .predicted_i   (op_i.predicted),
       .policy_i      (check_i.policy),
       .yout_i        (yout),
+      .hit_yout_i    (hit_yout),
+      .miss_yout_i   (miss_yout),
       .bypass_o      (bypass),
       .victim_valid_o(victim_valid),
       .victim_way_o  (victim_way),
       .new_pos_o     (new_pos),
-      .update_o      (move_valid),
+      // A state write is always a move, so the decision's own flag goes unused
+      .update_o      (unused_move_valid),
       .access_way_o  (move.way),
       .access_pos_o  (move.from),
       .reuse_o       (move.reuse),
@@ -106,11 +111,6 @@ module hs_tag_decide
   );
 
   assign move.to = new_pos;
-
-  // A state write is always a move, so the decision's own flag goes unused
-  logic unused_move_valid;
-
-  assign unused_move_valid = move_valid;
 
   // Outcome
   logic          access;

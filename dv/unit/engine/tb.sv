@@ -16,6 +16,8 @@ module tb;
     hs_lookup_bits_t  bits;
     hs_pred_partial_t partial[NUM_POLICIES];
     hs_yout_t         yout[NUM_POLICIES];
+    hs_yout_t         hit_yout[NUM_POLICIES];
+    hs_yout_t         miss_yout[NUM_POLICIES];
     logic [7:0]       idx[NUM_POLICIES][2][NUM_HASHED];
   } op_t;
 
@@ -52,6 +54,8 @@ module tb;
   logic                                idle;
   hs_lookup_bits_t                     finish_bits;
   hs_yout_t         [NUM_POLICIES-1:0] finish_yout;
+  hs_yout_t         [NUM_POLICIES-1:0] finish_hit_yout;
+  hs_yout_t         [NUM_POLICIES-1:0] finish_miss_yout;
 
   hs_pred_engine dut (
       .clk_i        (clk),
@@ -68,9 +72,11 @@ module tb;
   );
 
   hs_pred_finish u_finish (
-      .partial_i(partial),
-      .bits_i   (finish_bits),
-      .yout_o   (finish_yout)
+      .partial_i  (partial),
+      .bits_i     (finish_bits),
+      .yout_o     (finish_yout),
+      .hit_yout_o (finish_hit_yout),
+      .miss_yout_o(finish_miss_yout)
   );
 
   initial clk = 1'b0;
@@ -255,6 +261,9 @@ module tb;
       end
       op.yout[p] = hs_yout_t'(base + insert_sum[op.bits.insert] + burst_sum[op.bits.burst] +
                               lastmiss_sum[op.bits.lastmiss]);
+      op.hit_yout[p] = hs_yout_t'(base + insert_sum[0] + burst_sum[op.bits.burst] +
+                                  lastmiss_sum[op.bits.lastmiss]);
+      op.miss_yout[p] = hs_yout_t'(base + insert_sum[1] + burst_sum[0] + lastmiss_sum[0]);
     end
 
     for (int w = 15; w >= 2; w--) begin
@@ -435,6 +444,14 @@ module tb;
       if (finish_yout[p] !== op.yout[p]) begin
         errors++;
         $error("policy %0d y_out %0d, expected %0d", p, finish_yout[p], op.yout[p]);
+      end
+      if (finish_hit_yout[p] !== op.hit_yout[p]) begin
+        errors++;
+        $error("policy %0d hit y_out %0d, expected %0d", p, finish_hit_yout[p], op.hit_yout[p]);
+      end
+      if (finish_miss_yout[p] !== op.miss_yout[p]) begin
+        errors++;
+        $error("policy %0d miss y_out %0d, expected %0d", p, finish_miss_yout[p], op.miss_yout[p]);
       end
     end
   endtask

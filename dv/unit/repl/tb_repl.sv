@@ -55,6 +55,9 @@ module tb;
       .predicted_i   (predicted),
       .policy_i      (policy),
       .yout_i        (yout),
+      // One y_out for hits and misses alike
+      .hit_yout_i    (yout),
+      .miss_yout_i   (yout),
       .bypass_o      (dut_out.bypass),
       .victim_valid_o(dut_out.victim_valid),
       .victim_way_o  (dut_out.victim_way),
