@@ -94,3 +94,20 @@ report_checks -path_count 10 -from $reg_starts -to $reg_ends > [file join $outdi
 report_checks -path_count 200 -format end -from $reg_starts -to $reg_ends \
   > [file join $outdir endpoints_reg2reg.txt]
 write_netlist [file join $outdir $top.v]
+
+# Worst register endpoints of each top-level instance, because the lists
+# above fill up with the worst unit alone
+set units {}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  set unit [lindex [split $name .] 0]
+  if {$unit ne $name} { dict set units $unit 1 }
+}
+file mkdir [file join $outdir units]
+foreach unit [lsort [dict keys $units]] {
+  set pattern "[string map {[ \\[ ] \\]} $unit].*/D"
+  report_checks -path_count 40 -format end -from $reg_starts \
+    -to [get_pins -hierarchical $pattern] > [file join $outdir units $unit.txt]
+  report_checks -path_count 3 -from $reg_starts -to [get_pins -hierarchical $pattern] \
+    > [file join $outdir units $unit.paths.txt]
+}
