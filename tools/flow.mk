@@ -18,6 +18,12 @@ unit_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --threads 1 \
 elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches \
   --clock clk_i --reset rst_ni --lists $(3)/ -f $(1) > $(3)/elab.log 2>&1
 
-# Synthesis at the slow corner: $(call synth_run,FILELIST,TOP,DIR,DEFINES)
+# Synthesis at the slow corner: $(call synth_run,FILELIST,TOP,DIR,DEFINES).
+# SYNTH_SEED draws the gates in another order on the same text. The port
+# share is only ever set by the unit rule, never taken from the caller's
+# environment, so two runs of one text give the same netlist.
+SYNTH_SEED ?= 0
+unexport HS_PORT_SHARE
+
 synth_run = mkdir -p $(3) && TMPDIR=/tmp $(GATESYN) tools/synth.tcl $(2) $(1) $(3) $(4) \
-  -threads 2 > $(3)/synth.log 2>&1
+  -threads 2 -seed $(SYNTH_SEED) > $(3)/synth.log 2>&1

@@ -1,8 +1,9 @@
 # Synthesis of one build at the ASAP7 slow corner, RAMs mapped to macros
-#   gatesyn tools/synth.tcl TOP FILELIST OUTDIR [-DNAME..] [-threads N] [-effort E]
+#   gatesyn tools/synth.tcl TOP FILELIST OUTDIR [-DNAME..] [-threads N] [-effort E] [-seed S]
 
 set threads 2
 set effort medium
+set seed 0
 set positional {}
 set defines {HS_MACROS HS_NO_ASSERT}
 for {set i 0} {$i < [llength $argv]} {incr i} {
@@ -10,12 +11,13 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
   switch -glob -- $word {
     -threads { incr i; set threads [lindex $argv $i] }
     -effort  { incr i; set effort [lindex $argv $i] }
+    -seed    { incr i; set seed [lindex $argv $i] }
     -D*      { lappend defines [string range $word 2 end] }
     default  { lappend positional $word }
   }
 }
 if {[llength $positional] != 3} {
-  error "usage: gatesyn tools/synth.tcl TOP FILELIST OUTDIR \[-DNAME..\] \[-threads N\] \[-effort E\]"
+  error "usage: gatesyn tools/synth.tcl TOP FILELIST OUTDIR \[-DNAME..\] \[-threads N\] \[-effort E\] \[-seed S\]"
 }
 lassign $positional top filelist outdir
 file mkdir $outdir
@@ -79,10 +81,17 @@ read_rtl {*}$read_args {*}$sources
 set_reset_inputs rst_ni
 read_sdc $sdc
 
-synthesize -effort $effort
+# The same text, seed and effort give the same netlist at any thread count,
+# but any edit of the text draws the gates anew, which alone can move a path
+# by a few percent of the period. Runs with other seeds on one text show how
+# far a figure moves by the draw alone.
+synthesize -effort $effort -seed $seed
 
 # Reports
 report_results > [file join $outdir results.txt]
+set handle [open [file join $outdir results.txt] a]
+puts $handle "effort $effort seed $seed threads $threads port share [expr {[info exists env(HS_PORT_SHARE)] ? $env(HS_PORT_SHARE) : {default}}]"
+close $handle
 report_memories > [file join $outdir memories.txt]
 report_cell_usage > [file join $outdir cells.txt]
 report_estimate -path_count 4 > [file join $outdir estimate.txt]
@@ -95,8 +104,8 @@ report_checks -path_count 200 -format end -from $reg_starts -to $reg_ends \
   > [file join $outdir endpoints_reg2reg.txt]
 write_netlist [file join $outdir $top.v]
 
-# Worst register endpoints of each top-level instance, because the lists
-# above fill up with the worst unit alone
+# Worst endpoints of each top-level instance (register data pins and macro
+# inputs), because the lists above fill up with the worst unit alone
 set units {}
 foreach cell [all_registers -cells] {
   set name [get_full_name $cell]
@@ -105,9 +114,12 @@ foreach cell [all_registers -cells] {
 }
 file mkdir [file join $outdir units]
 foreach unit [lsort [dict keys $units]] {
-  set pattern "[string map {[ \\[ ] \\]} $unit].*/D"
-  report_checks -path_count 40 -format end -from $reg_starts \
-    -to [get_pins -hierarchical $pattern] > [file join $outdir units $unit.txt]
-  report_checks -path_count 3 -from $reg_starts -to [get_pins -hierarchical $pattern] \
-    > [file join $outdir units $unit.paths.txt]
+  set prefix [string map {[ \\[ ] \\]} $unit]
+  set ends [get_pins -quiet -hierarchical $prefix.*/D]
+  foreach pin [get_pins -quiet -hierarchical $prefix.*u_macro/*_in*] {
+    if {[get_property $pin direction] eq "input"} { lappend ends $pin }
+  }
+  report_checks -path_count 40 -format end -from $reg_starts -to $ends \
+    > [file join $outdir units $unit.txt]
+  report_checks -path_count 3 -from $reg_starts -to $ends > [file join $outdir units $unit.paths.txt]
 }
