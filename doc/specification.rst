@@ -547,6 +547,13 @@ reduces the lookup-independent terms to one base sum and each
 lookup-dependent kind to one partial sum per value of its bit. Decide adds
 ``base + insert[ins] + burst[bst] + lastmiss[lm]``.
 
+The threshold compares in decide do not wait for the tag compare. A miss
+always has ins = 1 and bst = lm = 0, so its sum is formed from the partial
+sums alone and decides bypass and insertion. A hit has ins = 0, and its sum
+is formed for all four values of bst and lm and picked by the lookup's bits,
+and decides promotion. Each sum equals y\ :sub:`out` in its own case, so the
+decisions are those of the rules above.
+
 Per-PC terms
 ~~~~~~~~~~~~
 

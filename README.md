@@ -149,23 +149,30 @@ and their versions are in `tools/README.rst`.
   beat leaves before its commit. No test combines replacement-state flips
   with merged targets.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice with merging (526,806 cells) meets 2,604 ps by synthesis's estimate
-  of the layout with 33 ps to spare, but on ideal clocks before any repair
-  its worst slack is -948 ps and its total negative slack -622 ns. The worst
-  endpoints are the read addresses of the MSHR target RAMs: the round-robin
-  choice among 64 lists, the list-head multiplexer and the address reach the
-  eight macros in one cycle. A registered offer in front of the RAM was tried
-  and withdrawn, because it broke the replay order in the MSHR unit test and
-  at the top level. The replacement-state write path that led the previous
-  run (-500 ps) now writes one cycle after commit, and the same run before
-  merging gave -216 ps (501,406 cells). The worst path also moves from run
-  to run by more than the changes between runs explain. Layout
+  slice (530,335 cells, 95,625 registers) meets 2,604 ps by synthesis's
+  estimate of the layout with 16 ps to spare, but on ideal clocks before any
+  repair its worst slack is -1,050 ps and its total negative slack -193 ns.
+  The worst endpoints are the read addresses of the MSHR target RAMs: the
+  round-robin choice among 64 lists, the list-head multiplexer and the
+  address reach the eight macros in one cycle. A registered offer in front of
+  the RAM was tried and withdrawn, because it broke the replay order in the
+  MSHR unit test and at the top level. Next come the target-list flags of the
+  MSHR file, reached from a maintenance command through issue and append
+  (-330 ps), and an ALU register of data bank 0 (-7 ps). Every other unit
+  meets on ideal clocks, and the synthesis folder's `units/` lists the worst
+  endpoints of each. By the estimate of the layout, the latest path is the
+  corrected tag compare of the check stage. Two runs of one text give the
+  same netlist, but any edit of the text draws the gates anew, so a path that
+  did not change can move: the MSHR target RAM address went from -948 to
+  -1,050 ps when only the decide stage changed (`tools/README.rst`). Layout
   (`make pnr`), equivalence of the routed netlist and gate-level simulation
   have not been run.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
-  gives -126 ps on ideal clocks, in the decide stage from the check
-  register to the commit register (the sum of the partial predictor sums,
-  the threshold compares and the victim choice).
+  meets on ideal clocks between registers, with 135 ps to spare in the
+  decide stage. Its worst slack, -194 ps, is a path from the `wbb_valid_i`
+  port through the issue checks to the `mshr_take_o` port, with 15% of the
+  period at each port. In the slice that path runs from the writeback buffer
+  to the MSHR reservation.
 * A clean of a dirty line whose readout meets a double-bit data error leaves
   the line valid and clean while its writeback goes out with no strobes. The
   clean completes with `MAINT_STATUS.ERROR`, but the line's newer good half
