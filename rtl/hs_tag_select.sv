@@ -50,6 +50,8 @@ module hs_tag_select
     input logic     [NUM_MSHRS-1:0] mshr_valid_i,
     input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
     input logic     [NUM_MSHRS-1:0] mshr_full_i,
+    input logic     [NUM_MSHRS-1:0] mshr_holds_way_i,
+    input hs_way_t  [NUM_MSHRS-1:0] mshr_way_i,
     input logic     [  NUM_WBB-1:0] wbb_valid_i,
     input hs_line_t [  NUM_WBB-1:0] wbb_line_i,
     input logic     [  NUM_WBB-1:0] wbb_around_i,
@@ -66,6 +68,8 @@ module hs_tag_select
     input logic         mshr_alloc_valid_i,
     input hs_mshr_idx_t mshr_alloc_idx_i,
     input hs_line_t     mshr_alloc_line_i,
+    input hs_way_t      mshr_alloc_way_i,
+    input logic         mshr_alloc_holds_i,
     input logic         wbb_alloc_valid_i,
     input hs_wbb_idx_t  wbb_alloc_idx_i,
     input hs_line_t     wbb_alloc_line_i,
@@ -181,6 +185,96 @@ module hs_tag_select
   assign replay_any = replay_ok && lookup_open_i && (!replay_pred || pred_ready_i);
   assign replay_np = replay_ok && lookup_open_i && !replay_pred;
 
+  // Maintenance offer. The engine's request and the line and way searches of
+  // its hold are registered a cycle before issue, with this bank's allocations
+  // of that cycle folded in, so at issue only the tables' valid bits are
+  // applied and the hold is exact for the state of the issue cycle. A request
+  // that issues is dropped from the register, and the engine's next one is
+  // taken in the cycle after, so a bank issues maintenance at most every other
+  // cycle.
+  logic                    maint_valid_q;
+  hs_req_t                 maint_q;
+  logic    [NUM_MSHRS-1:0] maint_mshr_q;
+  logic    [NUM_MSHRS-1:0] maint_way_q;
+  logic    [  NUM_WBB-1:0] maint_wbb_q;
+  logic    [  NUM_OWT-1:0] maint_owt_q;
+
+  logic    [NUM_MSHRS-1:0] maint_mshr_d;
+  logic    [NUM_MSHRS-1:0] maint_way_d;
+  logic    [  NUM_WBB-1:0] maint_wbb_d;
+  logic    [  NUM_OWT-1:0] maint_owt_d;
+  logic    [  NUM_WBB-1:0] maint_wbb_now;
+  hs_set_t                 maint_set;
+
+  assign maint_set = line_set(maint_i.line);
+
+  always_comb begin
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      maint_mshr_d[m] = mshr_valid_i[m] && (mshr_line_i[m] == maint_i.line);
+      maint_way_d[m] = mshr_holds_way_i[m] && (line_set(mshr_line_i[m]) == maint_set) &&
+          (mshr_way_i[m] == maint_i.maint.way);
+    end
+    for (int e = 0; e < NUM_WBB; e++) begin
+      maint_wbb_now[e] = wbb_valid_i[e] && (wbb_line_i[e] == maint_i.line);
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      maint_owt_d[o] = owt_valid_i[o] && (owt_line_i[o] == maint_i.line);
+    end
+    maint_wbb_d = maint_wbb_now;
+
+    // Allocations of this cycle
+    if (mshr_alloc_valid_i) begin
+      maint_mshr_d[mshr_alloc_idx_i] = mshr_alloc_line_i == maint_i.line;
+      maint_way_d[mshr_alloc_idx_i] = mshr_alloc_holds_i &&
+          (line_set(mshr_alloc_line_i) == maint_set) && (mshr_alloc_way_i == maint_i.maint.way);
+    end
+    if (wbb_alloc_valid_i) begin
+      maint_wbb_d[wbb_alloc_idx_i] = wbb_alloc_line_i == maint_i.line;
+    end
+    if (owt_alloc_valid_i && maint_wbb_now[owt_alloc_wbb_i]) begin
+      maint_owt_d[owt_alloc_idx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_valid_q <= 1'b0;
+      maint_q       <= '0;
+      maint_mshr_q  <= '0;
+      maint_way_q   <= '0;
+      maint_wbb_q   <= '0;
+      maint_owt_q   <= '0;
+    end else begin
+      maint_valid_q <= maint_valid_i && !maint_issue_o;
+      maint_q       <= maint_i;
+      maint_mshr_q  <= maint_mshr_d;
+      maint_way_q   <= maint_way_d;
+      maint_wbb_q   <= maint_wbb_d;
+      maint_owt_q   <= maint_owt_d;
+    end
+  end
+
+  // Hold at issue. By address the line waits for its MSHR, a write-around,
+  // an OWT entry and a WBB entry whose AW goes out now. By set and way the
+  // way waits while an MSHR holds it.
+  logic               maint_by_addr;
+  logic               maint_line_hold;
+  logic               maint_way_hold;
+  logic               maint_hold;
+  logic [NUM_WBB-1:0] maint_wbb_live;
+
+  assign maint_by_addr = !maint_q.maint.by_way;
+  assign maint_wbb_live = maint_wbb_q & wbb_valid_i;
+  assign maint_line_hold = ((maint_mshr_q & mshr_valid_i) != '0) ||
+      ((maint_wbb_live & wbb_around_i) != '0) || ((maint_owt_q & owt_valid_i) != '0) ||
+      (owt_alloc_valid_i && maint_wbb_live[owt_alloc_wbb_i]);
+  assign maint_way_hold = (maint_way_q & mshr_holds_way_i) != '0;
+  assign maint_hold = maint_by_addr ? maint_line_hold : maint_way_hold;
+
+  // The engine's own hold is only compared against ours
+  logic unused_maint_hold;
+  assign unused_maint_hold = maint_hold_i;
+
   // Maintenance is never predicted. It takes turns with the queue, behind
   // the replays. The queue's eligibility of the cycle before picks between
   // them, and an eligible replay keeps maintenance out, so neither the grant
@@ -193,11 +287,11 @@ module hs_tag_select
   logic maint_any;
   logic maint_np;
 
-  assign maint_cleans_req = maint_cleans(maint_i.maint.kind);
-  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK)) && !set_held(
-      line_set(maint_i.line), busy_valid_i, busy_set_i
+  assign maint_cleans_req = maint_cleans(maint_q.maint.kind);
+  assign maint_ok = maint_valid_q && !maint_hold && (maint_q.line[0] == 1'(BANK)) && !set_held(
+      line_set(maint_q.line), busy_valid_i, busy_set_i
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
-      maint_i.line
+      maint_q.line
   )]));
   assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
   assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
@@ -229,7 +323,7 @@ module hs_tag_select
       grant_pinned = replay_pin_valid_i;
       grant_pin    = replay_pin_i;
     end else if (from_maint) begin
-      grant_req    = maint_i;
+      grant_req    = maint_q;
       grant_pinned = 1'b0;
       grant_pin    = '0;
     end else if (grant_any_i) begin
@@ -250,7 +344,7 @@ module hs_tag_select
 
   // Replays and maintenance enter lookup beside the queue, which holds their set
   assign side_issue     = replay_issue_o || maint_issue_o;
-  assign side_line      = replay_ok ? replay_i.line : maint_i.line;
+  assign side_line      = replay_ok ? replay_i.line : maint_q.line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,6 +412,11 @@ module hs_tag_select
   `HS_ASSERT(grant_set_free, grant |-> !set_held(line_set(grant_req.line), busy_valid_i, busy_set_i
                              ))
   `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
+
+  // The registered offer is the engine's current request, and its hold is the
+  // engine's hold of this cycle
+  `HS_ASSERT(maint_offer_current, maint_valid_q |-> (maint_valid_i && (maint_i == maint_q)))
+  `HS_ASSERT(maint_hold_exact, maint_valid_q |-> (maint_hold == maint_hold_i))
 
   // An append goes to a live MSHR of this bank's line and is a new access
   `HS_ASSERT(append_live, append_valid_o |-> mshr_valid_i[append_o.mshr])
