@@ -180,9 +180,11 @@ module hs_tag_bank
   // Issue stage. The lookup slot in the commit cycle of an operation that may
   // write its tag row is left empty, because the tag SRAM has one port.
   logic       lookup_open;
-  logic       issue;
-  hs_req_t    issue_req;
-  hs_tag_op_t issue_op;
+  logic                issue;
+  hs_req_t             issue_req;
+  hs_tag_op_t          issue_op;
+  logic                pin_take;
+  logic  [BANK_DQ-1:0] data_take;
 
   assign lookup_open = !(valid_d_q && may_write_d_q);
 
@@ -244,6 +246,10 @@ module hs_tag_bank
       .credit_ok_i       (credit_ok),
       .pred_ready_i      (pred_ready_i),
       .issue_o           (issue),
+      .mshr_take_o       (mshr_take_o),
+      .wbb_take_o        (wbb_take_o),
+      .data_take_o       (data_take),
+      .pin_valid_o       (pin_take),
       .issue_req_o       (issue_req),
       .issue_op_o        (issue_op),
       .append_valid_o    (mshr_append_valid_o),
@@ -252,9 +258,7 @@ module hs_tag_bank
 
   assign issue_o         = issue;
   assign issue_req_o     = issue_req;
-  assign mshr_take_o     = issue && issue_op.mshr_took;
-  assign wbb_take_o      = issue && issue_op.wbb_took;
-  assign wbb_pin_valid_o = issue && issue_op.pinned;
+  assign wbb_pin_valid_o = pin_take;
   assign wbb_pin_o       = issue_op.pin;
 
   // Lookup: tag row, state row and owner. The row has a register of its own
@@ -575,7 +579,7 @@ module hs_tag_bank
           (line_dq(commit_m_q.rec.line) == 1'(k));
       credit_kept[k] = credit_q[k] + CREDIT_W'(credit_back[k]) + CREDIT_W'(dq_pop_i[k]);
       credit_taken[k] = credit_kept[k] - CREDIT_W'(1);
-      credit_take[k] = issue && issue_op.data_took && (line_dq(issue_req.line) == 1'(k));
+      credit_take[k] = data_take[k];
     end
   end
 

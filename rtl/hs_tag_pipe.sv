@@ -266,22 +266,26 @@ module hs_tag_pipe
     );
   end
 
-  // Prediction request of the one predicted issue
+  // Prediction request of the one predicted issue. Only a granted best
+  // candidate can be predicted, and the grant picks it last.
   logic [NUM_TAG_BANKS-1:0] issue_pred;
+  logic                     pred_bank;
+
+  assign issue_pred = grant_any & any_pred;
+  assign pred_bank  = issue_pred[1];
 
   always_comb begin
-    pred_req_o = '0;
-    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
-      issue_pred[b] = issue[b] && hs_tag_pkg::req_predicted(issue_req[b]);
-      if (issue_pred[b]) begin
-        pred_req_o.pc     = issue_req[b].pc;
-        pred_req_o.line   = issue_req[b].line;
-        pred_req_o.offset = issue_req[b].offset;
-      end
-    end
+    pred_req_o        = '0;
+    pred_req_o.pc     = issue_req[pred_bank].pc;
+    pred_req_o.line   = issue_req[pred_bank].line;
+    pred_req_o.offset = issue_req[pred_bank].offset;
   end
 
-  assign pred_valid_o  = |issue_pred;
+  assign pred_valid_o = |issue_pred;
+
+  // The banks' issue flags are only checked against the grant
+  logic unused_issue;
+  assign unused_issue  = ^issue;
 
   // Training request of the one predicted commit
   assign train_valid_o = |train_valid;
@@ -331,6 +335,8 @@ module hs_tag_pipe
   // Assertions
   `HS_ASSERT_INIT(two_banks, NUM_TAG_BANKS == 2)
   `HS_ASSERT(one_predicted_issue, $onehot0(issue_pred))
+  `HS_ASSERT(pred_issue_exact, issue_pred == {issue[1] && hs_tag_pkg::req_predicted(issue_req[1]
+             ), issue[0] && hs_tag_pkg::req_predicted(issue_req[0])})
   `HS_ASSERT(one_predicted_commit, $onehot0(train_valid))
   `HS_ASSERT(pred_issue_ready, pred_valid_o |-> pred_ready_i)
   `HS_ASSERT(no_issue_in_drain, cfg_drain_req_i |-> (issue == '0))

@@ -62,12 +62,17 @@ module hs_tag_queue
     // Oldest eligible entry, and oldest eligible entry that is not predicted.
     // An append goes to the MSHR given beside it.
     output logic         any_valid_o,
+    output logic         any_pred_o,
+    output logic         any_mshr_take_o,
+    output logic         any_dq_o,
     output hs_req_t      any_req_o,
     output logic         any_pin_valid_o,
     output hs_wbb_idx_t  any_pin_o,
     output logic         any_append_o,
     output hs_mshr_idx_t any_mshr_o,
     output logic         np_valid_o,
+    output logic         np_mshr_take_o,
+    output logic         np_dq_o,
     output hs_req_t      np_req_o,
     output logic         np_pin_valid_o,
     output hs_wbb_idx_t  np_pin_o,
@@ -188,6 +193,8 @@ module hs_tag_queue
   logic         [DEPTH-1:0]              set_busy;
   logic         [DEPTH-1:0]              credit_ok;
   logic         [DEPTH-1:0]              predicted;
+  logic         [DEPTH-1:0]              takes_mshr;
+  logic         [DEPTH-1:0]              entry_dq;
   logic         [DEPTH-1:0]              mshr_alloc_hit;
   logic         [DEPTH-1:0]              wbb_alloc_hit;
   logic         [DEPTH-1:0]              replay_same_set;
@@ -210,6 +217,8 @@ module hs_tag_queue
                       mshr_credit_i) && (!needs_wbb(req_q[i].op) || wbb_credit_i) &&
           (!needs_data(req_q[i].op) || data_credit_i[line_dq(req_q[i].line)]);
       predicted[i] = is_predicted(req_q[i].op) && !mshr_live[i];
+      takes_mshr[i] = needs_mshr(req_q[i].op, req_q[i].replay, req_q[i].full_line);
+      entry_dq[i] = line_dq(req_q[i].line);
 
       // The count of a list that we appended to in the previous cycle may not
       // show that append yet, so the same MSHR is skipped for one cycle.
@@ -233,9 +242,6 @@ module hs_tag_queue
   slot_mask_t lookup_ready;
   slot_mask_t lookup_np_ready;
   slot_mask_t append_ready;
-  slot_mask_t any_if_pred;
-  slot_mask_t any_if_not;
-  slot_mask_t any_ready;
   slot_mask_t np_ready;
   slot_mask_t any_sel;
   slot_mask_t np_sel;
@@ -246,18 +252,62 @@ module hs_tag_queue
   assign lookup_np_ready = lookup_ready & ~predicted;
   assign append_ready = base_ready & append_ok;
 
-  // The engine's ready arrives late, so it only picks between the two
-  assign any_if_pred = (lookup_ready != '0) ? lookup_ready : append_ready;
-  assign any_if_not = (lookup_np_ready != '0) ? lookup_np_ready : append_ready;
-  assign any_ready = pred_credit_i ? any_if_pred : any_if_not;
-  assign np_ready = lookup_np_ready | append_ready;
+  // The oldest entry of each kind is found beside the others, and the
+  // engine's ready, which arrives late, only picks among them.
+  slot_mask_t lookup_sel;
+  slot_mask_t lookup_np_sel;
+  slot_mask_t append_sel;
+  logic       lookup_any;
+  logic       lookup_np_any;
+  logic       append_any;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      any_sel[i] = any_ready[i] && ((any_ready & older_q[i]) == '0);
-      np_sel[i]  = np_ready[i] && ((np_ready & older_q[i]) == '0);
+      lookup_sel[i]    = lookup_ready[i] && ((lookup_ready & older_q[i]) == '0);
+      lookup_np_sel[i] = lookup_np_ready[i] && ((lookup_np_ready & older_q[i]) == '0);
+      append_sel[i]    = append_ready[i] && ((append_ready & older_q[i]) == '0);
     end
   end
+
+  assign lookup_any    = lookup_ready != '0;
+  assign lookup_np_any = lookup_np_ready != '0;
+  assign append_any    = append_ready != '0;
+
+  assign np_ready      = lookup_np_ready | append_ready;
+
+  always_comb begin
+    if (pred_credit_i) begin
+      any_sel = lookup_any ? lookup_sel : append_sel;
+    end else begin
+      any_sel = lookup_np_any ? lookup_np_sel : append_sel;
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      np_sel[i] = np_ready[i] && ((np_ready & older_q[i]) == '0);
+    end
+  end
+
+  // What the issue of each candidate takes, formed without its request
+  logic any_lookup;
+  logic any_lookup_mshr;
+  logic any_lookup_dq;
+
+  always_comb begin
+    if (pred_credit_i) begin
+      any_lookup      = lookup_any;
+      any_lookup_mshr = (lookup_sel & takes_mshr) != '0;
+      any_lookup_dq   = (lookup_sel & entry_dq) != '0;
+    end else begin
+      any_lookup      = lookup_np_any;
+      any_lookup_mshr = (lookup_np_sel & takes_mshr) != '0;
+      any_lookup_dq   = (lookup_np_sel & entry_dq) != '0;
+    end
+  end
+
+  assign any_pred_o      = pred_credit_i && lookup_any && ((lookup_sel & predicted) != '0);
+  assign any_mshr_take_o = any_lookup && any_lookup_mshr;
+  assign any_dq_o        = any_lookup_dq;
+  assign np_mshr_take_o  = (np_sel & takes_mshr & ~mshr_live) != '0;
+  assign np_dq_o         = (np_sel & entry_dq) != '0;
 
   logic [NUM_WBB-1:0] any_pin_vec;
   logic [NUM_WBB-1:0] np_pin_vec;
@@ -299,11 +349,11 @@ module hs_tag_queue
     end
   end
 
-  assign any_valid_o     = any_ready != '0;
+  assign any_valid_o     = append_any || (pred_credit_i ? lookup_any : lookup_np_any);
   assign np_valid_o      = np_ready != '0;
   assign any_pin_valid_o = any_pin_vec != '0;
   assign np_pin_valid_o  = np_pin_vec != '0;
-  assign any_append_o    = (any_sel & mshr_live) != '0;
+  assign any_append_o    = append_any && !any_lookup;
   assign np_append_o     = (np_sel & mshr_live) != '0;
 
   // Next state
@@ -448,6 +498,11 @@ module hs_tag_queue
   `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
   `HS_ASSERT_KNOWN(valid_known, valid_q)
   `HS_ASSERT(append_not_full, (pop_any_i && any_append_o) |-> !mshr_full_i[any_mshr_o])
+  `HS_ASSERT(any_pred_exact, any_valid_o |-> (any_pred_o == (is_predicted(any_req_o.op
+                             ) && !any_append_o)))
+  `HS_ASSERT(any_append_exact, any_append_o == ((any_sel & mshr_live) != '0))
+  `HS_ASSERT(any_take_exact, any_valid_o |-> (any_mshr_take_o == (!any_append_o && needs_mshr(
+                             any_req_o.op, any_req_o.replay, any_req_o.full_line))))
   `HS_ASSERT(append_np_not_full, (pop_np_i && np_append_o) |-> !mshr_full_i[np_mshr_o])
 
 `ifndef HS_NO_ASSERT

@@ -86,12 +86,16 @@ module hs_tag_select
     input logic         [BANK_DQ-1:0] credit_ok_i,
     input logic                       pred_ready_i,
 
-    // Operation entering lookup, and append to a live MSHR
-    output logic       issue_o,
-    output hs_req_t    issue_req_o,
-    output hs_tag_op_t issue_op_o,
-    output logic       append_valid_o,
-    output hs_append_t append_o
+    // Operation entering lookup, what it takes, and append to a live MSHR
+    output logic                     issue_o,
+    output logic                     mshr_take_o,
+    output logic                     wbb_take_o,
+    output logic       [BANK_DQ-1:0] data_take_o,
+    output logic                     pin_valid_o,
+    output hs_req_t                  issue_req_o,
+    output hs_tag_op_t               issue_op_o,
+    output logic                     append_valid_o,
+    output hs_append_t               append_o
 );
 
   `include "hs_assert.svh"
@@ -100,12 +104,17 @@ module hs_tag_select
   logic         side_issue;
   hs_line_t     side_line;
   logic         q_any_valid;
+  logic         q_any_pred;
+  logic         q_any_mshr_take;
+  logic         q_any_dq;
   hs_req_t      q_any_req;
   logic         q_any_pin_valid;
   hs_wbb_idx_t  q_any_pin;
   logic         q_any_append;
   hs_mshr_idx_t q_any_mshr;
   logic         q_np_valid;
+  logic         q_np_mshr_take;
+  logic         q_np_dq;
   hs_req_t      q_np_req;
   logic         q_np_pin_valid;
   hs_wbb_idx_t  q_np_pin;
@@ -149,12 +158,17 @@ module hs_tag_select
       .data_credit_i     (credit_ok_i),
       .pred_credit_i     (pred_ready_i),
       .any_valid_o       (q_any_valid),
+      .any_pred_o        (q_any_pred),
+      .any_mshr_take_o   (q_any_mshr_take),
+      .any_dq_o          (q_any_dq),
       .any_req_o         (q_any_req),
       .any_pin_valid_o   (q_any_pin_valid),
       .any_pin_o         (q_any_pin),
       .any_append_o      (q_any_append),
       .any_mshr_o        (q_any_mshr),
       .np_valid_o        (q_np_valid),
+      .np_mshr_take_o    (q_np_mshr_take),
+      .np_dq_o           (q_np_dq),
       .np_req_o          (q_np_req),
       .np_pin_valid_o    (q_np_pin_valid),
       .np_pin_o          (q_np_pin),
@@ -297,17 +311,21 @@ module hs_tag_select
   assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
 
   assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
-  assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(
-      q_any_req.op
-  ) && !q_any_append);
+  assign any_pred_o = replay_any ? replay_pred : (!maint_any && q_any_pred);
   assign any_replay_o = replay_any;
   assign np_valid_o = issue_en_i && (replay_np || maint_np || q_np_valid);
 
-  // Grant
+  // Grant. Each candidate is formed before the grant, which only picks one.
   logic        grant;
   logic        from_replay;
   logic        from_maint;
   logic        from_append;
+  hs_req_t     any_cand;
+  hs_req_t     np_cand;
+  logic        any_cand_pinned;
+  logic        np_cand_pinned;
+  hs_wbb_idx_t any_cand_pin;
+  hs_wbb_idx_t np_cand_pin;
   hs_req_t     grant_req;
   logic        grant_pinned;
   hs_wbb_idx_t grant_pin;
@@ -318,24 +336,37 @@ module hs_tag_select
   assign from_append = !from_replay && !from_maint && (grant_any_i ? q_any_append : q_np_append);
 
   always_comb begin
-    if (from_replay) begin
-      grant_req    = replay_i;
-      grant_pinned = replay_pin_valid_i;
-      grant_pin    = replay_pin_i;
-    end else if (from_maint) begin
-      grant_req    = maint_q;
-      grant_pinned = 1'b0;
-      grant_pin    = '0;
-    end else if (grant_any_i) begin
-      grant_req    = q_any_req;
-      grant_pinned = q_any_pin_valid;
-      grant_pin    = q_any_pin;
+    if (replay_any) begin
+      any_cand        = replay_i;
+      any_cand_pinned = replay_pin_valid_i;
+      any_cand_pin    = replay_pin_i;
+    end else if (maint_any) begin
+      any_cand        = maint_q;
+      any_cand_pinned = 1'b0;
+      any_cand_pin    = '0;
     end else begin
-      grant_req    = q_np_req;
-      grant_pinned = q_np_pin_valid;
-      grant_pin    = q_np_pin;
+      any_cand        = q_any_req;
+      any_cand_pinned = q_any_pin_valid;
+      any_cand_pin    = q_any_pin;
+    end
+    if (replay_np) begin
+      np_cand        = replay_i;
+      np_cand_pinned = replay_pin_valid_i;
+      np_cand_pin    = replay_pin_i;
+    end else if (maint_np) begin
+      np_cand        = maint_q;
+      np_cand_pinned = 1'b0;
+      np_cand_pin    = '0;
+    end else begin
+      np_cand        = q_np_req;
+      np_cand_pinned = q_np_pin_valid;
+      np_cand_pin    = q_np_pin;
     end
   end
+
+  assign grant_req      = grant_any_i ? any_cand : np_cand;
+  assign grant_pinned   = grant_any_i ? any_cand_pinned : np_cand_pinned;
+  assign grant_pin      = grant_any_i ? any_cand_pin : np_cand_pin;
 
   assign pop_any        = grant_any_i && !replay_any && !maint_any;
   assign pop_np         = grant_np_i && !replay_np && !maint_np;
@@ -363,6 +394,30 @@ module hs_tag_select
       maint_turn_q <= 1'b0;
     end else if (pop_any || pop_np) begin
       maint_turn_q <= 1'b1;
+    end
+  end
+
+  // Reservations, credits and pins taken at issue. Replays and maintenance
+  // never take an MSHR, and an append takes nothing.
+  logic replay_data_dq;
+  logic maint_data_dq;
+
+  assign replay_data_dq = line_dq(replay_i.line);
+  assign maint_data_dq = line_dq(maint_q.line);
+  assign mshr_take_o = (pop_any && q_any_mshr_take) || (pop_np && q_np_mshr_take);
+  assign wbb_take_o = (replay_issue_o && needs_wbb(
+      replay_i.op
+  )) || (maint_issue_o && maint_cleans_req) || (pop_any && !q_any_append) ||
+      (pop_np && !q_np_append);
+  assign pin_valid_o = (replay_issue_o && replay_pin_valid_i) || (pop_any && q_any_pin_valid) ||
+      (pop_np && q_np_pin_valid);
+
+  always_comb begin
+    for (int k = 0; k < BANK_DQ; k++) begin
+      data_take_o[k] = (replay_issue_o && needs_data(replay_i.op) && (replay_data_dq == 1'(k))) ||
+          (maint_issue_o && maint_cleans_req && (maint_data_dq == 1'(k))) ||
+          (pop_any && !q_any_append && (q_any_dq == 1'(k))) ||
+          (pop_np && !q_np_append && (q_np_dq == 1'(k)));
     end
   end
 
@@ -404,6 +459,12 @@ module hs_tag_select
 
   // Assertions
   `HS_ASSERT(one_grant, !(grant_any_i && grant_np_i))
+  `HS_ASSERT(mshr_take_exact, mshr_take_o == (issue_o && issue_op_o.mshr_took))
+  `HS_ASSERT(wbb_take_exact, wbb_take_o == (issue_o && issue_op_o.wbb_took))
+  `HS_ASSERT(pin_exact, pin_valid_o == (issue_o && issue_op_o.pinned))
+  `HS_ASSERT(data_take_exact,
+             data_take_o == ({BANK_DQ{issue_o && issue_op_o.data_took}} & (BANK_DQ'(1) << line_dq(
+             grant_req.line))))
   `HS_ASSERT(write_replay_first,
              (grant && replay_ok && lookup_open_i && !replay_pred) |-> from_replay)
   `HS_ASSERT(lookup_slot_kept, !lookup_open_i |-> !issue_o)
