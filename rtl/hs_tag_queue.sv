@@ -89,35 +89,37 @@ module hs_tag_queue
   typedef logic [DEPTH-1:0] slot_mask_t;
   typedef logic [HOLD_STAGES-1:0] stage_mask_t;
 
-  // Entries
-  slot_mask_t                                  valid_q;
-  hs_req_t      [      DEPTH-1:0]              req_q;
-  slot_mask_t   [      DEPTH-1:0]              older_q;
-  slot_mask_t   [      DEPTH-1:0]              same_q;
-  slot_mask_t   [      DEPTH-1:0]              same_set_q;
-  stage_mask_t  [      DEPTH-1:0]              held_q;
-  logic         [      DEPTH-1:0]              mshr_hit_q;
-  hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_q;
-  logic         [      DEPTH-1:0]              owt_hit_q;
-  hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_q;
-  logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_q;
+  // Entries. The MSHR of an entry's line is kept one-hot beside its index,
+  // so its valid and full flags are picked at issue by an AND-OR rather than
+  // a 64-way multiplexer.
+  slot_mask_t                                    valid_q;
+  hs_req_t      [      DEPTH-1:0]                req_q;
+  slot_mask_t   [      DEPTH-1:0]                older_q;
+  slot_mask_t   [      DEPTH-1:0]                same_q;
+  slot_mask_t   [      DEPTH-1:0]                same_set_q;
+  stage_mask_t  [      DEPTH-1:0]                held_q;
+  logic         [      DEPTH-1:0][NUM_MSHRS-1:0] mshr_vec_q;
+  hs_mshr_idx_t [      DEPTH-1:0]                mshr_idx_q;
+  logic         [      DEPTH-1:0]                owt_hit_q;
+  hs_owt_idx_t  [      DEPTH-1:0]                owt_idx_q;
+  logic         [      DEPTH-1:0][  NUM_WBB-1:0] wbb_hit_q;
 
-  slot_mask_t                                  valid_d;
-  hs_req_t      [      DEPTH-1:0]              req_d;
-  slot_mask_t   [      DEPTH-1:0]              older_d;
-  slot_mask_t   [      DEPTH-1:0]              same_d;
-  slot_mask_t   [      DEPTH-1:0]              same_set_d;
-  stage_mask_t  [      DEPTH-1:0]              held_d;
-  logic         [      DEPTH-1:0]              mshr_hit_d;
-  hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_d;
-  logic         [      DEPTH-1:0]              owt_hit_d;
-  hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_d;
-  logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_d;
+  slot_mask_t                                    valid_d;
+  hs_req_t      [      DEPTH-1:0]                req_d;
+  slot_mask_t   [      DEPTH-1:0]                older_d;
+  slot_mask_t   [      DEPTH-1:0]                same_d;
+  slot_mask_t   [      DEPTH-1:0]                same_set_d;
+  stage_mask_t  [      DEPTH-1:0]                held_d;
+  logic         [      DEPTH-1:0][NUM_MSHRS-1:0] mshr_vec_d;
+  hs_mshr_idx_t [      DEPTH-1:0]                mshr_idx_d;
+  logic         [      DEPTH-1:0]                owt_hit_d;
+  hs_owt_idx_t  [      DEPTH-1:0]                owt_idx_d;
+  logic         [      DEPTH-1:0][  NUM_WBB-1:0] wbb_hit_d;
 
   // Free slot
-  logic                                        push;
-  logic         [QUEUE_IDX_W-1:0]              push_slot;
-  logic                                        have_free;
+  logic                                          push;
+  logic         [QUEUE_IDX_W-1:0]                push_slot;
+  logic                                          have_free;
 
   always_comb begin
     have_free = 1'b0;
@@ -204,7 +206,7 @@ module hs_tag_queue
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_live[i] = mshr_hit_q[i] && mshr_valid_i[mshr_idx_q[i]];
+      mshr_live[i] = (mshr_vec_q[i] & mshr_valid_i) != '0;
       owt_live[i] = owt_hit_q[i] && owt_valid_i[owt_idx_q[i]];
       wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
       owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
@@ -222,7 +224,7 @@ module hs_tag_queue
 
       // The count of a list that we appended to in the previous cycle may not
       // show that append yet, so the same MSHR is skipped for one cycle.
-      append_ok[i] = mshr_live[i] && !mshr_full_i[mshr_idx_q[i]] &&
+      append_ok[i] = mshr_live[i] && ((mshr_vec_q[i] & mshr_full_i) == '0) &&
           !(appended_q && (appended_idx_q == mshr_idx_q[i]));
 
       mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
@@ -395,7 +397,7 @@ module hs_tag_queue
     older_d    = older_q;
     same_d     = same_q;
     same_set_d = same_set_q;
-    mshr_hit_d = mshr_hit_q;
+    mshr_vec_d = mshr_vec_q;
     mshr_idx_d = mshr_idx_q;
     owt_hit_d  = owt_hit_q;
     owt_idx_d  = owt_idx_q;
@@ -403,8 +405,9 @@ module hs_tag_queue
 
     // Flags of waiting entries follow allocations and frees
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_hit_d[i] = mshr_live[i] || mshr_alloc_hit[i];
+      mshr_vec_d[i] = mshr_vec_q[i] & mshr_valid_i;
       if (mshr_alloc_hit[i]) begin
+        mshr_vec_d[i] = NUM_MSHRS'(1) << mshr_alloc_idx_i;
         mshr_idx_d[i] = mshr_alloc_idx_i;
       end
       owt_hit_d[i] = owt_live[i] || owt_from_aw[i];
@@ -436,7 +439,7 @@ module hs_tag_queue
       same_set_d[push_slot] = push_same_set;
       held_d[push_slot] = {push_held, push_issue_held};
 
-      mshr_hit_d[push_slot] = (push_mshr != '0) || push_mshr_alloc;
+      mshr_vec_d[push_slot] = push_mshr_alloc ? (NUM_MSHRS'(1) << mshr_alloc_idx_i) : push_mshr;
       mshr_idx_d[push_slot] = push_mshr_alloc ? mshr_alloc_idx_i : push_mshr_idx;
       owt_hit_d[push_slot] = (push_owt != '0) || push_aw;
       owt_idx_d[push_slot] = push_aw ? owt_alloc_idx_i : push_owt_idx;
@@ -465,7 +468,7 @@ module hs_tag_queue
       same_q     <= '0;
       same_set_q <= '0;
       held_q     <= '0;
-      mshr_hit_q <= '0;
+      mshr_vec_q <= '0;
       mshr_idx_q <= '0;
       owt_hit_q  <= '0;
       owt_idx_q  <= '0;
@@ -477,7 +480,7 @@ module hs_tag_queue
       same_q     <= same_d;
       same_set_q <= same_set_d;
       held_q     <= held_d;
-      mshr_hit_q <= mshr_hit_d;
+      mshr_vec_q <= mshr_vec_d;
       mshr_idx_q <= mshr_idx_d;
       owt_hit_q  <= owt_hit_d;
       owt_idx_q  <= owt_idx_d;
@@ -497,6 +500,10 @@ module hs_tag_queue
   `HS_ASSERT(one_pin_any, $onehot0(any_pin_vec))
   `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
   `HS_ASSERT_KNOWN(valid_known, valid_q)
+  for (genvar i = 0; i < DEPTH; i++) begin : g_one_mshr
+    `HS_ASSERT(mshr_vec_onehot, $onehot0(mshr_vec_q[i]))
+    `HS_ASSERT(mshr_vec_index, (mshr_vec_q[i] != '0) |-> mshr_vec_q[i][mshr_idx_q[i]])
+  end
   `HS_ASSERT(append_not_full, (pop_any_i && any_append_o) |-> !mshr_full_i[any_mshr_o])
   `HS_ASSERT(any_pred_exact, any_valid_o |-> (any_pred_o == (is_predicted(any_req_o.op
                              ) && !any_append_o)))
