@@ -185,24 +185,23 @@ module hs_tag_queue
   assign push_aw = owt_alloc_valid_i && push_wbb[owt_alloc_wbb_i];
 
   // Live hazards of each entry
-  logic         [DEPTH-1:0]              mshr_live;
-  logic         [DEPTH-1:0]              owt_live;
-  logic         [DEPTH-1:0]              owt_from_aw;
-  logic         [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
-  logic         [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
-  logic         [DEPTH-1:0]              around;
-  logic         [DEPTH-1:0]              same_wait;
-  logic         [DEPTH-1:0]              set_busy;
-  logic         [DEPTH-1:0]              credit_ok;
-  logic         [DEPTH-1:0]              predicted;
-  logic         [DEPTH-1:0]              takes_mshr;
-  logic         [DEPTH-1:0]              entry_dq;
-  logic         [DEPTH-1:0]              mshr_alloc_hit;
-  logic         [DEPTH-1:0]              wbb_alloc_hit;
-  logic         [DEPTH-1:0]              replay_same_set;
-  logic         [DEPTH-1:0]              append_ok;
-  logic                                  appended_q;
-  hs_mshr_idx_t                          appended_idx_q;
+  logic [DEPTH-1:0]              mshr_live;
+  logic [DEPTH-1:0]              owt_live;
+  logic [DEPTH-1:0]              owt_from_aw;
+  logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
+  logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
+  logic [DEPTH-1:0]              around;
+  logic [DEPTH-1:0]              same_wait;
+  logic [DEPTH-1:0]              set_busy;
+  logic [DEPTH-1:0]              credit_ok;
+  logic [DEPTH-1:0]              predicted;
+  logic [DEPTH-1:0]              takes_mshr;
+  logic [DEPTH-1:0]              entry_dq;
+  logic [DEPTH-1:0]              mshr_alloc_hit;
+  logic [DEPTH-1:0]              wbb_alloc_hit;
+  logic [DEPTH-1:0]              replay_same_set;
+  logic [DEPTH-1:0]              append_ok;
+  logic [DEPTH-1:0]              appended_q;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -224,8 +223,7 @@ module hs_tag_queue
 
       // The count of a list that we appended to in the previous cycle may not
       // show that append yet, so the same MSHR is skipped for one cycle.
-      append_ok[i] = mshr_live[i] && ((mshr_vec_q[i] & mshr_full_i) == '0) &&
-          !(appended_q && (appended_idx_q == mshr_idx_q[i]));
+      append_ok[i] = mshr_live[i] && ((mshr_vec_q[i] & mshr_full_i) == '0) && !appended_q[i];
 
       mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
       wbb_alloc_hit[i] = wbb_alloc_valid_i && (wbb_alloc_line_i == req_q[i].line);
@@ -450,13 +448,26 @@ module hs_tag_queue
     end
   end
 
+  // Entries whose MSHR takes an append now, marked against their MSHR of
+  // the next cycle so that no index compare waits at issue
+  logic         appended_now;
+  hs_mshr_idx_t appended_idx;
+  slot_mask_t   appended_d;
+
+  assign appended_now = (pop_any_i && any_append_o) || (pop_np_i && np_append_o);
+  assign appended_idx = pop_any_i ? any_mshr_o : np_mshr_o;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      appended_d[i] = appended_now && (mshr_idx_d[i] == appended_idx);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      appended_q     <= 1'b0;
-      appended_idx_q <= '0;
+      appended_q <= '0;
     end else begin
-      appended_q     <= (pop_any_i && any_append_o) || (pop_np_i && np_append_o);
-      appended_idx_q <= pop_any_i ? any_mshr_o : np_mshr_o;
+      appended_q <= appended_d;
     end
   end
 
