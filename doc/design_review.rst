@@ -234,3 +234,34 @@ Second review
        in order. Only the remaining targets re-arm the MSHR.
      - built
      - ``merge_bypass``, ``merge_bypass_once``
+
+Later changes
+-------------
+
+A change to the architecture after the reviews is listed here with the case
+that it had to survive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 12 16
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+     - Covered by
+   * - L1
+     - The maintenance operation and its hold are registered a cycle before
+       issue, to take the engine's line search off the issue path. The commit
+       of that cycle allocates an MSHR for line L, or the AW of a WBB entry of
+       L goes out, and a clean of L issues in the next cycle over the pending
+       fill or write because the registered search did not see it.
+     - high
+     - The registered searches take in the bank's allocations and the
+       memory port's AW of the cycle in which they are made, and the issue
+       masks them with the tables' valid bits of its own cycle. An assertion
+       checks the result against the engine's hold in every cycle.
+     - built
+     - ``maint_lines``, ``maint_random``, ``maint_turns``,
+       ``maint_flush_random``, ``fig_flush``

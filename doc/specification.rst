@@ -1376,6 +1376,15 @@ Replays go first. When a maintenance operation and a queued request of one
 bank are both eligible, the bank alternates between them, so neither can shut
 the other out.
 
+Each bank registers the engine's operation one cycle before it can issue,
+together with the operation's searches of the MSHRs, the WBB and the OWT.
+The searches take in the bank's own allocations and the memory port's AW of
+that cycle, and at issue they are masked with the tables' valid bits, so the
+hold is exact for the issue cycle as the hold rules require. The engine
+offers its next operation in the cycle after an issue, and the bank registers
+it then, so a bank issues maintenance at most every other cycle. A full flush
+is limited by the manager port's write bandwidth, not by this rate.
+
 Completion
 ~~~~~~~~~~
 
