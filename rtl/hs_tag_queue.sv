@@ -69,7 +69,6 @@ module hs_tag_queue
     output logic         any_pin_valid_o,
     output hs_wbb_idx_t  any_pin_o,
     output logic         any_append_o,
-    output hs_mshr_idx_t any_mshr_o,
     output logic         np_valid_o,
     output logic         np_mshr_take_o,
     output logic         np_dq_o,
@@ -77,7 +76,7 @@ module hs_tag_queue
     output logic         np_pin_valid_o,
     output hs_wbb_idx_t  np_pin_o,
     output logic         np_append_o,
-    output hs_mshr_idx_t np_mshr_o,
+    output hs_mshr_idx_t append_mshr_o,
     input  logic         pop_any_i,
     input  logic         pop_np_i
 );
@@ -327,14 +326,12 @@ module hs_tag_queue
         np_pin_vec |= pin_vec[i];
       end
     end
-    any_mshr_o = '0;
-    np_mshr_o  = '0;
+    // A candidate that appends is the oldest eligible append, whichever of
+    // the two it is, so its MSHR does not wait for the grant
+    append_mshr_o = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (any_sel[i]) begin
-        any_mshr_o |= mshr_idx_q[i];
-      end
-      if (np_sel[i]) begin
-        np_mshr_o |= mshr_idx_q[i];
+      if (append_sel[i]) begin
+        append_mshr_o |= mshr_idx_q[i];
       end
     end
     any_pin_o = '0;
@@ -455,7 +452,7 @@ module hs_tag_queue
   slot_mask_t   appended_d;
 
   assign appended_now = (pop_any_i && any_append_o) || (pop_np_i && np_append_o);
-  assign appended_idx = pop_any_i ? any_mshr_o : np_mshr_o;
+  assign appended_idx = append_mshr_o;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -515,13 +512,13 @@ module hs_tag_queue
     `HS_ASSERT(mshr_vec_onehot, $onehot0(mshr_vec_q[i]))
     `HS_ASSERT(mshr_vec_index, (mshr_vec_q[i] != '0) |-> mshr_vec_q[i][mshr_idx_q[i]])
   end
-  `HS_ASSERT(append_not_full, (pop_any_i && any_append_o) |-> !mshr_full_i[any_mshr_o])
+  `HS_ASSERT(append_not_full, appended_now |-> !mshr_full_i[append_mshr_o])
+  `HS_ASSERT(append_oldest, appended_now |-> (pop_vec == append_sel))
   `HS_ASSERT(any_pred_exact, any_valid_o |-> (any_pred_o == (is_predicted(any_req_o.op
                              ) && !any_append_o)))
   `HS_ASSERT(any_append_exact, any_append_o == ((any_sel & mshr_live) != '0))
   `HS_ASSERT(any_take_exact, any_valid_o |-> (any_mshr_take_o == (!any_append_o && needs_mshr(
                              any_req_o.op, any_req_o.replay, any_req_o.full_line))))
-  `HS_ASSERT(append_np_not_full, (pop_np_i && np_append_o) |-> !mshr_full_i[np_mshr_o])
 
 `ifndef HS_NO_ASSERT
   // The registered flags give what a full search in the issue cycle would

@@ -111,7 +111,6 @@ module hs_tag_select
   logic         q_any_pin_valid;
   hs_wbb_idx_t  q_any_pin;
   logic         q_any_append;
-  hs_mshr_idx_t q_any_mshr;
   logic         q_np_valid;
   logic         q_np_mshr_take;
   logic         q_np_dq;
@@ -119,7 +118,7 @@ module hs_tag_select
   logic         q_np_pin_valid;
   hs_wbb_idx_t  q_np_pin;
   logic         q_np_append;
-  hs_mshr_idx_t q_np_mshr;
+  hs_mshr_idx_t q_append_mshr;
   logic         pop_any;
   logic         pop_np;
 
@@ -165,7 +164,6 @@ module hs_tag_select
       .any_pin_valid_o   (q_any_pin_valid),
       .any_pin_o         (q_any_pin),
       .any_append_o      (q_any_append),
-      .any_mshr_o        (q_any_mshr),
       .np_valid_o        (q_np_valid),
       .np_mshr_take_o    (q_np_mshr_take),
       .np_dq_o           (q_np_dq),
@@ -173,7 +171,7 @@ module hs_tag_select
       .np_pin_valid_o    (q_np_pin_valid),
       .np_pin_o          (q_np_pin),
       .np_append_o       (q_np_append),
-      .np_mshr_o         (q_np_mshr),
+      .append_mshr_o     (q_append_mshr),
       .pop_any_i         (pop_any),
       .pop_np_i          (pop_np)
   );
@@ -426,7 +424,7 @@ module hs_tag_select
 
   always_comb begin
     append_o                  = '0;
-    append_o.mshr             = grant_any_i ? q_any_mshr : q_np_mshr;
+    append_o.mshr             = q_append_mshr;
     append_o.target.op        = grant_req.op;
     append_o.target.offset    = grant_req.offset;
     append_o.target.beats     = grant_req.beats;
