@@ -549,6 +549,13 @@ reduces the lookup-independent terms to one base sum and each
 lookup-dependent kind to one partial sum per value of its bit. Decide adds
 ``base + insert[ins] + burst[bst] + lastmiss[lm]``.
 
+The threshold compares in decide do not wait for the tag compare. A miss
+always has ins = 1 and bst = lm = 0, so its sum is formed from the partial
+sums alone and decides bypass and insertion. A hit has ins = 0, and its sum
+is formed for all four values of bst and lm and picked by the lookup's bits,
+and decides promotion. Each sum equals y\ :sub:`out` in its own case, so the
+decisions are those of the rules above.
+
 Per-PC terms
 ~~~~~~~~~~~~
 
@@ -1621,6 +1628,15 @@ differences:
 Replays go first. When a maintenance operation and a queued request of one
 bank are both eligible, the bank alternates between them, so neither can shut
 the other out.
+
+Each bank registers the engine's operation one cycle before it can issue,
+together with the operation's searches of the MSHRs, the WBB and the OWT.
+The searches take in the bank's own allocations and the memory port's AW of
+that cycle, and at issue they are masked with the tables' valid bits, so the
+hold is exact for the issue cycle as the hold rules require. The engine
+offers its next operation in the cycle after an issue, and the bank registers
+it then, so a bank issues maintenance at most every other cycle. A full flush
+is limited by the manager port's write bandwidth, not by this rate.
 
 Completion
 ~~~~~~~~~~

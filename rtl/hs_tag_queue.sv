@@ -62,17 +62,21 @@ module hs_tag_queue
     // Oldest eligible entry, and oldest eligible entry that is not predicted.
     // An append goes to the MSHR given beside it.
     output logic         any_valid_o,
+    output logic         any_pred_o,
+    output logic         any_mshr_take_o,
+    output logic         any_dq_o,
     output hs_req_t      any_req_o,
     output logic         any_pin_valid_o,
     output hs_wbb_idx_t  any_pin_o,
     output logic         any_append_o,
-    output hs_mshr_idx_t any_mshr_o,
     output logic         np_valid_o,
+    output logic         np_mshr_take_o,
+    output logic         np_dq_o,
     output hs_req_t      np_req_o,
     output logic         np_pin_valid_o,
     output hs_wbb_idx_t  np_pin_o,
     output logic         np_append_o,
-    output hs_mshr_idx_t np_mshr_o,
+    output hs_mshr_idx_t append_mshr_o,
     input  logic         pop_any_i,
     input  logic         pop_np_i
 );
@@ -84,35 +88,37 @@ module hs_tag_queue
   typedef logic [DEPTH-1:0] slot_mask_t;
   typedef logic [HOLD_STAGES-1:0] stage_mask_t;
 
-  // Entries
-  slot_mask_t                                  valid_q;
-  hs_req_t      [      DEPTH-1:0]              req_q;
-  slot_mask_t   [      DEPTH-1:0]              older_q;
-  slot_mask_t   [      DEPTH-1:0]              same_q;
-  slot_mask_t   [      DEPTH-1:0]              same_set_q;
-  stage_mask_t  [      DEPTH-1:0]              held_q;
-  logic         [      DEPTH-1:0]              mshr_hit_q;
-  hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_q;
-  logic         [      DEPTH-1:0]              owt_hit_q;
-  hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_q;
-  logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_q;
+  // Entries. The MSHR of an entry's line is kept one-hot beside its index,
+  // so its valid and full flags are picked at issue by an AND-OR rather than
+  // a 64-way multiplexer.
+  slot_mask_t                                    valid_q;
+  hs_req_t      [      DEPTH-1:0]                req_q;
+  slot_mask_t   [      DEPTH-1:0]                older_q;
+  slot_mask_t   [      DEPTH-1:0]                same_q;
+  slot_mask_t   [      DEPTH-1:0]                same_set_q;
+  stage_mask_t  [      DEPTH-1:0]                held_q;
+  logic         [      DEPTH-1:0][NUM_MSHRS-1:0] mshr_vec_q;
+  hs_mshr_idx_t [      DEPTH-1:0]                mshr_idx_q;
+  logic         [      DEPTH-1:0]                owt_hit_q;
+  hs_owt_idx_t  [      DEPTH-1:0]                owt_idx_q;
+  logic         [      DEPTH-1:0][  NUM_WBB-1:0] wbb_hit_q;
 
-  slot_mask_t                                  valid_d;
-  hs_req_t      [      DEPTH-1:0]              req_d;
-  slot_mask_t   [      DEPTH-1:0]              older_d;
-  slot_mask_t   [      DEPTH-1:0]              same_d;
-  slot_mask_t   [      DEPTH-1:0]              same_set_d;
-  stage_mask_t  [      DEPTH-1:0]              held_d;
-  logic         [      DEPTH-1:0]              mshr_hit_d;
-  hs_mshr_idx_t [      DEPTH-1:0]              mshr_idx_d;
-  logic         [      DEPTH-1:0]              owt_hit_d;
-  hs_owt_idx_t  [      DEPTH-1:0]              owt_idx_d;
-  logic         [      DEPTH-1:0][NUM_WBB-1:0] wbb_hit_d;
+  slot_mask_t                                    valid_d;
+  hs_req_t      [      DEPTH-1:0]                req_d;
+  slot_mask_t   [      DEPTH-1:0]                older_d;
+  slot_mask_t   [      DEPTH-1:0]                same_d;
+  slot_mask_t   [      DEPTH-1:0]                same_set_d;
+  stage_mask_t  [      DEPTH-1:0]                held_d;
+  logic         [      DEPTH-1:0][NUM_MSHRS-1:0] mshr_vec_d;
+  hs_mshr_idx_t [      DEPTH-1:0]                mshr_idx_d;
+  logic         [      DEPTH-1:0]                owt_hit_d;
+  hs_owt_idx_t  [      DEPTH-1:0]                owt_idx_d;
+  logic         [      DEPTH-1:0][  NUM_WBB-1:0] wbb_hit_d;
 
   // Free slot
-  logic                                        push;
-  logic         [QUEUE_IDX_W-1:0]              push_slot;
-  logic                                        have_free;
+  logic                                          push;
+  logic         [QUEUE_IDX_W-1:0]                push_slot;
+  logic                                          have_free;
 
   always_comb begin
     have_free = 1'b0;
@@ -178,26 +184,27 @@ module hs_tag_queue
   assign push_aw = owt_alloc_valid_i && push_wbb[owt_alloc_wbb_i];
 
   // Live hazards of each entry
-  logic         [DEPTH-1:0]              mshr_live;
-  logic         [DEPTH-1:0]              owt_live;
-  logic         [DEPTH-1:0]              owt_from_aw;
-  logic         [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
-  logic         [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
-  logic         [DEPTH-1:0]              around;
-  logic         [DEPTH-1:0]              same_wait;
-  logic         [DEPTH-1:0]              set_busy;
-  logic         [DEPTH-1:0]              credit_ok;
-  logic         [DEPTH-1:0]              predicted;
-  logic         [DEPTH-1:0]              mshr_alloc_hit;
-  logic         [DEPTH-1:0]              wbb_alloc_hit;
-  logic         [DEPTH-1:0]              replay_same_set;
-  logic         [DEPTH-1:0]              append_ok;
-  logic                                  appended_q;
-  hs_mshr_idx_t                          appended_idx_q;
+  logic [DEPTH-1:0]              mshr_live;
+  logic [DEPTH-1:0]              owt_live;
+  logic [DEPTH-1:0]              owt_from_aw;
+  logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
+  logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
+  logic [DEPTH-1:0]              around;
+  logic [DEPTH-1:0]              same_wait;
+  logic [DEPTH-1:0]              set_busy;
+  logic [DEPTH-1:0]              credit_ok;
+  logic [DEPTH-1:0]              predicted;
+  logic [DEPTH-1:0]              takes_mshr;
+  logic [DEPTH-1:0]              entry_dq;
+  logic [DEPTH-1:0]              mshr_alloc_hit;
+  logic [DEPTH-1:0]              wbb_alloc_hit;
+  logic [DEPTH-1:0]              replay_same_set;
+  logic [DEPTH-1:0]              append_ok;
+  logic [DEPTH-1:0]              appended_q;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_live[i] = mshr_hit_q[i] && mshr_valid_i[mshr_idx_q[i]];
+      mshr_live[i] = (mshr_vec_q[i] & mshr_valid_i) != '0;
       owt_live[i] = owt_hit_q[i] && owt_valid_i[owt_idx_q[i]];
       wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
       owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
@@ -210,11 +217,12 @@ module hs_tag_queue
                       mshr_credit_i) && (!needs_wbb(req_q[i].op) || wbb_credit_i) &&
           (!needs_data(req_q[i].op) || data_credit_i[line_dq(req_q[i].line)]);
       predicted[i] = is_predicted(req_q[i].op) && !mshr_live[i];
+      takes_mshr[i] = needs_mshr(req_q[i].op, req_q[i].replay, req_q[i].full_line);
+      entry_dq[i] = line_dq(req_q[i].line);
 
       // The count of a list that we appended to in the previous cycle may not
       // show that append yet, so the same MSHR is skipped for one cycle.
-      append_ok[i] = mshr_live[i] && !mshr_full_i[mshr_idx_q[i]] &&
-          !(appended_q && (appended_idx_q == mshr_idx_q[i]));
+      append_ok[i] = mshr_live[i] && ((mshr_vec_q[i] & mshr_full_i) == '0) && !appended_q[i];
 
       mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
       wbb_alloc_hit[i] = wbb_alloc_valid_i && (wbb_alloc_line_i == req_q[i].line);
@@ -233,9 +241,6 @@ module hs_tag_queue
   slot_mask_t lookup_ready;
   slot_mask_t lookup_np_ready;
   slot_mask_t append_ready;
-  slot_mask_t any_if_pred;
-  slot_mask_t any_if_not;
-  slot_mask_t any_ready;
   slot_mask_t np_ready;
   slot_mask_t any_sel;
   slot_mask_t np_sel;
@@ -246,18 +251,62 @@ module hs_tag_queue
   assign lookup_np_ready = lookup_ready & ~predicted;
   assign append_ready = base_ready & append_ok;
 
-  // The engine's ready arrives late, so it only picks between the two
-  assign any_if_pred = (lookup_ready != '0) ? lookup_ready : append_ready;
-  assign any_if_not = (lookup_np_ready != '0) ? lookup_np_ready : append_ready;
-  assign any_ready = pred_credit_i ? any_if_pred : any_if_not;
-  assign np_ready = lookup_np_ready | append_ready;
+  // The oldest entry of each kind is found beside the others, and the
+  // engine's ready, which arrives late, only picks among them.
+  slot_mask_t lookup_sel;
+  slot_mask_t lookup_np_sel;
+  slot_mask_t append_sel;
+  logic       lookup_any;
+  logic       lookup_np_any;
+  logic       append_any;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      any_sel[i] = any_ready[i] && ((any_ready & older_q[i]) == '0);
-      np_sel[i]  = np_ready[i] && ((np_ready & older_q[i]) == '0);
+      lookup_sel[i]    = lookup_ready[i] && ((lookup_ready & older_q[i]) == '0);
+      lookup_np_sel[i] = lookup_np_ready[i] && ((lookup_np_ready & older_q[i]) == '0);
+      append_sel[i]    = append_ready[i] && ((append_ready & older_q[i]) == '0);
     end
   end
+
+  assign lookup_any    = lookup_ready != '0;
+  assign lookup_np_any = lookup_np_ready != '0;
+  assign append_any    = append_ready != '0;
+
+  assign np_ready      = lookup_np_ready | append_ready;
+
+  always_comb begin
+    if (pred_credit_i) begin
+      any_sel = lookup_any ? lookup_sel : append_sel;
+    end else begin
+      any_sel = lookup_np_any ? lookup_np_sel : append_sel;
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      np_sel[i] = np_ready[i] && ((np_ready & older_q[i]) == '0);
+    end
+  end
+
+  // What the issue of each candidate takes, formed without its request
+  logic any_lookup;
+  logic any_lookup_mshr;
+  logic any_lookup_dq;
+
+  always_comb begin
+    if (pred_credit_i) begin
+      any_lookup      = lookup_any;
+      any_lookup_mshr = (lookup_sel & takes_mshr) != '0;
+      any_lookup_dq   = (lookup_sel & entry_dq) != '0;
+    end else begin
+      any_lookup      = lookup_np_any;
+      any_lookup_mshr = (lookup_np_sel & takes_mshr) != '0;
+      any_lookup_dq   = (lookup_np_sel & entry_dq) != '0;
+    end
+  end
+
+  assign any_pred_o      = pred_credit_i && lookup_any && ((lookup_sel & predicted) != '0);
+  assign any_mshr_take_o = any_lookup && any_lookup_mshr;
+  assign any_dq_o        = any_lookup_dq;
+  assign np_mshr_take_o  = (np_sel & takes_mshr & ~mshr_live) != '0;
+  assign np_dq_o         = (np_sel & entry_dq) != '0;
 
   logic [NUM_WBB-1:0] any_pin_vec;
   logic [NUM_WBB-1:0] np_pin_vec;
@@ -277,14 +326,12 @@ module hs_tag_queue
         np_pin_vec |= pin_vec[i];
       end
     end
-    any_mshr_o = '0;
-    np_mshr_o  = '0;
+    // A candidate that appends is the oldest eligible append, whichever of
+    // the two it is, so its MSHR does not wait for the grant
+    append_mshr_o = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (any_sel[i]) begin
-        any_mshr_o |= mshr_idx_q[i];
-      end
-      if (np_sel[i]) begin
-        np_mshr_o |= mshr_idx_q[i];
+      if (append_sel[i]) begin
+        append_mshr_o |= mshr_idx_q[i];
       end
     end
     any_pin_o = '0;
@@ -299,11 +346,11 @@ module hs_tag_queue
     end
   end
 
-  assign any_valid_o     = any_ready != '0;
+  assign any_valid_o     = append_any || (pred_credit_i ? lookup_any : lookup_np_any);
   assign np_valid_o      = np_ready != '0;
   assign any_pin_valid_o = any_pin_vec != '0;
   assign np_pin_valid_o  = np_pin_vec != '0;
-  assign any_append_o    = (any_sel & mshr_live) != '0;
+  assign any_append_o    = append_any && !any_lookup;
   assign np_append_o     = (np_sel & mshr_live) != '0;
 
   // Next state
@@ -345,7 +392,7 @@ module hs_tag_queue
     older_d    = older_q;
     same_d     = same_q;
     same_set_d = same_set_q;
-    mshr_hit_d = mshr_hit_q;
+    mshr_vec_d = mshr_vec_q;
     mshr_idx_d = mshr_idx_q;
     owt_hit_d  = owt_hit_q;
     owt_idx_d  = owt_idx_q;
@@ -353,8 +400,9 @@ module hs_tag_queue
 
     // Flags of waiting entries follow allocations and frees
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_hit_d[i] = mshr_live[i] || mshr_alloc_hit[i];
+      mshr_vec_d[i] = mshr_vec_q[i] & mshr_valid_i;
       if (mshr_alloc_hit[i]) begin
+        mshr_vec_d[i] = NUM_MSHRS'(1) << mshr_alloc_idx_i;
         mshr_idx_d[i] = mshr_alloc_idx_i;
       end
       owt_hit_d[i] = owt_live[i] || owt_from_aw[i];
@@ -386,7 +434,7 @@ module hs_tag_queue
       same_set_d[push_slot] = push_same_set;
       held_d[push_slot] = {push_held, push_issue_held};
 
-      mshr_hit_d[push_slot] = (push_mshr != '0) || push_mshr_alloc;
+      mshr_vec_d[push_slot] = push_mshr_alloc ? (NUM_MSHRS'(1) << mshr_alloc_idx_i) : push_mshr;
       mshr_idx_d[push_slot] = push_mshr_alloc ? mshr_alloc_idx_i : push_mshr_idx;
       owt_hit_d[push_slot] = (push_owt != '0) || push_aw;
       owt_idx_d[push_slot] = push_aw ? owt_alloc_idx_i : push_owt_idx;
@@ -397,13 +445,26 @@ module hs_tag_queue
     end
   end
 
+  // Entries whose MSHR takes an append now, marked against their MSHR of
+  // the next cycle so that no index compare waits at issue
+  logic         appended_now;
+  hs_mshr_idx_t appended_idx;
+  slot_mask_t   appended_d;
+
+  assign appended_now = (pop_any_i && any_append_o) || (pop_np_i && np_append_o);
+  assign appended_idx = append_mshr_o;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      appended_d[i] = appended_now && (mshr_idx_d[i] == appended_idx);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      appended_q     <= 1'b0;
-      appended_idx_q <= '0;
+      appended_q <= '0;
     end else begin
-      appended_q     <= (pop_any_i && any_append_o) || (pop_np_i && np_append_o);
-      appended_idx_q <= pop_any_i ? any_mshr_o : np_mshr_o;
+      appended_q <= appended_d;
     end
   end
 
@@ -415,7 +476,7 @@ module hs_tag_queue
       same_q     <= '0;
       same_set_q <= '0;
       held_q     <= '0;
-      mshr_hit_q <= '0;
+      mshr_vec_q <= '0;
       mshr_idx_q <= '0;
       owt_hit_q  <= '0;
       owt_idx_q  <= '0;
@@ -427,7 +488,7 @@ module hs_tag_queue
       same_q     <= same_d;
       same_set_q <= same_set_d;
       held_q     <= held_d;
-      mshr_hit_q <= mshr_hit_d;
+      mshr_vec_q <= mshr_vec_d;
       mshr_idx_q <= mshr_idx_d;
       owt_hit_q  <= owt_hit_d;
       owt_idx_q  <= owt_idx_d;
@@ -447,8 +508,17 @@ module hs_tag_queue
   `HS_ASSERT(one_pin_any, $onehot0(any_pin_vec))
   `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
   `HS_ASSERT_KNOWN(valid_known, valid_q)
-  `HS_ASSERT(append_not_full, (pop_any_i && any_append_o) |-> !mshr_full_i[any_mshr_o])
-  `HS_ASSERT(append_np_not_full, (pop_np_i && np_append_o) |-> !mshr_full_i[np_mshr_o])
+  for (genvar i = 0; i < DEPTH; i++) begin : g_one_mshr
+    `HS_ASSERT(mshr_vec_onehot, $onehot0(mshr_vec_q[i]))
+    `HS_ASSERT(mshr_vec_index, (mshr_vec_q[i] != '0) |-> mshr_vec_q[i][mshr_idx_q[i]])
+  end
+  `HS_ASSERT(append_not_full, appended_now |-> !mshr_full_i[append_mshr_o])
+  `HS_ASSERT(append_oldest, appended_now |-> (pop_vec == append_sel))
+  `HS_ASSERT(any_pred_exact, any_valid_o |-> (any_pred_o == (is_predicted(any_req_o.op
+                             ) && !any_append_o)))
+  `HS_ASSERT(any_append_exact, any_append_o == ((any_sel & mshr_live) != '0))
+  `HS_ASSERT(any_take_exact, any_valid_o |-> (any_mshr_take_o == (!any_append_o && needs_mshr(
+                             any_req_o.op, any_req_o.replay, any_req_o.full_line))))
 
 `ifndef HS_NO_ASSERT
   // The registered flags give what a full search in the issue cycle would

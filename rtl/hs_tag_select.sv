@@ -50,6 +50,8 @@ module hs_tag_select
     input logic     [NUM_MSHRS-1:0] mshr_valid_i,
     input hs_line_t [NUM_MSHRS-1:0] mshr_line_i,
     input logic     [NUM_MSHRS-1:0] mshr_full_i,
+    input logic     [NUM_MSHRS-1:0] mshr_holds_way_i,
+    input hs_way_t  [NUM_MSHRS-1:0] mshr_way_i,
     input logic     [  NUM_WBB-1:0] wbb_valid_i,
     input hs_line_t [  NUM_WBB-1:0] wbb_line_i,
     input logic     [  NUM_WBB-1:0] wbb_around_i,
@@ -66,6 +68,8 @@ module hs_tag_select
     input logic         mshr_alloc_valid_i,
     input hs_mshr_idx_t mshr_alloc_idx_i,
     input hs_line_t     mshr_alloc_line_i,
+    input hs_way_t      mshr_alloc_way_i,
+    input logic         mshr_alloc_holds_i,
     input logic         wbb_alloc_valid_i,
     input hs_wbb_idx_t  wbb_alloc_idx_i,
     input hs_line_t     wbb_alloc_line_i,
@@ -82,12 +86,16 @@ module hs_tag_select
     input logic         [BANK_DQ-1:0] credit_ok_i,
     input logic                       pred_ready_i,
 
-    // Operation entering lookup, and append to a live MSHR
-    output logic       issue_o,
-    output hs_req_t    issue_req_o,
-    output hs_tag_op_t issue_op_o,
-    output logic       append_valid_o,
-    output hs_append_t append_o
+    // Operation entering lookup, what it takes, and append to a live MSHR
+    output logic                     issue_o,
+    output logic                     mshr_take_o,
+    output logic                     wbb_take_o,
+    output logic       [BANK_DQ-1:0] data_take_o,
+    output logic                     pin_valid_o,
+    output hs_req_t                  issue_req_o,
+    output hs_tag_op_t               issue_op_o,
+    output logic                     append_valid_o,
+    output hs_append_t               append_o
 );
 
   `include "hs_assert.svh"
@@ -96,17 +104,21 @@ module hs_tag_select
   logic         side_issue;
   hs_line_t     side_line;
   logic         q_any_valid;
+  logic         q_any_pred;
+  logic         q_any_mshr_take;
+  logic         q_any_dq;
   hs_req_t      q_any_req;
   logic         q_any_pin_valid;
   hs_wbb_idx_t  q_any_pin;
   logic         q_any_append;
-  hs_mshr_idx_t q_any_mshr;
   logic         q_np_valid;
+  logic         q_np_mshr_take;
+  logic         q_np_dq;
   hs_req_t      q_np_req;
   logic         q_np_pin_valid;
   hs_wbb_idx_t  q_np_pin;
   logic         q_np_append;
-  hs_mshr_idx_t q_np_mshr;
+  hs_mshr_idx_t q_append_mshr;
   logic         pop_any;
   logic         pop_np;
 
@@ -145,17 +157,21 @@ module hs_tag_select
       .data_credit_i     (credit_ok_i),
       .pred_credit_i     (pred_ready_i),
       .any_valid_o       (q_any_valid),
+      .any_pred_o        (q_any_pred),
+      .any_mshr_take_o   (q_any_mshr_take),
+      .any_dq_o          (q_any_dq),
       .any_req_o         (q_any_req),
       .any_pin_valid_o   (q_any_pin_valid),
       .any_pin_o         (q_any_pin),
       .any_append_o      (q_any_append),
-      .any_mshr_o        (q_any_mshr),
       .np_valid_o        (q_np_valid),
+      .np_mshr_take_o    (q_np_mshr_take),
+      .np_dq_o           (q_np_dq),
       .np_req_o          (q_np_req),
       .np_pin_valid_o    (q_np_pin_valid),
       .np_pin_o          (q_np_pin),
       .np_append_o       (q_np_append),
-      .np_mshr_o         (q_np_mshr),
+      .append_mshr_o     (q_append_mshr),
       .pop_any_i         (pop_any),
       .pop_np_i          (pop_np)
   );
@@ -181,6 +197,96 @@ module hs_tag_select
   assign replay_any = replay_ok && lookup_open_i && (!replay_pred || pred_ready_i);
   assign replay_np = replay_ok && lookup_open_i && !replay_pred;
 
+  // Maintenance offer. The engine's request and the line and way searches of
+  // its hold are registered a cycle before issue, with this bank's allocations
+  // of that cycle folded in, so at issue only the tables' valid bits are
+  // applied and the hold is exact for the state of the issue cycle. A request
+  // that issues is dropped from the register, and the engine's next one is
+  // taken in the cycle after, so a bank issues maintenance at most every other
+  // cycle.
+  logic                    maint_valid_q;
+  hs_req_t                 maint_q;
+  logic    [NUM_MSHRS-1:0] maint_mshr_q;
+  logic    [NUM_MSHRS-1:0] maint_way_q;
+  logic    [  NUM_WBB-1:0] maint_wbb_q;
+  logic    [  NUM_OWT-1:0] maint_owt_q;
+
+  logic    [NUM_MSHRS-1:0] maint_mshr_d;
+  logic    [NUM_MSHRS-1:0] maint_way_d;
+  logic    [  NUM_WBB-1:0] maint_wbb_d;
+  logic    [  NUM_OWT-1:0] maint_owt_d;
+  logic    [  NUM_WBB-1:0] maint_wbb_now;
+  hs_set_t                 maint_set;
+
+  assign maint_set = line_set(maint_i.line);
+
+  always_comb begin
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      maint_mshr_d[m] = mshr_valid_i[m] && (mshr_line_i[m] == maint_i.line);
+      maint_way_d[m] = mshr_holds_way_i[m] && (line_set(mshr_line_i[m]) == maint_set) &&
+          (mshr_way_i[m] == maint_i.maint.way);
+    end
+    for (int e = 0; e < NUM_WBB; e++) begin
+      maint_wbb_now[e] = wbb_valid_i[e] && (wbb_line_i[e] == maint_i.line);
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      maint_owt_d[o] = owt_valid_i[o] && (owt_line_i[o] == maint_i.line);
+    end
+    maint_wbb_d = maint_wbb_now;
+
+    // Allocations of this cycle
+    if (mshr_alloc_valid_i) begin
+      maint_mshr_d[mshr_alloc_idx_i] = mshr_alloc_line_i == maint_i.line;
+      maint_way_d[mshr_alloc_idx_i] = mshr_alloc_holds_i &&
+          (line_set(mshr_alloc_line_i) == maint_set) && (mshr_alloc_way_i == maint_i.maint.way);
+    end
+    if (wbb_alloc_valid_i) begin
+      maint_wbb_d[wbb_alloc_idx_i] = wbb_alloc_line_i == maint_i.line;
+    end
+    if (owt_alloc_valid_i && maint_wbb_now[owt_alloc_wbb_i]) begin
+      maint_owt_d[owt_alloc_idx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_valid_q <= 1'b0;
+      maint_q       <= '0;
+      maint_mshr_q  <= '0;
+      maint_way_q   <= '0;
+      maint_wbb_q   <= '0;
+      maint_owt_q   <= '0;
+    end else begin
+      maint_valid_q <= maint_valid_i && !maint_issue_o;
+      maint_q       <= maint_i;
+      maint_mshr_q  <= maint_mshr_d;
+      maint_way_q   <= maint_way_d;
+      maint_wbb_q   <= maint_wbb_d;
+      maint_owt_q   <= maint_owt_d;
+    end
+  end
+
+  // Hold at issue. By address the line waits for its MSHR, a write-around,
+  // an OWT entry and a WBB entry whose AW goes out now. By set and way the
+  // way waits while an MSHR holds it.
+  logic               maint_by_addr;
+  logic               maint_line_hold;
+  logic               maint_way_hold;
+  logic               maint_hold;
+  logic [NUM_WBB-1:0] maint_wbb_live;
+
+  assign maint_by_addr = !maint_q.maint.by_way;
+  assign maint_wbb_live = maint_wbb_q & wbb_valid_i;
+  assign maint_line_hold = ((maint_mshr_q & mshr_valid_i) != '0) ||
+      ((maint_wbb_live & wbb_around_i) != '0) || ((maint_owt_q & owt_valid_i) != '0) ||
+      (owt_alloc_valid_i && maint_wbb_live[owt_alloc_wbb_i]);
+  assign maint_way_hold = (maint_way_q & mshr_holds_way_i) != '0;
+  assign maint_hold = maint_by_addr ? maint_line_hold : maint_way_hold;
+
+  // The engine's own hold is only compared against ours
+  logic unused_maint_hold;
+  assign unused_maint_hold = maint_hold_i;
+
   // Maintenance is never predicted. It takes turns with the queue, behind
   // the replays. The queue's eligibility of the cycle before picks between
   // them, and an eligible replay keeps maintenance out, so neither the grant
@@ -193,27 +299,31 @@ module hs_tag_select
   logic maint_any;
   logic maint_np;
 
-  assign maint_cleans_req = maint_cleans(maint_i.maint.kind);
-  assign maint_ok = maint_valid_i && !maint_hold_i && (maint_i.line[0] == 1'(BANK)) && !set_held(
-      line_set(maint_i.line), busy_valid_i, busy_set_i
+  assign maint_cleans_req = maint_cleans(maint_q.maint.kind);
+  assign maint_ok = maint_valid_q && !maint_hold && (maint_q.line[0] == 1'(BANK)) && !set_held(
+      line_set(maint_q.line), busy_valid_i, busy_set_i
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
-      maint_i.line
+      maint_q.line
   )]));
   assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
   assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
 
   assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
-  assign any_pred_o = replay_any ? replay_pred : (!maint_any && is_predicted(
-      q_any_req.op
-  ) && !q_any_append);
+  assign any_pred_o = replay_any ? replay_pred : (!maint_any && q_any_pred);
   assign any_replay_o = replay_any;
   assign np_valid_o = issue_en_i && (replay_np || maint_np || q_np_valid);
 
-  // Grant
+  // Grant. Each candidate is formed before the grant, which only picks one.
   logic        grant;
   logic        from_replay;
   logic        from_maint;
   logic        from_append;
+  hs_req_t     any_cand;
+  hs_req_t     np_cand;
+  logic        any_cand_pinned;
+  logic        np_cand_pinned;
+  hs_wbb_idx_t any_cand_pin;
+  hs_wbb_idx_t np_cand_pin;
   hs_req_t     grant_req;
   logic        grant_pinned;
   hs_wbb_idx_t grant_pin;
@@ -224,24 +334,37 @@ module hs_tag_select
   assign from_append = !from_replay && !from_maint && (grant_any_i ? q_any_append : q_np_append);
 
   always_comb begin
-    if (from_replay) begin
-      grant_req    = replay_i;
-      grant_pinned = replay_pin_valid_i;
-      grant_pin    = replay_pin_i;
-    end else if (from_maint) begin
-      grant_req    = maint_i;
-      grant_pinned = 1'b0;
-      grant_pin    = '0;
-    end else if (grant_any_i) begin
-      grant_req    = q_any_req;
-      grant_pinned = q_any_pin_valid;
-      grant_pin    = q_any_pin;
+    if (replay_any) begin
+      any_cand        = replay_i;
+      any_cand_pinned = replay_pin_valid_i;
+      any_cand_pin    = replay_pin_i;
+    end else if (maint_any) begin
+      any_cand        = maint_q;
+      any_cand_pinned = 1'b0;
+      any_cand_pin    = '0;
     end else begin
-      grant_req    = q_np_req;
-      grant_pinned = q_np_pin_valid;
-      grant_pin    = q_np_pin;
+      any_cand        = q_any_req;
+      any_cand_pinned = q_any_pin_valid;
+      any_cand_pin    = q_any_pin;
+    end
+    if (replay_np) begin
+      np_cand        = replay_i;
+      np_cand_pinned = replay_pin_valid_i;
+      np_cand_pin    = replay_pin_i;
+    end else if (maint_np) begin
+      np_cand        = maint_q;
+      np_cand_pinned = 1'b0;
+      np_cand_pin    = '0;
+    end else begin
+      np_cand        = q_np_req;
+      np_cand_pinned = q_np_pin_valid;
+      np_cand_pin    = q_np_pin;
     end
   end
+
+  assign grant_req      = grant_any_i ? any_cand : np_cand;
+  assign grant_pinned   = grant_any_i ? any_cand_pinned : np_cand_pinned;
+  assign grant_pin      = grant_any_i ? any_cand_pin : np_cand_pin;
 
   assign pop_any        = grant_any_i && !replay_any && !maint_any;
   assign pop_np         = grant_np_i && !replay_np && !maint_np;
@@ -250,7 +373,7 @@ module hs_tag_select
 
   // Replays and maintenance enter lookup beside the queue, which holds their set
   assign side_issue     = replay_issue_o || maint_issue_o;
-  assign side_line      = replay_ok ? replay_i.line : maint_i.line;
+  assign side_line      = replay_ok ? replay_i.line : maint_q.line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,12 +395,36 @@ module hs_tag_select
     end
   end
 
+  // Reservations, credits and pins taken at issue. Replays and maintenance
+  // never take an MSHR, and an append takes nothing.
+  logic replay_data_dq;
+  logic maint_data_dq;
+
+  assign replay_data_dq = line_dq(replay_i.line);
+  assign maint_data_dq = line_dq(maint_q.line);
+  assign mshr_take_o = (pop_any && q_any_mshr_take) || (pop_np && q_np_mshr_take);
+  assign wbb_take_o = (replay_issue_o && needs_wbb(
+      replay_i.op
+  )) || (maint_issue_o && maint_cleans_req) || (pop_any && !q_any_append) ||
+      (pop_np && !q_np_append);
+  assign pin_valid_o = (replay_issue_o && replay_pin_valid_i) || (pop_any && q_any_pin_valid) ||
+      (pop_np && q_np_pin_valid);
+
+  always_comb begin
+    for (int k = 0; k < BANK_DQ; k++) begin
+      data_take_o[k] = (replay_issue_o && needs_data(replay_i.op) && (replay_data_dq == 1'(k))) ||
+          (maint_issue_o && maint_cleans_req && (maint_data_dq == 1'(k))) ||
+          (pop_any && !q_any_append && (q_any_dq == 1'(k))) ||
+          (pop_np && !q_np_append && (q_np_dq == 1'(k)));
+    end
+  end
+
   // Append
   assign append_valid_o = grant && from_append;
 
   always_comb begin
     append_o                  = '0;
-    append_o.mshr             = grant_any_i ? q_any_mshr : q_np_mshr;
+    append_o.mshr             = q_append_mshr;
     append_o.target.op        = grant_req.op;
     append_o.target.offset    = grant_req.offset;
     append_o.target.beats     = grant_req.beats;
@@ -310,6 +457,12 @@ module hs_tag_select
 
   // Assertions
   `HS_ASSERT(one_grant, !(grant_any_i && grant_np_i))
+  `HS_ASSERT(mshr_take_exact, mshr_take_o == (issue_o && issue_op_o.mshr_took))
+  `HS_ASSERT(wbb_take_exact, wbb_take_o == (issue_o && issue_op_o.wbb_took))
+  `HS_ASSERT(pin_exact, pin_valid_o == (issue_o && issue_op_o.pinned))
+  `HS_ASSERT(data_take_exact,
+             data_take_o == ({BANK_DQ{issue_o && issue_op_o.data_took}} & (BANK_DQ'(1) << line_dq(
+             grant_req.line))))
   `HS_ASSERT(write_replay_first,
              (grant && replay_ok && lookup_open_i && !replay_pred) |-> from_replay)
   `HS_ASSERT(lookup_slot_kept, !lookup_open_i |-> !issue_o)
@@ -318,6 +471,11 @@ module hs_tag_select
   `HS_ASSERT(grant_set_free, grant |-> !set_held(line_set(grant_req.line), busy_valid_i, busy_set_i
                              ))
   `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
+
+  // The registered offer is the engine's current request, and its hold is the
+  // engine's hold of this cycle
+  `HS_ASSERT(maint_offer_current, maint_valid_q |-> (maint_valid_i && (maint_i == maint_q)))
+  `HS_ASSERT(maint_hold_exact, maint_valid_q |-> (maint_hold == maint_hold_i))
 
   // An append goes to a live MSHR of this bank's line and is a new access
   `HS_ASSERT(append_live, append_valid_o |-> mshr_valid_i[append_o.mshr])
