@@ -89,10 +89,15 @@ listed in the Makefile's ``MUTANT_UNITS``. For each row the script:
 3. runs the row's test there through the Makefile's own ``test`` target, with
    the seed that ``dv/tests.list`` gives a top-level test.
 
-Every test is first run once without a mutant, and the rows of a test that
-fails on its own are not run. At most four rows run at once
-(``MUTANT_JOBS``), and each has a wall-clock limit of 300 seconds
-(``MUTANT_TIMEOUT``).
+Every test must first pass once without a mutant, and the rows of a test that
+fails on its own are not run. That baseline is the pass that ``make test``
+left in the same build folder, unless a file that the test reads has changed
+since, in which case the test is run again first. ``make mutants`` runs as
+many rows at once as ``JOBS`` (``MUTANT_JOBS`` when the script is called
+alone, four by default). Each process of a row may use 300 seconds of
+processor time (``MUTANT_TIMEOUT``), a limit that holds alike on an idle and
+a loaded machine, and a row still running after 1,800 seconds of wall time
+(``MUTANT_WALL``) is stopped as a hang. Both count as time-outs.
 
 =========  ==============================================================
 Result     When
