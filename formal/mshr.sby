@@ -26,6 +26,7 @@ prep -top hs_fv_mshr
 
 [files]
 rtl/hs_assert.svh ../rtl/hs_assert.svh
+rtl/hs_ram_shapes.svh ../rtl/hs_ram_shapes.svh
 rtl/hs_pkg.sv ../rtl/hs_pkg.sv
 rtl/hs_fifo.sv ../rtl/hs_fifo.sv
 rtl/hs_rr_arb.sv ../rtl/hs_rr_arb.sv

@@ -19,6 +19,7 @@ prep -top hs_fv_steal
 
 [files]
 rtl/hs_assert.svh ../rtl/hs_assert.svh
+rtl/hs_ram_shapes.svh ../rtl/hs_ram_shapes.svh
 rtl/hs_pkg.sv ../rtl/hs_pkg.sv
 rtl/hs_ram_1r1w.sv ../rtl/hs_ram_1r1w.sv
 rtl/hs_steal_ctrl.sv ../rtl/hs_steal_ctrl.sv

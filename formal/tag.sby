@@ -26,6 +26,7 @@ prep -top hs_fv_tag
 
 [files]
 rtl/hs_assert.svh ../rtl/hs_assert.svh
+rtl/hs_ram_shapes.svh ../rtl/hs_ram_shapes.svh
 rtl/hs_pkg.sv ../rtl/hs_pkg.sv
 rtl/hs_tag_pkg.sv ../rtl/hs_tag_pkg.sv
 rtl/hs_ram_1p.sv ../rtl/hs_ram_1p.sv
