@@ -333,7 +333,9 @@ Later changes
 -------------
 
 A change to the architecture after the reviews is listed here with the case
-that it had to survive.
+that it had to survive. Row L1 was worked through by the designer. Rows L2
+to L6 are the findings of a review of the registered maintenance offer by a
+reviewer who read only the specification and the change.
 
 .. list-table::
    :header-rows: 1
@@ -346,8 +348,9 @@ that it had to survive.
      - Status
      - Covered by
    * - L1
-     - The maintenance operation and its hold are registered a cycle before
-       issue, to take the engine's line search off the issue path. The commit
+     - The maintenance operation and its MSHR, WBB and OWT searches are
+       registered a cycle before issue, to take the engine's line search off
+       the issue path. The commit
        of that cycle allocates an MSHR for line L, or the AW of a WBB entry of
        L goes out, and a clean of L issues in the next cycle over the pending
        fill or write because the registered search did not see it.
@@ -359,3 +362,50 @@ that it had to survive.
      - built
      - ``maint_lines``, ``maint_random``, ``maint_turns``,
        ``maint_flush_random``, ``fig_flush``
+   * - L2
+     - The text registered the offer once. A clean of L waits behind the
+       same-set rule while a partial write of L commits a miss and takes an
+       MSHR. Registered bits that are never reloaded let the clean issue over
+       the pending fill, and a flush operation likewise over a pending way.
+     - high
+     - The specification now says that the offer and its searches are loaded
+       again in every cycle that the operation waits, which is what the RTL
+       does. The assertion ``maint_hold_exact`` compares the registered hold
+       with the engine's own in every cycle.
+     - built
+     - ``maint_random``, ``maint_turns``, ``maint_flush_random``
+   * - L3
+     - The flush text claimed that write bandwidth bounds a flush. With few
+       dirty lines, one operation every other cycle per bank bounds it
+       instead, so a clean 256-set slice takes at least 4,096 cycles.
+     - medium
+     - The specification gives the bound as the larger of the number of
+       lines and twice the number of dirty lines. No figure is set for a
+       flush of a clean cache.
+     - text fixed
+     - ``fig_flush`` (4,096 dirty lines)
+   * - L4
+     - Registering the same-set, WBB index or drain rule would let an
+       operation issue beside a read of its set, on a used reservation, or
+       in a drain.
+     - high
+     - Only the three searches are registered, and the other rules are
+       applied at issue. The text and row L1 now say so.
+     - text fixed
+     - ``maint_lines``, ``maint_backpressure``, ``maint_flush_drain``
+   * - L5
+     - A re-arm that takes way 3 in the registering cycle is not seen by a
+       set and way operation on that way.
+     - high
+     - Re-arms are MSHR allocations with their way in the fold. The text
+       now says so.
+     - text fixed
+     - ``merge_rearm``, ``maint_random``
+   * - L6
+     - Read as the AW handshake, the folded event misses a write-around that
+       takes an OWT entry while AWREADY is low.
+     - medium
+     - The text names the event: an OWT entry given to a WBB entry of the
+       line, when the entry enters the AW queue.
+     - text fixed
+     - ``maint_backpressure``

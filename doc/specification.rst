@@ -1630,13 +1630,17 @@ bank are both eligible, the bank alternates between them, so neither can shut
 the other out.
 
 Each bank registers the engine's operation one cycle before it can issue,
-together with the operation's searches of the MSHRs, the WBB and the OWT.
-The searches take in the bank's own allocations and the memory port's AW of
-that cycle, and at issue they are masked with the tables' valid bits, so the
-hold is exact for the issue cycle as the hold rules require. The engine
-offers its next operation in the cycle after an issue, and the bank registers
-it then, so a bank issues maintenance at most every other cycle. A full flush
-is limited by the manager port's write bandwidth, not by this rate.
+together with the operation's searches of the MSHRs, the WBB and the OWT, and
+loads them again in every cycle that the operation waits. Only these three
+searches are registered. The drain, same-set, WBB index and credit rules are
+applied at issue as for any other operation. A registered search takes in
+the bank's own allocations of its cycle, re-arms included with their way, and
+an OWT entry given to a WBB entry of the line in that cycle, when the entry
+enters the AW queue. At issue the searches are masked with the tables' valid
+bits of the issue cycle, so the hold is exact for the issue cycle as the hold
+rules require. An operation that issues leaves the register, and the engine's
+next one is loaded in the cycle after, so a bank issues maintenance at most
+every other cycle.
 
 Completion
 ~~~~~~~~~~
@@ -1666,12 +1670,14 @@ Full flush
 The engine walks the slice way by way: for way 0, every set, then way 1, and
 so on. Each tag bank takes the sets of its own half in increasing order, so
 the two banks run side by side and a bank never issues two flush operations
-to one set in a row. A flush operation can issue in every cycle that the
-bank's hold rules allow, one per bank, and it waits only for a free WBB index
+to one set in a row. A flush operation can issue at most every other cycle
+in each bank, and it waits only for a free WBB index
 and data queue credit, the same-set rule, a pending fill in its way, the tag
 port and its turn against queued requests. It never waits for an earlier
 writeback to complete. The walk's writebacks leave at the manager port's
-write bandwidth, two W beats per dirty line.
+write bandwidth, two W beats per dirty line. A flush therefore takes at least
+the larger of the number of lines in the slice (each bank walks half of them
+at one every two cycles) and twice the number of dirty lines, in cycles.
 
 Traffic may go on during a flush. Lines can then be allocated into ways that
 the walk has already passed, and they stay in the cache. When a flush
