@@ -392,7 +392,8 @@ reviewer who read only the specification and the change.
      - Only the three searches are registered, and the other rules are
        applied at issue. The text and row L1 now say so.
      - text fixed
-     - ``maint_lines``, ``maint_backpressure``, ``maint_flush_drain``
+     - no directed test of this case; ``maint_flush_drain`` and
+       ``maint_backpressure`` run drains and a full WBB beside maintenance
    * - L5
      - A re-arm that takes way 3 in the registering cycle is not seen by a
        set and way operation on that way.
@@ -400,7 +401,8 @@ reviewer who read only the specification and the change.
      - Re-arms are MSHR allocations with their way in the fold. The text
        now says so.
      - text fixed
-     - ``merge_rearm``, ``maint_random``
+     - no directed test of this case; the assertion ``maint_hold_exact`` in
+       every top-level test
    * - L6
      - Read as the AW handshake, the folded event misses a write-around that
        takes an OWT entry while AWREADY is low.
@@ -408,4 +410,5 @@ reviewer who read only the specification and the change.
      - The text names the event: an OWT entry given to a WBB entry of the
        line, when the entry enters the AW queue.
      - text fixed
-     - ``maint_backpressure``
+     - no directed test of this case; the assertion ``maint_hold_exact`` in
+       every top-level test
