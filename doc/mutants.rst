@@ -137,8 +137,8 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-The table below is the run of ``make mutants`` on the committed tree: 45 rows
-killed, the two waived rows surviving as their status says, and m52 and m59
+The table below is the run of ``make mutants`` on the committed tree: 54 rows
+killed, the two waived rows surviving as their status says, and m52
 surviving as proved equivalent by ``prove_reset.sh``.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
@@ -162,61 +162,77 @@ shared prefix-OR and the delayed state write, and m51 to m53 followed the
 walk registers into ``hs_mshr_fill.sv``. Row m60 survived its unit test, which
 drives no maintenance, and is now caught by ``maint_flush_random`` through an
 assertion that a bank alternates between an eligible maintenance operation
-and its queued requests.
+and its queued requests. Rows m55 and m56 left when the replay port was
+rebuilt in registered stages, m48 when the maintenance offer came to be
+registered a cycle before issue, and m59 (proved equivalent before its line
+went) when the queue's append flag became per entry. Rows m61 to m72 were
+drawn by ``draw.sh 12 BASE`` from the lines added for the registered replay
+port, the issue path, the per-kind error events and the leader walk. Row m71
+sets the pin flag of a maintenance candidate, which the tag pipeline unit
+test never issues. It survived that test and is caught by ``maint_lines``
+through the assertion ``pin_exact``, so the row now names that test.
 
-====  ===========================  ====  =======  ==================  ========
-id    file                         line  kind     test                result
-====  ===========================  ====  =======  ==================  ========
-m01   rtl/hs_data_array.sv         123   data     unit_data           killed
-m02   rtl/hs_data_array.sv         152   control  unit_data           killed
-m03   rtl/hs_data_bank.sv          384   control  unit_data           killed
-m05   rtl/hs_data_queue.sv         131   data     unit_data           killed
-m06   rtl/hs_evict.sv              372   control  unit_mshr           killed
-m07   rtl/hs_evict_wbb.sv          222   data     unit_mshr           killed
-m09   rtl/hs_ingress_rd.sv         210   data     random              killed
-m10   rtl/hs_ingress_rd.sv         264   data     random              killed
-m12   rtl/hs_ingress_rd.sv         387   control  random              killed
-m13   rtl/hs_ingress_wr.sv         355   control  random              killed
-m14   rtl/hs_mshr_fill.sv          130   data     unit_mshr           killed
-m16   rtl/hs_offer.sv              93    control  unit_mshr           killed
-m17   rtl/hs_regs.sv               211   data     unit_regs           killed
-m18   rtl/hs_regs.sv               281   control  unit_regs           killed
-m21   rtl/hs_sampler.sv            137   control  unit_engine         killed
-m22   rtl/hs_sampler.sv            160   data     unit_engine         killed
-m23   rtl/hs_sampler.sv            191   data     unit_engine         survived
-m25   rtl/hs_tag_bank.sv           133   data     unit_tag_pipe       killed
-m27   rtl/hs_tag_bank.sv           455   data     unit_tag_pipe       killed
-m28   rtl/hs_tag_decide.sv         211   control  unit_tag_pipe       killed
-m29   rtl/hs_tag_issue.sv          91    control  unit_tag_pipe       survived
-m30   rtl/hs_tag_queue.sv          198   control  unit_tag_pipe       killed
-m31   rtl/hs_data_array.sv         195   control  unit_data           killed
-m35   rtl/hs_data_bank.sv          253   control  unit_data           killed
-m36   rtl/hs_steal_ctrl.sv         638   data     unit_repl           killed
-m37   rtl/hs_tag_decide.sv         230   control  unit_tag_pipe       killed
-m38   rtl/hs_tag_queue.sv          199   control  unit_tag_pipe       killed
-m39   rtl/hs_tag_select.sv         182   control  random              killed
-m40   rtl/hs_atomic_alu.sv         72    control  unit_alu            killed
-m41   rtl/hs_data_bank.sv          243   control  unit_data           killed
-m42   rtl/hs_data_bank.sv          525   data     atomic_ops_hit      killed
-m43   rtl/hs_ingress_rd.sv         232   data     random              killed
-m44   rtl/hs_maint.sv              230   data     maint_lines         killed
-m45   rtl/hs_maint.sv              324   control  maint_lines         killed
-m46   rtl/hs_regs.sv               684   control  unit_regs           killed
-m47   rtl/hs_steal_ctrl.sv         656   data     unit_repl           killed
-m48   rtl/hs_tag_select.sv         233   control  maint_lines         killed
-m49   rtl/hs_tag_decide.sv         210   data     maint_random        killed
-m50   rtl/hs_tag_bank.sv           646   control  unit_tag_pipe       killed
-m51   rtl/hs_mshr_fill.sv          214   data     unit_mshr           killed
-m52   rtl/hs_mshr_fill.sv          215   data     unit_mshr           equivalent
-m53   rtl/hs_mshr_fill.sv          228   data     unit_mshr           killed
-m54   rtl/hs_mshr_file.sv          626   control  unit_mshr           killed
-m55   rtl/hs_mshr_replay.sv        122   control  unit_mshr           killed
-m56   rtl/hs_mshr_replay.sv        143   control  unit_mshr           killed
-m57   rtl/hs_tag_decide.sv         367   data     unit_tag_pipe       killed
-m58   rtl/hs_tag_queue.sv          244   control  unit_tag_pipe       killed
-m59   rtl/hs_tag_queue.sv          402   data     unit_tag_pipe       equivalent
-m60   rtl/hs_tag_select.sv         270   control  maint_flush_random  killed
-====  ===========================  ====  =======  ==================  ========
+====  ======================  ====  =======  ==================  ==========
+id    file                    line  kind     test                result
+====  ======================  ====  =======  ==================  ==========
+m01   rtl/hs_data_array.sv    123   data     unit_data           killed
+m02   rtl/hs_data_array.sv    152   control  unit_data           killed
+m03   rtl/hs_data_bank.sv     384   control  unit_data           killed
+m05   rtl/hs_data_queue.sv    131   data     unit_data           killed
+m06   rtl/hs_evict.sv         372   control  unit_mshr           killed
+m07   rtl/hs_evict_wbb.sv     222   data     unit_mshr           killed
+m09   rtl/hs_ingress_rd.sv    210   data     random              killed
+m10   rtl/hs_ingress_rd.sv    264   data     random              killed
+m12   rtl/hs_ingress_rd.sv    387   control  random              killed
+m13   rtl/hs_ingress_wr.sv    355   control  random              killed
+m14   rtl/hs_mshr_fill.sv     130   data     unit_mshr           killed
+m16   rtl/hs_offer.sv         93    control  unit_mshr           killed
+m17   rtl/hs_regs.sv          211   data     unit_regs           killed
+m18   rtl/hs_regs.sv          281   control  unit_regs           killed
+m21   rtl/hs_sampler.sv       137   control  unit_engine         killed
+m22   rtl/hs_sampler.sv       160   data     unit_engine         killed
+m23   rtl/hs_sampler.sv       191   data     unit_engine         survived
+m25   rtl/hs_tag_bank.sv      133   data     unit_tag_pipe       killed
+m27   rtl/hs_tag_bank.sv      455   data     unit_tag_pipe       killed
+m28   rtl/hs_tag_decide.sv    211   control  unit_tag_pipe       killed
+m29   rtl/hs_tag_issue.sv     91    control  unit_tag_pipe       survived
+m30   rtl/hs_tag_queue.sv     198   control  unit_tag_pipe       killed
+m31   rtl/hs_data_array.sv    195   control  unit_data           killed
+m35   rtl/hs_data_bank.sv     253   control  unit_data           killed
+m36   rtl/hs_steal_ctrl.sv    638   data     unit_repl           killed
+m37   rtl/hs_tag_decide.sv    230   control  unit_tag_pipe       killed
+m38   rtl/hs_tag_queue.sv     199   control  unit_tag_pipe       killed
+m39   rtl/hs_tag_select.sv    182   control  random              killed
+m40   rtl/hs_atomic_alu.sv    72    control  unit_alu            killed
+m41   rtl/hs_data_bank.sv     243   control  unit_data           killed
+m42   rtl/hs_data_bank.sv     525   data     atomic_ops_hit      killed
+m43   rtl/hs_ingress_rd.sv    232   data     random              killed
+m44   rtl/hs_maint.sv         230   data     maint_lines         killed
+m45   rtl/hs_maint.sv         324   control  maint_lines         killed
+m46   rtl/hs_regs.sv          759   control  unit_regs           killed
+m47   rtl/hs_steal_ctrl.sv    656   data     unit_repl           killed
+m49   rtl/hs_tag_decide.sv    210   data     maint_random        killed
+m50   rtl/hs_tag_bank.sv      646   control  unit_tag_pipe       killed
+m51   rtl/hs_mshr_fill.sv     218   data     unit_mshr           killed
+m52   rtl/hs_mshr_fill.sv     219   data     unit_mshr           equivalent
+m53   rtl/hs_mshr_fill.sv     233   data     unit_mshr           killed
+m54   rtl/hs_mshr_file.sv     626   control  unit_mshr           killed
+m57   rtl/hs_tag_decide.sv    367   data     unit_tag_pipe       killed
+m58   rtl/hs_tag_queue.sv     244   control  unit_tag_pipe       killed
+m60   rtl/hs_tag_select.sv    270   control  maint_flush_random  killed
+m61   rtl/hs_mshr_file.sv     560   data     unit_mshr           killed
+m62   rtl/hs_mshr_replay.sv   157   control  unit_mshr           killed
+m63   rtl/hs_mshr_replay.sv   191   data     unit_mshr           killed
+m64   rtl/hs_mshr_replay.sv   243   control  unit_mshr           killed
+m65   rtl/hs_mshr_targets.sv  98    control  unit_mshr           killed
+m66   rtl/hs_regs.sv          217   data     unit_regs           killed
+m67   rtl/hs_regs.sv          891   control  unit_regs           killed
+m68   rtl/hs_repl_decide.sv   119   data     unit_repl           killed
+m69   rtl/hs_tag_queue.sv     225   control  unit_tag_pipe       killed
+m70   rtl/hs_tag_queue.sv     281   control  unit_tag_pipe       killed
+m71   rtl/hs_tag_select.sv    343   data     maint_lines         killed
+m72   rtl/hs_tag_select.sv    376   data     unit_tag_pipe       killed
+====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
 progress checks, which count as kills. Two of the new rows survived their
