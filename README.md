@@ -52,7 +52,9 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
   replay into the filled way in arrival order. Reads merged onto a bypassed
   fill are served from that fill's data, so the line is fetched once, and the
   MSHR re-arms itself for any write or atomic behind them. A failed fill
-  answers every target with SLVERR.
+  answers every target with SLVERR. Targets leave through a replay port of
+  registered stages, and a replay held at issue by an outstanding write of
+  its line gives way to the other MSHRs until that write retires.
 * Four data banks of single-port SRAM with SECDED per 64-bit word,
   indivisible read-modify-write below a row, and correct-and-scrub.
   Uncorrectable tags are contained: the way never matches, is never evicted
@@ -73,8 +75,8 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 * Way partitioning by AxUSER partition ID, with an all-zero mask making a
   partition uncached.
 * Maintenance through registers: clean, invalidate and clean-and-invalidate by
-  address or by set and way, and a full flush that walks both tag banks at
-  one operation per bank per cycle while traffic goes on. Completion waits for
+  address or by set and way, and a full flush that walks both tag banks,
+  each issuing an operation at most every other cycle, while traffic goes on. Completion waits for
   the B response of every writeback the operation covers, and an invalidate
   by set and way clears a way held by an uncorrectable tag.
 * APB registers for every threshold, feature descriptor, partition mask and
@@ -89,14 +91,16 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Idle read hit, AR handshake to first R beat | 20 cycles | 15 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
-| Streaming misses, 32-byte reads, with merging | 90% | 90.8%, no line fetched twice | `make test` (`fig_stream32`) |
+| Streaming misses, 32-byte reads, with merging | 90% | 91.4%, no line fetched twice | `make test` (`fig_stream32`) |
 | Eight 8-byte reads merged onto one bypassed fill | none set | one memory read | `make test` (`merge_bypass_once`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
-| Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,234 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
+| Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
+| Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -274 ps worst, -63.8 ns total (526,797 cells, 93,359 registers) | `make synth` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.3% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 45 killed, 2 proved equivalent, 2 waived (49 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 54 killed, 1 proved equivalent, 2 waived (57 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -212,57 +216,47 @@ timed yet.
 
 ## Known issues
 
-* `make ci` is still over its processor budget of about 90 core-minutes,
-  so a two-core machine would take over an hour. `make test` takes about 32
-  core-minutes against 25, and the coverage build is far over its share
-  (see CI time). A whole `make ci` on two cores has not been run.
-* The MSHR file has one replay port for all 64 MSHRs. A re-arm that waits
-  at issue for a write-around of its line to retire holds the replays of
-  every other MSHR behind it until that write's B response.
-* 32-byte streaming reaches 90.8% of the read bandwidth against 90%, with
-  the one-prediction slot about 90% busy, so the figure has little margin.
-* The scoreboard can pair a one-beat served read with the wrong transaction
-  when a read and an atomic of the same ID are outstanding and the read's
-  beat leaves before its commit. No test combines replacement-state flips
-  with merged targets.
+* `make ci` is over its processor budget of about 90 core-minutes, so a
+  two-core machine would take over an hour (see CI time). The top-level
+  coverage build is the largest part of it. A whole `make ci` on two cores
+  has not been run.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice with merging (526,806 cells) meets 2,604 ps by synthesis's estimate
-  of the layout with 33 ps to spare, but on ideal clocks before any repair
-  its worst slack is -948 ps and its total negative slack -622 ns. The worst
-  endpoints are the read addresses of the MSHR target RAMs: the round-robin
-  choice among 64 lists, the list-head multiplexer and the address reach the
-  eight macros in one cycle. A registered offer in front of the RAM was tried
-  and withdrawn, because it broke the replay order in the MSHR unit test and
-  at the top level. The replacement-state write path that led the previous
-  run (-500 ps) now writes one cycle after commit, and the same run before
-  merging gave -216 ps (501,406 cells). The worst path also moves from run
-  to run by more than the changes between runs explain.
+  slice (526,797 cells, 93,359 registers, seed 0) gives a worst slack of
+  -274 ps and a total negative slack of -63.8 ns at 2,604 ps, down from
+  -948 ps and -622 ns before the replay port was registered, the decide
+  stage split and the issue checks restructured. The worst endpoints are the
+  MSHR file's entry state registers (-274 ps), reached from the MSHR valid
+  bits through the tag pipeline's issue grant, appends and replay issues;
+  then the update of the stealing scores (-143 ps) and a stage register of
+  data bank 0's atomic ALU (-81 ps). Every other
+  unit meets. A second synthesis seed moves the paths through the issue
+  checks by up to about 300 ps (`tools/README.rst`), and the merged tree was
+  run at seed 0 only. The MSHR file alone meets with +253 ps
+  (`make synth-unit UNIT=hs_mshr_file`).
 * The layout of the 256-set build (`make pnr`) has not reached routing. The
-  one run, on the netlist before the ALU change, left 360 endpoints failing
-  setup after the clock tree (worst -293 ps, at `s_rdata_o` and the
-  predictor's partial sums), and the hold repair that followed began with
-  53,896 failing endpoints (worst -778 ps, at the first registers behind the
-  manager's R channel). The ports carry their minimum delays against the
-  ideal clock at the port, while their registers see the full clock tree, so
-  a port's hold check loses the whole tree latency. Timing the ports against
-  a virtual clock that follows the tree's latency is the likely fix, and is
-  not yet made. The run was stopped there, after 85 minutes, so DRC, routing
-  and the per-corner report of `syn/hs_corner_report.tcl` were not reached.
-  The settings that bound repair (`TNS_END_PERCENT`, `SKIP_LAST_GASP`) and
-  the 5 um macro halos are untried beyond this stage.
-* Equivalence of the routed netlist (`make eqcheck`) has not been run, since
-  no routed netlist exists. Trial runs of the same job on the synthesized
-  netlist against its RTL gave no answer: two beside the layout were stopped
-  after 19 and 12 minutes because they held 7 to 8 GB on a shared machine,
-  and one on the current RTL was stopped after 39 of its 60 minutes.
+  first attempt left 360 endpoints failing setup after the clock tree (worst
+  -293 ps, at `s_rdata_o` and the predictor's partial sums), and the hold
+  repair that followed began with 53,896 failing endpoints (worst -778 ps,
+  at the first registers behind the manager's R channel). It was stopped
+  there after 85 minutes, so DRC, routing and the per-corner report were
+  not reached.
+* Equivalence of the routed netlist (`make eqcheck`) has not been run,
+  since no routed netlist exists. Trial runs of the same job on the
+  synthesized netlist against its RTL gave no answer: two beside the layout
+  were stopped after 19 and 12 minutes because they held 7 to 8 GB on a
+  shared machine, and one was stopped after 39 of its 60 minutes.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
-  gives -126 ps on ideal clocks, in the decide stage from the check
-  register to the commit register (the sum of the partial predictor sums,
-  the threshold compares and the victim choice).
+  gives -83 ps on ideal clocks, from the `pred_partial_i` port into the
+  decide stage's commit register with 15% of the period at the port. Its
+  issue ports meet with little margin (`pred_req_o` +0.7 ps).
+* 32-byte streaming reaches 91.4% of the read bandwidth against 90%, with
+  the one-prediction slot about 90% busy, so the figure has little margin.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
-  maintenance and queued requests take turns in each bank, so traffic gets
-  about half of the issue slots.
+  maintenance and queued requests take turns in each bank.
+* A bank issues maintenance at most every other cycle, so a flush takes at
+  least as many cycles as the slice has lines, even when few of them are
+  dirty (4,096 cycles on the 256-set build, 32,768 on the full build).
 * A full flush covers every writeback in flight while it runs, including
   evictions of other traffic, so a writeback error or a damaged word in any of
   them sets `MAINT_STATUS.ERROR`.
@@ -273,12 +267,25 @@ timed yet.
   detected. The row is still a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
-* Formal proofs of the tag pipeline and the writeback path are bounded at
-  15 cycles, and re-seeds are assumed off in the stealing proof
-  (`doc/formal.rst`). The tag pipeline proof lets atomics and maintenance
-  operations in, but the first merged replay and re-arm lie beyond its
-  depth.
+* The recency-permutation and one-MSHR-per-line properties of the tag
+  pipeline proof, and the writeback release check, are bounded at 15 cycles
+  (`doc/formal.rst`). The commit timing, six writeback properties and the
+  leader properties with re-seeds are proved by induction. A run deep
+  enough for a whole miss, fill and replay (21 cycles) or two chained
+  writebacks (about 38) does not fit in the proofs' time. The first merged
+  replay and re-arm lie beyond the tag proof's depth.
+* The completion bound of the proof build is stated in parts
+  (`doc/specification.rst`). Only issue to commit is proved. The queue,
+  writeback and response parts have no budget yet, and no testbench
+  assertion checks a composed bound, because the testbench memory model and
+  requester keep no bound on a run of cycles with ready low.
 * The merged-target properties of the MSHR file are bounded at 20 cycles,
-  which covers one round of a list, and their environment takes every
-  handshake at once. The target bound (50 cycles) and the MSHR bound (100
-  cycles) are longer than the run, so they are stated but not proved.
+  and their environment takes every handshake at once. The target bound
+  (50 cycles) and the MSHR bound (100 cycles) are stated but not proved, and
+  the proof harness ties the give-way inputs of the replay port low, so the
+  proofs do not cover giving way.
+* The Murphi pipeline model issues replays straight from the MSHR, so it
+  does not model the registered replay port, its counts in flight or giving
+  way (design review row P7).
+* `make formal` takes about 26 minutes of processor time, over the 20 aimed
+  at for a two-core CI machine.
