@@ -2,6 +2,7 @@
 """Line and branch figures of rtl/ and cover point counts from merged Verilator coverage."""
 
 import argparse
+import os
 import re
 import sys
 from collections import defaultdict
@@ -143,6 +144,15 @@ def main():
                 sources[name] = source.read().split("\n")
         except OSError as err:
             errors.append(f"cannot read {name}: {err.strerror}")
+
+    # Headers that a listed file includes from rtl/ count as its own lines
+    for name in list(sources):
+        for text in sources[name]:
+            found = re.match(r'\s*`include\s+"([^"]+)"', text)
+            header = found and os.path.join(os.path.dirname(name), found.group(1))
+            if header and header not in sources and os.path.isfile(header):
+                with open(header, encoding="utf-8") as source:
+                    sources[header] = source.read().split("\n")
 
     try:
         points = read_points(args.data)

@@ -99,15 +99,15 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -274 ps worst, -63.8 ns total (526,797 cells, 93,359 registers) | `make synth` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 99.3% | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 54 killed, 1 proved equivalent, 2 waived (57 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
-build with a 20-cycle memory write latency. The coverage figures were measured
-in Verilator over every top-level test of the full build and every unit test.
-`make coverage` now measures the 256-set build's tests and the unit tests
-instead, and has not been run in that form.
+build with a 20-cycle memory write latency. Coverage is measured in
+Verilator over the top-level tests of the 256-set build's lists
+(`dv/tests_pnr.list` and `dv/regress_pnr.list`, 69 runs) and every unit
+test, with the exclusions and their reasons in `dv/coverage/exclusions.txt`.
 
 ### Release checks of the 256-set build
 
