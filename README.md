@@ -106,7 +106,7 @@ The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
 build with a 20-cycle memory write latency. Coverage is measured in
 Verilator over the top-level tests of the 256-set build's lists
-(`dv/tests_pnr.list` and `dv/regress_pnr.list`, 69 runs) and every unit
+(`dv/tests_pnr.list` and `dv/regress_pnr.list`, each test once, 74 runs) and every unit
 test, with the exclusions and their reasons in `dv/coverage/exclusions.txt`.
 
 ### Release checks of the 256-set build
