@@ -175,33 +175,31 @@ said little, because the load of others ran from 30 to 60.
 | Unit testbenches, 28 runs | `make test` | 2.2 | 2.2 | 25 |
 | Full build, top-level list | `make test` | 60 (192 runs) | 27.1 (102 runs) | |
 | 256-set build, top-level list | `make test` | 23.5 (88 runs) | 2.7 (8 runs) | |
-| Mutants, 49 rows | `make mutants` | 10.6 | about 9 | 15 |
+| Mutants | `make mutants` | 10.6 (49 rows) | 14.2 (59 rows, two of them since gone with their lines) | 15 |
 | Coverage, top-level conversion | `make coverage-build` | about 10 (full build) | 14 (256-set build) | 25 |
 | Coverage, top-level compile | `make coverage-build` | not measured | 14 for the first 25 of 104 MB, unfinished | |
 | Coverage, unit builds | `make coverage-build` | 14.1 for six of eight units | same | |
-| Coverage runs | `make coverage-runs` | not measured | not measured | |
-| Proofs | `make formal` | 17.4 for ten of eleven tasks, all but `tag.bmc` | same | 20 |
+| Coverage build, whole | `make coverage-build` | not measured | 41 minutes of wall time beside other work, processor time not measured | |
+| Coverage runs | `make coverage-runs` | not measured | 100 s of wall time, 4 jobs | |
+| Proofs | `make formal` | 17.4 for ten of eleven tasks, all but `tag.bmc` | 21.5 (13 tasks) | 20 |
 
-The test figures are the sums of the processor time of each simulator run.
-All but three of the 138 runs of the present lists were timed, and 223 of the
-308 runs of the former lists. The others are estimated from the timed runs of
-the same test on other seeds or the other build. The further seeds and
-repeats now in `make regress` account for the difference
-(about 53 core-minutes). `make regress` has not been run as a whole: 88 of
-its 170 further runs passed in the timing runs above, 4 were stopped by hand
-and 78 were not run.
+The "Before" column and the test, lint and coverage-conversion figures of
+the "Now" column were measured with our runs held to two cores
+(`taskset -c 0,1`, `JOBS=2`) while other work loaded the machine. The
+mutant and proof figures of the "Now" column are from runs of the merged
+tree with `JOBS=3` on the same machine. The test figures are the sums of the
+processor time of each simulator run, and a few runs that were not timed are
+estimated from the same test on another seed or build. The further seeds and
+repeats now in `make regress` account for about 53 core-minutes.
+`make regress` has not been run as a whole.
 
-The mutant run took its baselines again, because the tree had changed after
-`make test`. In CI they come from `make test` (3.2 core-minutes less), and
-each run may use 300 seconds of processor time per process
-(`MUTANT_TIMEOUT`) instead of 300 seconds of wall time, which cut off the
-baseline of `maint_flush_random` in that run, so m60 was not run. The proofs
-are limited the same way, to 1,200 seconds per process (`FORMAL_CPU`). The
-largest proofs timed are `evict.bmc` (6.5 core-minutes), `mshr.bound` (4.1),
-`tag.cover` (2.4) and `steal.bmc` (2.2). The coverage build is the largest cost left: the top
-level's generated C++ has 106 files of 104 MB, over a third of it in the files
-of the testbench's forked test dispatch, and the coverage runs have not been
-timed yet.
+The mutant run takes its baselines from the pass that `make test` left for
+the same tree. Each mutant run and each proof is limited by the processor
+time of its processes (`MUTANT_TIMEOUT`, and each task's own limit in the
+Makefile), so the limits hold on a loaded machine, with a wall-clock limit
+that only catches a hang. The coverage build is the largest cost left. The
+top level's generated C++ is about 104 MB in 106 files, over a third of it
+in the testbench's forked test dispatch.
 
 | Folder | Contents |
 | --- | --- |
