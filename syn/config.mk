@@ -39,8 +39,9 @@ export PLACE_DENSITY     = 0.50
 export MACRO_PLACE_HALO    = 5 5
 export MACRO_BLOCKAGE_HALO = 5 5
 
-# The reset is left out of timing until placement has buffered it
-export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_reset_timing.tcl
+# From clock tree synthesis on, port delays count from registers beside the
+# ports and the reset is timed
+export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_pre_cts.tcl
 
 # Slack of each corner and unrouted nets, after the final extraction
 export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl

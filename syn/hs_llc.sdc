@@ -21,6 +21,9 @@ set_clock_uncertainty 50 [get_clocks clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 
+# These count from the ideal clock edge. From clock tree synthesis on,
+# hs_pre_cts.tcl counts them from the clock's arrival at a register beside
+# each port, so that the ports keep the same budgets behind the tree.
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
@@ -34,7 +37,7 @@ set_input_delay -min $input_min -clock clk [get_ports rst_ni]
 # Until placement the reset is one unbuffered net to every register, so its
 # recovery and removal checks are left out of synthesis, floorplan and
 # placement. The layout flow takes this exception back before clock tree
-# synthesis (hs_reset_timing.tcl), and the routed design times the reset.
+# synthesis (hs_pre_cts.tcl), and the routed design times the reset.
 set_false_path -from [get_ports rst_ni]
 
 set_load 2.0 [all_outputs]

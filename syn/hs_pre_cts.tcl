@@ -1,0 +1,69 @@
+# Port and reset timing from clock tree synthesis on
+
+# Reload the slice constraints for their port budgets
+source [file join [file dirname [file normalize [info script]]] hs_llc.sdc]
+
+# Each port's delays count from the clock's arrival at one register beside
+# it, the first that the port feeds or that drives it. The neighbours sit on
+# the same tree as our registers, so from here on a port loses no insertion
+# delay on hold and gains none on setup, at every corner. Before the tree
+# that arrival is the ideal edge, and the timing is unchanged.
+proc reference_clock_pin {pins} {
+  foreach pin $pins {
+    set name [get_full_name $pin]
+    set cut [string last / $name]
+    if {$cut < 0} {
+      continue
+    }
+    set clock [get_pins -quiet [string range $name 0 $cut]CLK]
+    if {[llength $clock] == 1} {
+      return $clock
+    }
+  }
+  return ""
+}
+
+# Most ports are one buffer from their register, so short walks come first
+proc port_reference {port direction} {
+  foreach levels {3 12 0} {
+    if {$direction eq "in"} {
+      set pins [get_fanout -from $port -endpoints_only -levels $levels]
+    } else {
+      set pins [get_fanin -to $port -startpoints_only -levels $levels]
+    }
+    set reference [reference_clock_pin $pins]
+    if {$reference ne ""} {
+      return $reference
+    }
+  }
+  return ""
+}
+
+# Find every reference before setting any delay, since each new delay
+# sends the next walk through a fresh timing update
+set references {}
+foreach port [concat $data_inputs [get_ports rst_ni]] {
+  lappend references $port in [port_reference $port in]
+}
+foreach port [all_outputs] {
+  lappend references $port out [port_reference $port out]
+}
+
+set unreferenced 0
+foreach {port direction reference} $references {
+  if {$reference eq ""} {
+    incr unreferenced
+  } elseif {$direction eq "in"} {
+    set_input_delay -max $input_max -clock clk -reference_pin $reference $port
+    set_input_delay -min $input_min -clock clk -reference_pin $reference $port
+  } else {
+    set_output_delay -max $output_max -clock clk -reference_pin $reference $port
+    set_output_delay -min $output_min -clock clk -reference_pin $reference $port
+  }
+}
+puts "ports timed from the ideal clock edge, with no register beside them: $unreferenced"
+
+# The SDC leaves the reset input out of timing because its net is one
+# unbuffered wire to every register until placement has repaired it. From
+# here on the buffered tree is timed like any other input.
+unset_path_exceptions -from [get_ports rst_ni]
