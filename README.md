@@ -107,28 +107,54 @@ instead, and has not been run in that form.
 
 ### Release checks of the 256-set build
 
-These run outside CI. The layout figures are from the one run of the flow so
-far, on the netlist of the RTL from before the atomic ALUs stopped carrying
-copies of the row down their stages (494,136 cells), with the commands of `make pnr` run by hand stage by stage on four
-cores of a shared machine. It was stopped during the hold repair after clock
-tree synthesis, so routing, DRC, extraction and the final report were not
-reached (see Known issues).
+These run outside CI. The layout figures are from two runs of the flow with
+the commands of `make pnr`, run by hand stage by stage on a shared machine,
+both on the netlist of an older RTL, from before the atomic ALUs stopped
+carrying copies of the row down their stages (494,136 cells). The first run,
+on four cores, made the floorplan and the placement and was stopped in the
+hold repair after clock tree synthesis. The second, on six cores, started from
+that placement with the present `syn/` constraints, which time each port from
+a register beside it once the tree is built. It met setup and hold through
+global routing, but detailed routing left violations at the pin edges of one
+macro kind, and the final report stopped at extraction, so the slack of the
+routed design at each corner was not measured and the release check fails. The
+netlist of the present RTL (476,648 cells) has not been laid out.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Synthesized cells and registers | none set | 476,648 cells, 84,549 registers (494,136 and 90,285 before the ALU change) | `make pnr-synth` |
 | Registers of the four data banks | none set | 16,681 (22,417 before) | `make pnr-synth` |
 | Macros | none set | 257 | `make pnr-synth` |
-| Core area and utilization | none set | 604,830 um2 at 41.4% (standard cells 18.7%) after placement | `make pnr` (by hand, to CTS) |
-| Cells after placement, with taps, ties and buffers | none set | 676,262 standard cells | `make pnr` (by hand, to CTS) |
-| Setup slack after placement, worst corner | 0 ps or better | worst -154 ps, total -22.1 ns | `make pnr` (by hand, to CTS) |
-| Setup slack after the clock tree and its setup repair, worst corner | 0 ps or better | worst -293 ps, total -58.4 ns (360 endpoints) | `make pnr` (by hand, to CTS) |
-| Hold slack after the clock tree, before hold repair | 0 ps or better | worst -778 ps, total -2,878 ns (53,896 endpoints) | `make pnr` (by hand, to CTS) |
-| Router DRC violations, unrouted nets, BC setup | 0 | not reached | `make pnr` |
-| Flow run time to the stop | none set | 85 minutes (floorplan 4, placement 49 with 3 lost to a restart of resizing, clock tree 33 before the stop) | `make pnr` (by hand, to CTS) |
-| Routed netlist equal to the RTL | proved | not run (no routed netlist) | `make eqcheck` |
+| Core area and utilization | none set | 604,830 um2 at 41.4% (standard cells 18.7%) after placement | `make pnr` (by hand, first run) |
+| Cells after placement, with taps, ties and buffers | none set | 676,262 standard cells | `make pnr` (by hand, first run) |
+| Setup slack after placement, worst corner | 0 ps or better | worst -154 ps, total -22.1 ns | `make pnr` (by hand, first run) |
+| Hold slack after the clock tree, before repair, ports from the ideal edge | 0 ps or better | worst -778 ps at 53,896 endpoints | `make pnr` (by hand, first run) |
+| Hold slack after the clock tree, before repair, ports from registers beside them | 0 ps or better | worst -35 ps at 43,108 endpoints | `make pnr` (by hand, second run) |
+| Setup slack after the clock tree and its repair, both corners | 0 ps or better | +97 ps (first run, ports from the ideal edge: -293 ps at 360 endpoints) | `make pnr` (by hand, second run) |
+| Hold slack after the clock tree and its repair, both corners | 0 ps or better | +3.3 ps, with 79,367 hold buffers (2.6% more cell area) | `make pnr` (by hand, second run) |
+| Setup and hold slack after global routing and its repair | 0 ps or better | setup +166 ps, hold +0.02 ps, with 6,106 more hold buffers | `make pnr` (by hand, second run) |
+| Router DRC violations | 0 | 1,797, all but 9 within 1 um of the 19 `fakeregfile_128x64` macros, 1,579 of them on M4 (1,791 in a second try with wires allowed off the tracks) | `make pnr` (by hand, second run) |
+| Unrouted nets, and setup and hold at each corner after extraction | 0, and 0 ps or better | not measured: extraction refused the 258 shorts among the violations, so `syn/hs_corner_report.tcl` did not run | `make pnr` (by hand, second run) |
+| Release check of the flow's reports | passes | fails (no per-corner report) | `make pnr` (by hand, second run) |
+| Flow run time | none set | floorplan 4 and placement 49 minutes (first run, four cores); clock tree 5, global routing 2, detailed routing 3.4 (4.5 in the second try), fill and the final report up to its stop 1.3 (second run, six cores) | `make pnr` (by hand) |
+| Routed netlist equal to the RTL | proved | no answer: the job, run on the routed netlist against the RTL it was synthesized from, was stopped by hand after 29 minutes, which counts as a failure | `make eqcheck` (by hand, second run) |
 | Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
 | `gate_paths` on the synthesized netlist beside the RTL | passes | passes, and the netlist matches the RTL in all 828 cycles after reset on every handshake, the interrupt and every valid payload | `make gatesim` |
+
+Hold before repair was split on a tree built from the same placement, timed
+both ways. With the ports counted from the ideal clock edge, 6,691 endpoints
+failed at the slow corner, all fed by ports (worst -778 ps), and at the fast
+corner 9,245 port-fed endpoints (worst -489 ps) and 41,769 between registers
+(worst -30 ps). Counted from registers beside them, the ports left 76 and 174
+endpoints (worst -10 ps), and 42,710 endpoints behind registers still failed
+at the fast corner (worst -30 ps). The 62 ports with no register beside them
+are unused inputs and tied outputs, which keep the ideal edge. The registers
+fail by the 50 ps clock uncertainty, which hold also pays, on paths of one or
+two gates between neighbouring registers, mostly in the predictor engine and
+the data array. The reset's recovery checks, timed from clock tree synthesis
+on, began about 1.4 ns short at the slow corner, since placement had buffered
+the reset as a chain about 2.9 ns long, and the setup repair after the tree
+closed them.
 
 ## Using it
 
@@ -237,24 +263,33 @@ timed yet.
   run (-500 ps) now writes one cycle after commit, and the same run before
   merging gave -216 ps (501,406 cells). The worst path also moves from run
   to run by more than the changes between runs explain.
-* The layout of the 256-set build (`make pnr`) has not reached routing. The
-  one run, on the netlist before the ALU change, left 360 endpoints failing
-  setup after the clock tree (worst -293 ps, at `s_rdata_o` and the
-  predictor's partial sums), and the hold repair that followed began with
-  53,896 failing endpoints (worst -778 ps, at the first registers behind the
-  manager's R channel). The ports carry their minimum delays against the
-  ideal clock at the port, while their registers see the full clock tree, so
-  a port's hold check loses the whole tree latency. Timing the ports against
-  a virtual clock that follows the tree's latency is the likely fix, and is
-  not yet made. The run was stopped there, after 85 minutes, so DRC, routing
-  and the per-corner report of `syn/hs_corner_report.tcl` were not reached.
-  The settings that bound repair (`TNS_END_PERCENT`, `SKIP_LAST_GASP`) and
-  the 5 um macro halos are untried beyond this stage.
-* Equivalence of the routed netlist (`make eqcheck`) has not been run, since
-  no routed netlist exists. Trial runs of the same job on the synthesized
-  netlist against its RTL gave no answer: two beside the layout were stopped
-  after 19 and 12 minutes because they held 7 to 8 GB on a shared machine,
-  and one on the current RTL was stopped after 39 of its 60 minutes.
+* The layout of the 256-set build (`make pnr`) misses. Its best run so
+  far, from the first run's placement of the older netlist, met setup and
+  hold after the clock tree (+97 ps and +3.3 ps) and after global routing
+  (+166 ps and +0.02 ps), both on estimated wires, but detailed routing left
+  1,791 violations. All but 9 lie on the pin edges of the 19
+  `fakeregfile_128x64` macros (the ingress read descriptors and read data
+  buffer, the MSHR target lists and the tag pipeline's state), whose signal
+  pins sit three M4 tracks apart between the ends of the macro's own M4
+  supply straps, so the router finds no clean way into some of them. The
+  final report then stopped at extraction, which refuses a layout with
+  shorts, so no routed slack, unrouted net count or per-corner report
+  exists. Before repair the worst paths were the reset's recovery checks
+  (-1,409 ps at the slow corner, through a chain of buffers about 2.9 ns
+  long that placement built while the reset was untimed) and, between
+  registers, the predictor's partial sums and the tag pipeline's commit
+  registers. The repair after the tree closed them all. Hold took 85,473
+  buffers, since about 42,700 registers one or two gates from a neighbouring
+  register fail hold at the fast corner by up to 30 ps under the 50 ps clock
+  uncertainty. The netlist of the present RTL has not been placed.
+* Equivalence of the routed netlist has not been proved. The job of `make
+  eqcheck`, run by hand on the routed netlist of the run above against the RTL
+  that it was synthesized from, with two threads, gave no answer in 29 minutes
+  and was stopped by hand, which counts as a failure. `make eqcheck` itself
+  needs a layout of the present RTL. Earlier trials of the same job on the
+  synthesized netlist gave no answer either: two beside the layout were
+  stopped after 19 and 12 minutes because they held 7 to 8 GB on a shared
+  machine, and one on the current RTL was stopped after 39 of its 60 minutes.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
   gives -126 ps on ideal clocks, in the decide stage from the check
   register to the commit register (the sum of the partial predictor sums,
