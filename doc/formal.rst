@@ -431,8 +431,10 @@ Running the proofs
 ``engine_0/``. One task is run by hand from ``formal/``, for example
 ``sby -f tag.sby -d ../build/formal/tag_bmc bmc``.
 
-Every task has its own wall-time limit in the Makefile, and a task that runs
-past it fails. The processor times below are from one ``make formal
+Every task has its own limit in the Makefile, in seconds of processor time
+for each of its processes, and a task that reaches it fails, as does a task
+still running after ``FORMAL_WALL`` seconds of wall time (an hour), which only
+catches a hang. The processor times below are from one ``make formal
 JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
 40 from other work. The whole run took 25.9 minutes of processor time (25 m
 28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
