@@ -192,7 +192,10 @@ versions are in `tools/README.rst`.
 
 CI allows 120 minutes for one `.ci/run` and should finish on a two-core
 machine with a wide margin, so we budget processor time rather than wall
-time. The table gives the processor time (user plus system) of each stage,
+time. One `.ci/run` on a clean clone of the merged tree passed on an 8-core
+machine in 37 minutes of wall time, using 151.5 minutes of user and 6.1 of
+system processor time, against 40 to 44 minutes and 243 core-minutes before.
+For part of that run a layout job held six of the cores. The table gives the processor time (user plus system) of each stage,
 measured on a shared 8-core machine while other work loaded it, with our runs
 held to two cores (`taskset -c 0,1`, `JOBS=2`). Wall time on that machine
 said little, because the load of others ran from 30 to 60.
@@ -243,10 +246,11 @@ in the testbench's forked test dispatch.
 
 ## Known issues
 
-* `make ci` is over its processor budget of about 90 core-minutes, so a
-  two-core machine would take over an hour (see CI time). The top-level
-  coverage build is the largest part of it. A whole `make ci` on two cores
-  has not been run.
+* `make ci` is over its processor budget of about 90 core-minutes. One
+  `.ci/run` of the merged tree used 158 core-minutes, so a two-core machine
+  would take well over an hour (see CI time). The top-level coverage build
+  is the largest part of it. A whole `make ci` on two cores has not been
+  run.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
   slice (526,797 cells, 93,359 registers, seed 0) gives a worst slack of
   -274 ps and a total negative slack of -63.8 ns at 2,604 ps, down from
