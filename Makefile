@@ -76,15 +76,15 @@ coverage-build coverage-runs: gen
 # limit is at least three times the longest processor time seen for the task
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
-FORMAL_RUNS := tag.bmc evict.bmc mshr.bound tag.prove evict.prove tag.cover mshr.cover \
+FORMAL_RUNS := tag.bmc mshr.bound tag.prove evict.bound evict.prove tag.cover mshr.cover \
   steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
-FORMAL_LIMIT.evict.bmc   := 1050
+FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120
-FORMAL_LIMIT.evict.prove := 360
+FORMAL_LIMIT.evict.prove := 120
 FORMAL_LIMIT.mshr.bound  := 900
 FORMAL_LIMIT.mshr.prove  := 120
 FORMAL_LIMIT.mshr.cover  := 300
