@@ -309,27 +309,34 @@ module hs_evict_wbb_props
 
 endmodule
 
-// Each outstanding write leaves the manager port once, with its line
+// Each outstanding write leaves the manager port once, with its line, and
+// every WBB allocation gets its B in time
 module hs_evict_props
   import hs_pkg::*;
-(
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      aw_issue,
-    input hs_owt_idx_t               owt_offer_idx,
-    input logic                      m_awvalid_o,
-    input logic                      m_awready_i,
-    input hs_owt_idx_t               aw_id,
-    input hs_line_t                  aw_line,
-    input logic        [NUM_OWT-1:0] owt_valid_o,
-    input hs_line_t    [NUM_OWT-1:0] owt_line_o,
-    input logic                      retire,
-    input hs_owt_idx_t               retire_idx,
-    input logic        [NUM_WBB-1:0] wbb_valid_o,
-    input hs_line_t    [NUM_WBB-1:0] wbb_line_o,
-    input logic                      owt_alloc_valid_o,
-    input hs_wbb_idx_t               owt_alloc_wbb_o,
-    input hs_owt_idx_t               owt_alloc_idx_o
+#(
+    // The proof's budget holds only for its environment (see doc/formal.rst);
+    // a testbench sets this from its memory model's bounds.
+    parameter int unsigned WRITEBACK_BOUND = 4096
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              aw_issue,
+    input hs_owt_idx_t                       owt_offer_idx,
+    input logic                              m_awvalid_o,
+    input logic                              m_awready_i,
+    input hs_owt_idx_t                       aw_id,
+    input hs_line_t                          aw_line,
+    input logic          [      NUM_OWT-1:0] owt_valid_o,
+    input hs_line_t      [      NUM_OWT-1:0] owt_line_o,
+    input logic                              retire,
+    input hs_owt_idx_t                       retire_idx,
+    input logic          [      NUM_WBB-1:0] wbb_valid_o,
+    input hs_line_t      [      NUM_WBB-1:0] wbb_line_o,
+    input logic                              owt_alloc_valid_o,
+    input hs_wbb_idx_t                       owt_alloc_wbb_o,
+    input hs_owt_idx_t                       owt_alloc_idx_o,
+    input logic          [NUM_TAG_BANKS-1:0] alloc_valid_i,
+    input hs_wbb_alloc_t [NUM_TAG_BANKS-1:0] alloc_i
 );
 
   `include "hs_assert.svh"
@@ -380,6 +387,51 @@ module hs_evict_props
   `HS_ASSERT(
       owt_alloc_line,
       owt_alloc_q |-> (owt_valid_o[owt_alloc_idx_q] && (owt_line_o[owt_alloc_idx_q] == owt_alloc_line_q)))
+
+  // Age of every write from its WBB allocation cycle. An entry's age moves
+  // to its OWT entry with the AW, because the entry may be released and
+  // allocated again before that write's B.
+  localparam int unsigned AGE_W = $clog2(WRITEBACK_BOUND + 2);
+
+  logic [NUM_WBB-1:0]            waiting_q;
+  logic [NUM_WBB-1:0][AGE_W-1:0] entry_age_q;
+  logic [NUM_OWT-1:0][AGE_W-1:0] write_age_q;
+
+  function automatic logic [AGE_W-1:0] older(logic [AGE_W-1:0] age);
+    return age + AGE_W'(age != '1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q   <= '0;
+      entry_age_q <= '0;
+      write_age_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NUM_WBB; e++) begin
+        entry_age_q[e] <= waiting_q[e] ? older(entry_age_q[e]) : AGE_W'(1);
+      end
+      for (int unsigned o = 0; o < NUM_OWT; o++) begin
+        write_age_q[o] <= older(write_age_q[o]);
+      end
+      if (aw_issue) begin
+        waiting_q[owt_alloc_wbb_o] <= 1'b0;
+        write_age_q[owt_offer_idx] <= older(entry_age_q[owt_alloc_wbb_o]);
+      end
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (alloc_valid_i[b]) begin
+          waiting_q[alloc_i[b].idx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry
+    `HS_ASSERT(writeback_issue_bound, waiting_q[e] |-> (32'(entry_age_q[e]) <= WRITEBACK_BOUND))
+  end
+
+  for (genvar o = 0; o < NUM_OWT; o++) begin : g_write
+    `HS_ASSERT(writeback_bound, owt_valid_o[o] |-> (32'(write_age_q[o]) <= WRITEBACK_BOUND))
+  end
 
 endmodule
 
@@ -583,7 +635,9 @@ bind hs_evict hs_evict_props u_evict_props (
     .wbb_line_o       (wbb_line_o),
     .owt_alloc_valid_o(owt_alloc_valid_o),
     .owt_alloc_wbb_o  (owt_alloc_wbb_o),
-    .owt_alloc_idx_o  (owt_alloc_idx_o)
+    .owt_alloc_idx_o  (owt_alloc_idx_o),
+    .alloc_valid_i    (alloc_valid_i),
+    .alloc_i          (alloc_i)
 );
 
 bind hs_steal_ctrl hs_steal_ctrl_props u_steal_ctrl_props (
