@@ -91,19 +91,27 @@ further.
        AW from its entry, and that AW leaves the manager port exactly once,
        with the victim's line, before its B
      - ``hs_fv_evict``
-     - abc pdr (``prove`` task)
+     - smtbmc (Yices), k-induction, depth 3 (``prove`` task)
      - proved
    * - The entry sends its AW before it is released
        (``writeback_issued_before_release``), so every allocation sends
        exactly one
      - ``hs_fv_evict``
-     - abc bmc3
-     - bounded, 15 cycles
+     - smtbmc (Yices), k-induction, depth 3 (``prove`` task)
+     - proved
    * - The OWT entry that an AW announces to the tag queues
        (``owt_alloc_*``) is free, its WBB entry is live, and from the next
        cycle the OWT entry holds that WBB entry's line
      - ``hs_fv_evict``
-     - abc pdr (``prove`` task)
+     - smtbmc (Yices), k-induction, depth 3 (``prove`` task)
+     - proved
+   * - Every WBB allocation gets its B within T\ :sub:`WB` = 80 cycles
+       (``writeback_bound``). On the way, every OWT entry retires within
+       T\ :sub:`OWT` = 16 cycles of its AW issue (``owt_bound``), and an
+       entry that has its data and no older write of its line sends its AW
+       within T\ :sub:`R` = 16 cycles (``ready_bound``)
+     - ``hs_fv_evict``
+     - smtbmc (Yices), k-induction, depth 18 (``bound`` task)
      - proved
    * - After every walk (at reset or at a re-seed) each policy holds the
        count that the walk rule gives for the leader registers of the walk's
@@ -197,12 +205,26 @@ Anything not listed here is a free input, including the whole configuration
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
-   allocate lines in their own sets. The data array writes each readout beat of
-   an allocated entry once, both within 6 cycles of the allocation. Memory
-   raises AWREADY and WREADY within 3 cycles, takes W bursts in AW order,
-   and sends B only for an ID whose W burst is complete, within 3 cycles of
-   it. Fetches, forwards and pins are tied off, so no entry is ever
-   pinned in this proof.
+   allocate lines in their own sets. The data array writes each readout beat
+   of an allocated entry once, the last within D = 6 cycles of the
+   allocation. Memory holds AWREADY and WREADY low for at most A = 2 cycles
+   in a row, takes W bursts in AW order, and sends B for a write only once it
+   has both the AW and the last W beat, within L\ :sub:`B` = 3 cycles of the
+   later of the two. The harness matches each W burst to its AW through the
+   OWT index that its entry's AW took. Fetches, forwards and pins are tied
+   off, so no entry is ever pinned in this proof.
+
+   The harness follows one allocation that the solver picks. The ``prove``
+   task proves the writeback properties together with helper invariants of
+   the AW queue, the W path, the OWT, the entry flags and the offers (for
+   example, every entry that has sent its AW and not finished its burst owns
+   exactly one last W beat in the W queue, the read stage or the W output
+   FIFO). The ``bound`` task assumes those invariants and proves the ages.
+   Each age is tied to the age of what it waits for: an entry waiting on an
+   older entry of its line is younger than it and than that entry's own OWT
+   predecessor, and after the older entry's AW it is at most
+   max(T\ :sub:`OWT`, D) + T\ :sub:`R` cycles older than the OWT entry of
+   that AW.
 
 ``hs_fv_steal`` (``hs_steal_ctrl``)
    Owner reads and commits follow the tag pipeline: each bank reads only sets
@@ -270,38 +292,31 @@ Not proved
   exercised only in simulation. In the
   slice the tag pipeline can also hold a replay behind its hazards for
   longer.
-* No bound is proved for writebacks, because a 40-cycle run with a bound
-  had not finished its seventeenth cycle after ten minutes, and neither PDR
-  run (writebacks, MSHR bound) finished within five minutes. Forwards from
-  the WBB are not exercised.
-* The recency rows and MSHR uniqueness of the tag harness, and the release
-  check of the eviction harness, do not close by induction yet. On the tag
-  harness, k-induction at depth 6 (smtbmc, Yices) fails after six minutes
-  on ``mshr_alloc_banks_differ`` from a pipeline state that no reset
+* The writeback budget holds for the harness's environment only. Forwards
+  from the WBB are tied off, and in the slice a forward shares the WBB RAM's
+  read port with the W bursts, taking every other read when both wait, so it
+  can delay W beats. The readout bound D is assumed, because the data array
+  has no harness. A cover run by hand reached an OWT entry's B 16 cycles
+  after its AW issue, so T\ :sub:`OWT` cannot be lowered. The other
+  budgets are sums of worst cases that may not all meet in one run, so
+  T\ :sub:`WB` may be loose by a few cycles.
+* The recency rows and MSHR uniqueness of the tag harness do not close by
+  induction yet. K-induction at depth 6 (smtbmc, Yices) fails after six
+  minutes on ``mshr_alloc_banks_differ`` from a pipeline state that no reset
   reaches, and PDR over all its properties had proved 2 outputs when it was
-  stopped after five minutes. On the eviction harness, PDR had not decided
-  ``writeback_issued_before_release`` after twelve minutes, nor after nine
-  with helper invariants on the entry flags, and k-induction at depth 24
-  fails on it from a W burst left over from an earlier life of the entry.
-  With first helper invariants over the FIFOs, the W path and the AW queue, the
-  induction step still failed on two of the helpers after five minutes, and
-  its base case (a 24-cycle bounded run with smtbmc) had reached only cycle
-  11 after two and a half minutes, so induction at that depth would not fit
-  in the time either. These helpers are not kept.
+  stopped after five minutes. On the eviction harness PDR did not decide the
+  release check or the budgets in about ten minutes either, and k-induction
+  closed them only once the helper invariants counted the last W beat of
+  each open burst.
 * A bounded run that covers a whole miss, fill, replay and writeback cycle
   would need these depths. In the tag harness the earliest miss commits in
   cycle 9, its AR is presented 3 cycles later, memory may return both beats
   in the next two cycles, and the replay of a partial-write primary issues
   about 2 cycles after the second beat and commits 4 cycles after that, so
   its commit falls in cycle 21 at the earliest (the victim's writeback is
-  outside this harness). In the eviction harness one writeback takes up to
-  6 cycles for its readout, 1 to issue its AW, 1 in the AW queue, 2 of
-  AWREADY low, 2 beats with up to 2 cycles of WREADY low each and 3 more
-  until B, about 19 cycles, and a second write of the same line waits for
-  the first one's B, so two chained writebacks need about 38. With each
-  cycle past 12 costing about three times the one before, neither depth
-  fits in the processor time ``make formal`` is given, so both runs stay at
-  15 cycles.
+  outside this harness). With each cycle past 12 costing about three times
+  the one before, that depth does not fit in the processor time
+  ``make formal`` is given, so the run stays at 15 cycles.
 * Two faults of the leader walk were found by the re-seed proof and are
   fixed in ``hs_steal_ctrl``. A re-seed whose copy landed while a walk ran
   was dropped, and a copy of new leader registers during a walk changed the
@@ -351,13 +366,13 @@ every reachable state. The parts stand as follows:
      - ``hs_fv_mshr`` (``mshr_target_bound``)
      - stated, not checked (the 20-cycle run is shorter)
    * - WBB allocation to B
-     - not yet bounded
-     - ``hs_fv_evict`` follows the item, with no age
-     - not proved
+     - 80
+     - ``hs_fv_evict`` (``writeback_bound``)
+     - proved, k-induction at depth 18
    * - Response to the port under the requester's ready bound
-     - not yet bounded
+     - stated as a formula of U
      - none
-     - not proved
+     - not proved (no harness of the ingress yet)
 
 The parts add up along the request's path: the 2 cycles to the queue, the
 queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
@@ -422,6 +437,17 @@ it leaves out. Run by hand with the MSHR part of the bind added, it passed
 seeds 1 and 2 with about 5,200 appends, 140 served reads, 150 error
 completions and 200 re-arms each, and no property failed.
 
+The eviction bind also ages every write from its WBB allocation. The age
+moves from the entry to its OWT entry with the AW, because the entry may be
+released and allocated again before that write's B, and it is checked
+against ``WRITEBACK_BOUND`` (4,096 cycles by default, like the MSHR bounds,
+since the testbench memory keeps no bound on a run of low ready cycles).
+With it, the full build passed ``smoke``, ``writeback_race``,
+``seq_wb_aw``, ``writearound_order``, ``maint_flush_random`` and
+``merge_around`` (seed 1 each). Run by hand with the bound lowered to 30
+cycles, ``writeback_race`` failed on ``writeback_bound``, which shows that
+the check reaches the memory port.
+
 Running the proofs
 ------------------
 
@@ -437,7 +463,12 @@ still running after ``FORMAL_WALL`` seconds of wall time (an hour), which only
 catches a hang. The processor times below are from one ``make formal
 JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
 40 from other work. The whole run took 25.9 minutes of processor time (25 m
-28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
+28 s user, 24 s system) and 21.6 minutes of wall time. The three eviction
+tasks were measured again on their own after the harness was rewritten
+(``make formal-evict.bound`` and the like, on the same shared machine).
+They replace ``evict.bmc`` (339 s) and the old ``evict.prove`` (43 s), so
+the whole run should now take about 21 minutes of processor time, which
+has not been measured as a whole. PDR's time varies
 from run to run (``evict.prove`` took 104 s in an earlier run and
 ``tag.prove`` 166 s and 179 s), so each limit is at least three times the
 longest time seen and at least two minutes.
@@ -466,16 +497,16 @@ longest time seen and at least two minutes.
      - cover, up to 12 cycles
      - 141 s
      - 450 s
-   * - ``evict.bmc``
-     - abc bmc3
-     - bounded, 15 cycles
-     - 339 s
-     - 1,050 s
+   * - ``evict.bound``
+     - smtbmc (Yices)
+     - k-induction, depth 18, writeback budgets
+     - 85 s
+     - 300 s
    * - ``evict.prove``
-     - abc pdr
-     - induction (PDR), six properties
-     - 43 s
-     - 360 s
+     - smtbmc (Yices)
+     - k-induction, depth 3, seven properties and their helpers
+     - 7 s
+     - 120 s
    * - ``evict.cover``
      - smtbmc (Yices)
      - cover, up to 40 cycles
