@@ -77,7 +77,7 @@ coverage-build coverage-runs: gen
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
 FORMAL_RUNS := tag.bmc mshr.bound tag.prove evict.bound evict.prove tag.cover mshr.cover \
-  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover
+  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover ingress.cover ingress.prove
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
@@ -85,6 +85,8 @@ FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 120
+FORMAL_LIMIT.ingress.prove := 120
+FORMAL_LIMIT.ingress.cover := 120
 FORMAL_LIMIT.mshr.bound  := 900
 FORMAL_LIMIT.mshr.prove  := 120
 FORMAL_LIMIT.mshr.cover  := 300
