@@ -435,6 +435,88 @@ module hs_evict_props
 
 endmodule
 
+// Every write's B leaves the port in time
+module hs_ingress_wr_props
+  import hs_pkg::*;
+#(
+    // The proof's budget holds only for its requester (see doc/formal.rst);
+    // a testbench sets this from its requester's BREADY bound.
+    parameter int unsigned B_BOUND = 4096
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic      [NUM_WSLOTS-1:0] free_q,
+    input logic      [NUM_WSLOTS-1:0] done_q,
+    input logic      [NUM_WSLOTS-1:0] wait_q,
+    input logic                       b_fire,
+    input hs_wslot_t                  b_pick_index,
+    input logic                       s_bvalid_o,
+    input logic                       s_bready_i
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned AGE_W = $clog2(B_BOUND + 2);
+
+  // Age of every slot from the cycle its response came in or its same-ID
+  // predecessor was picked, whichever is later
+  logic [NUM_WSLOTS-1:0]            eligible;
+  logic [NUM_WSLOTS-1:0][AGE_W-1:0] eligible_age_q;
+
+  function automatic logic [AGE_W-1:0] older(logic [AGE_W-1:0] age);
+    return age + AGE_W'(age != '1);
+  endfunction
+
+  assign eligible = ~free_q & done_q & ~wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_age_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NUM_WSLOTS; s++) begin
+        eligible_age_q[s] <= eligible[s] ? older(eligible_age_q[s]) : AGE_W'(1);
+      end
+    end
+  end
+
+  // The ages of picked responses travel through a copy of the B buffer's two
+  // places
+  logic             out_fire;
+  logic [AGE_W-1:0] pick_age;
+  logic             main_valid_q;
+  logic             skid_valid_q;
+  logic [AGE_W-1:0] main_age_q;
+  logic [AGE_W-1:0] skid_age_q;
+
+  assign out_fire = s_bvalid_o && s_bready_i;
+  assign pick_age = older(eligible_age_q[b_pick_index]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      main_age_q   <= '0;
+      skid_age_q   <= '0;
+    end else begin
+      if (out_fire || !main_valid_q) begin
+        main_valid_q <= skid_valid_q || b_fire;
+        main_age_q   <= skid_valid_q ? older(skid_age_q) : pick_age;
+        skid_valid_q <= 1'b0;
+      end else begin
+        main_age_q <= older(main_age_q);
+        if (b_fire) begin
+          skid_valid_q <= 1'b1;
+        end
+      end
+      skid_age_q <= skid_valid_q ? older(skid_age_q) : pick_age;
+    end
+  end
+
+  `HS_ASSERT(b_buffer_copy, main_valid_q == s_bvalid_o)
+  `HS_ASSERT(b_bound, s_bvalid_o |-> (32'(main_age_q) <= B_BOUND))
+
+endmodule
+
 // Leader walk, set stealing and re-seeds
 module hs_steal_ctrl_props
   import hs_pkg::*;
@@ -638,6 +720,18 @@ bind hs_evict hs_evict_props u_evict_props (
     .owt_alloc_idx_o  (owt_alloc_idx_o),
     .alloc_valid_i    (alloc_valid_i),
     .alloc_i          (alloc_i)
+);
+
+bind hs_ingress_wr hs_ingress_wr_props u_ingress_wr_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .free_q      (free_q),
+    .done_q      (done_q),
+    .wait_q      (wait_q),
+    .b_fire      (b_fire),
+    .b_pick_index(b_pick_index),
+    .s_bvalid_o  (s_bvalid_o),
+    .s_bready_i  (s_bready_i)
 );
 
 bind hs_steal_ctrl hs_steal_ctrl_props u_steal_ctrl_props (
