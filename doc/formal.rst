@@ -113,6 +113,12 @@ further.
      - ``hs_fv_evict``
      - smtbmc (Yices), k-induction, depth 18 (``bound`` task)
      - proved
+   * - Every write's B leaves the port within 16 cycles
+       (1 + (NUM_WSLOTS + 1) (U + 1), ``b_bound``) of the later of its
+       response coming in and its same-ID predecessor's pick
+     - ``hs_fv_ingress``
+     - smtbmc (Yices), k-induction, depth 19
+     - proved
    * - After every walk (at reset or at a re-seed) each policy holds the
        count that the walk rule gives for the leader registers of the walk's
        first step, and the map holds exactly those leader sets
@@ -226,6 +232,15 @@ Anything not listed here is a free input, including the whole configuration
    max(T\ :sub:`OWT`, D) + T\ :sub:`R` cycles older than the OWT entry of
    that AW.
 
+``hs_fv_ingress`` (``hs_ingress_wr``)
+   AW, W and the atomic and push handshakes are free. Responses come only
+   for a slot whose write was pushed and has no response yet, one source per
+   slot. The requester holds BREADY low for at most U = 2 cycles in a row.
+   The harness ages every slot from the cycle its response came in or its
+   predecessor was picked, whichever is later, and carries the age of each
+   picked response through a copy of the B buffer's two places, moved by the
+   buffer's own controls.
+
 ``hs_fv_steal`` (``hs_steal_ctrl``)
    Owner reads and commits follow the tag pipeline: each bank reads only sets
    of its own bank and only while ``init_done_o`` is high, a commit comes
@@ -245,8 +260,11 @@ Anything not listed here is a free input, including the whole configuration
 Not proved
 ----------
 
-* The whole slice is not run through a proof. The ingress, data array,
-  prediction engine and register file have no formal harness.
+* The whole slice is not run through a proof. The data array, prediction
+  engine and register file have no formal harness, and the ingress has one
+  of its B channel only. The R side of the response budget is stated in
+  the specification but not proved, because a read ahead may stream up to
+  64 beats and an age of several hundred cycles does not fit k-induction.
 * The recency rows and MSHR uniqueness at the pipeline level are bounded
   at 15 cycles, with atomics, maintenance operations and
   appends to the MSHR file in the run. The 15-cycle run takes six to eight
@@ -370,9 +388,9 @@ every reachable state. The parts stand as follows:
      - ``hs_fv_evict`` (``writeback_bound``)
      - proved, k-induction at depth 18
    * - Response to the port under the requester's ready bound
-     - stated as a formula of U
-     - none
-     - not proved (no harness of the ingress yet)
+     - 16 for B, a formula of U for R
+     - ``hs_fv_ingress`` (``b_bound``) for B
+     - B proved, k-induction at depth 19; R not proved
 
 The parts add up along the request's path: the 2 cycles to the queue, the
 queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
@@ -393,7 +411,8 @@ Properties in simulation
 ``formal/hs_props_bind.sv`` binds one property module into each of
 ``hs_tag_bank`` (recency decision and rewrite, recency rows and commit
 timing), ``hs_mshr_file``, ``hs_evict_wbb``, ``hs_evict`` (including the OWT
-announcement) and ``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
+announcement and the writeback ages), ``hs_ingress_wr`` (the B ages) and
+``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
 macros, so they are checked in every build that keeps assertions on. The
 recency decision is checked in the decide cycle and the rewrite in the commit
 cycle, on the row and move that the bank registered between them.
@@ -448,6 +467,15 @@ With it, the full build passed ``smoke``, ``writeback_race``,
 cycles, ``writeback_race`` failed on ``writeback_bound``, which shows that
 the check reaches the memory port.
 
+A bind into ``hs_ingress_wr`` ages every write slot in the same way as the
+ingress harness and checks each B at the port against ``B_BOUND`` (4,096
+cycles by default, since the testbench requester keeps no bound on a run of
+low BREADY cycles either). With both binds, the full build passed
+``smoke``, ``partial_writes``, ``reset_traffic``, ``random_pressure``,
+``atomic_ops_miss``, ``writeback_race`` and ``maint_flush_random`` (seed 1
+each), and the 256-set build passed ``smoke``. With ``B_BOUND`` lowered to
+3 cycles by hand, ``random_pressure`` failed on ``b_bound``.
+
 Running the proofs
 ------------------
 
@@ -464,14 +492,15 @@ catches a hang. The processor times below are from one ``make formal
 JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
 40 from other work. The whole run took 25.9 minutes of processor time (25 m
 28 s user, 24 s system) and 21.6 minutes of wall time. The three eviction
-tasks were measured again on their own after the harness was rewritten
-(``make formal-evict.bound`` and the like, on the same shared machine).
-They replace ``evict.bmc`` (339 s) and the old ``evict.prove`` (43 s), so
-the whole run should now take about 21 minutes of processor time, which
-has not been measured as a whole. PDR's time varies
-from run to run (``evict.prove`` took 104 s in an earlier run and
-``tag.prove`` 166 s and 179 s), so each limit is at least three times the
-longest time seen and at least two minutes.
+tasks were measured again on their own after the harness was rewritten, as
+were the two new ingress tasks (``make formal-evict.bound`` and the like, on
+the same shared machine).
+They replace ``evict.bmc`` (339 s) and the old ``evict.prove`` (43 s), and
+the two ingress tasks add 12 s, so the whole run should now take about 21
+minutes of processor time, which has not been measured as a whole. PDR's
+time varies from run to run (``tag.prove`` took 166 s and 179 s in earlier
+runs), so each limit is at least three times the longest time seen and at
+least two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -546,4 +575,14 @@ longest time seen and at least two minutes.
      - smtbmc (Yices)
      - cover, up to 2 cycles
      - 1 s
+     - 120 s
+   * - ``ingress.prove``
+     - smtbmc (Yices)
+     - k-induction, depth 19
+     - 5 s
+     - 120 s
+   * - ``ingress.cover``
+     - smtbmc (Yices)
+     - cover, up to 24 cycles
+     - 8 s
      - 120 s

@@ -1816,9 +1816,9 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
        T\ :sub:`R` = T\ :sub:`OWT` = 16
    * - Last RDB row written, or a write slot's response in, to the last R
        beat or to B (T\ :sub:`O`)
-     - 3 + 64 NUM_RDB_ROWS (U + 1) for R, 2 + NUM_WSLOTS (U + 1) for B,
-       counted from the later of that event and the pick of the same ID's
-       previous read or B
+     - 3 + 64 NUM_RDB_ROWS (U + 1) for R, and 1 + (NUM_WSLOTS + 1) (U + 1)
+       = 16 for B with U = 2, counted from the later of that event and the
+       pick of the same ID's previous read or B
 
 The round R counts the replay stage and register (2), the pipeline to a
 re-arm's commit (4), the fetch behind the other MSHRs' fetches
@@ -1827,23 +1827,27 @@ other MSHR's fill holding the port for 4 cycles, the fill queue and entry update
 other MSHRs' replays picked first (NUM_MSHRS - 1) and a walk holding the
 target RAM's port (4).
 
-T\ :sub:`OWT` is one write's time from its AW issue to its B. Its two W
-beats may queue behind the beats of every other outstanding write, and each
-beat may wait A cycles for WREADY. T\ :sub:`R` is the wait of an entry that
-has its data and no older write of its line, for a free OWT entry and the AW
-arbiter, which is at most the B of an OWT entry that was already allocated. An entry may wait on an older entry of its line, which waits at
-most max(T\ :sub:`OWT`, D) for its own data and for an older write already in
-the OWT, then T\ :sub:`R` to send its AW and T\ :sub:`OWT` for its B. The
-entry itself then takes T\ :sub:`R` and T\ :sub:`OWT`. With two WBB entries
-no longer chain of one line can form, because the older entry's own
-predecessor has left the WBB before the entry was allocated. Here L\ :sub:`B`
-is counted from the later of the AW handshake and the last W beat, because
-memory may take the burst first.
+T\ :sub:`OWT` is one write's time from its AW issue to its B. Its two W beats
+may queue behind the beats of every other outstanding write, and each beat
+may wait A cycles for WREADY. T\ :sub:`R` is the wait of an entry that has
+its data and no older write of its line, for a free OWT entry and the AW
+arbiter, which is at most the B of an OWT entry that was already allocated.
+An entry may wait on an older entry of its line, which waits at most
+max(T\ :sub:`OWT`, D) for its own data and for an older write already in the
+OWT, then T\ :sub:`R` to send its AW and T\ :sub:`OWT` for its B. The entry
+itself then takes T\ :sub:`R` and T\ :sub:`OWT`. With two WBB entries no chain
+of one line is longer than that, because the older entry's own predecessor
+has left the WBB before the entry was allocated. Here L\ :sub:`B` is counted
+from the later of the AW handshake and the last W beat, because memory may
+take the burst first.
 
-T\ :sub:`O` counts the other reads (or write slots) that the round-robin
-pick may take first, one per entry, each with up to 64 beats of one byte
-(a whole line), and every beat held up to U cycles. Which budgets the proofs
-have checked, and to what depth, is listed in the formal proof document.
+T\ :sub:`O` counts the other reads (or write slots) that the round-robin pick
+may take first, one per entry, each read with up to 64 beats of one byte (a
+whole line), and every beat held up to U cycles. For B it counts
+NUM_WSLOTS + 1 turns of the port of up to U + 1 cycles, one for the response
+already at the port and one for each slot that the pick may serve up to and
+including the write's own, plus the cycle of the pick. Which budgets the proofs have
+checked, and to what depth, is listed in the formal proof document.
 
 Performance targets
 -------------------
