@@ -77,7 +77,8 @@ coverage-build coverage-runs: gen
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
 FORMAL_RUNS := tag.bmc mshr.bound tag.prove evict.bound evict.prove tag.cover mshr.cover \
-  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover ingress.cover ingress.prove
+  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover ingress.cover ingress.prove \
+  ingress.read_prove ingress.read_cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
@@ -87,6 +88,8 @@ FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 120
 FORMAL_LIMIT.ingress.prove := 120
 FORMAL_LIMIT.ingress.cover := 120
+FORMAL_LIMIT.ingress.read_prove := 420
+FORMAL_LIMIT.ingress.read_cover := 120
 FORMAL_LIMIT.mshr.bound  := 900
 FORMAL_LIMIT.mshr.prove  := 120
 FORMAL_LIMIT.mshr.cover  := 300
