@@ -517,6 +517,96 @@ module hs_ingress_wr_props
 
 endmodule
 
+// Every read's last R beat leaves the port in time
+module hs_ingress_rd_props
+  import hs_pkg::*;
+#(
+    // The proof's budget holds only for its requester (see doc/formal.rst);
+    // a testbench sets this from its requester's RREADY bound.
+    parameter int unsigned R_BOUND = 4096
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic        [NUM_RDB_ROWS-1:0] eligible,
+    input logic        [NUM_RDB_ROWS-1:0] valid_q,
+    input logic        [NUM_RDB_ROWS-1:0] rows_ready,
+    input logic        [NUM_RDB_ROWS-1:0] wait_q,
+    input logic                           pick_fire,
+    input hs_rdb_row_t                    pick_index,
+    input logic                           issue,
+    input logic                           burst_valid_q,
+    input logic                           data_valid_q,
+    input logic                           hold_valid_q,
+    input logic                           s_rvalid_o,
+    input logic                           s_rready_i,
+    input logic                           s_rlast_o
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned AGE_W = $clog2(R_BOUND + 3);
+
+  // Age of every entry from its last row write, or from its same-ID
+  // predecessor's pick when that is later
+  logic [NUM_RDB_ROWS-1:0]            blocked_q;
+  logic [NUM_RDB_ROWS-1:0][AGE_W-1:0] entry_age_q;
+
+  function automatic logic [AGE_W-1:0] older(logic [AGE_W-1:0] age);
+    return age + AGE_W'(age != '1);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q   <= '0;
+      entry_age_q <= '0;
+    end else begin
+      blocked_q <= valid_q & rows_ready & wait_q;
+      for (int unsigned e = 0; e < NUM_RDB_ROWS; e++) begin
+        if (eligible[e]) begin
+          entry_age_q[e] <= older(entry_age_q[e]);
+        end else begin
+          entry_age_q[e] <= blocked_q[e] ? AGE_W'(2) : AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  // The age of a picked read moves with it through the pending place, the
+  // burst and the two places of the output buffer
+  logic             out_fire;
+  logic [AGE_W-1:0] pending_age_q;
+  logic [AGE_W-1:0] burst_age_q;
+  logic [AGE_W-1:0] data_age_q;
+  logic [AGE_W-1:0] hold_age_q;
+  logic [AGE_W-1:0] source_age;
+  logic [AGE_W-1:0] out_age;
+
+  assign out_fire   = s_rvalid_o && s_rready_i;
+  assign source_age = burst_valid_q ? burst_age_q : pending_age_q;
+  assign out_age    = hold_valid_q ? hold_age_q : data_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_age_q <= '0;
+      burst_age_q   <= '0;
+      data_age_q    <= '0;
+      hold_age_q    <= '0;
+    end else begin
+      pending_age_q <= pick_fire ? older(entry_age_q[pick_index]) : older(pending_age_q);
+      burst_age_q   <= issue ? older(source_age) : older(burst_age_q);
+      data_age_q    <= issue ? older(source_age) : older(data_age_q);
+      if (!hold_valid_q && data_valid_q && !out_fire && issue) begin
+        hold_age_q <= older(data_age_q);
+      end else begin
+        hold_age_q <= older(hold_age_q);
+      end
+    end
+  end
+
+  `HS_ASSERT(r_bound, s_rvalid_o && s_rlast_o |-> (32'(out_age) <= R_BOUND))
+
+endmodule
+
 // Leader walk, set stealing and re-seeds
 module hs_steal_ctrl_props
   import hs_pkg::*;
@@ -732,6 +822,24 @@ bind hs_ingress_wr hs_ingress_wr_props u_ingress_wr_props (
     .b_pick_index(b_pick_index),
     .s_bvalid_o  (s_bvalid_o),
     .s_bready_i  (s_bready_i)
+);
+
+bind hs_ingress_rd hs_ingress_rd_props u_ingress_rd_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .eligible     (eligible),
+    .valid_q      (valid_q),
+    .rows_ready   (rows_ready),
+    .wait_q       (wait_q),
+    .pick_fire    (pick_fire),
+    .pick_index   (pick_index),
+    .issue        (issue),
+    .burst_valid_q(burst_valid_q),
+    .data_valid_q (data_valid_q),
+    .hold_valid_q (hold_valid_q),
+    .s_rvalid_o   (s_rvalid_o),
+    .s_rready_i   (s_rready_i),
+    .s_rlast_o    (s_rlast_o)
 );
 
 bind hs_steal_ctrl hs_steal_ctrl_props u_steal_ctrl_props (
