@@ -119,6 +119,13 @@ further.
      - ``hs_fv_ingress``
      - smtbmc (Yices), k-induction, depth 19
      - proved
+   * - Every read's last R beat leaves the port within 3,844 cycles
+       (1 + (U + 1) (1 + 256 (NUM_RDB_ROWS + 1)) with U = 2, ``r_bound``)
+       of the later of its last RDB row write and its same-ID predecessor's
+       pick
+     - ``hs_fv_ingress_rd``
+     - smtbmc (Yices), k-induction, depth 4 (``read_prove`` task)
+     - proved
    * - After every walk (at reset or at a re-seed) each policy holds the
        count that the walk rule gives for the leader registers of the walk's
        first step, and the map holds exactly those leader sets
@@ -148,7 +155,10 @@ four live MSHRs and a full target list in cycle 6, a partial write's replay,
 a merged replay into the filled way and an error completion in cycle 12, a
 served read in cycle 15, and a re-arm's commit and an invalidate after a
 failed fill in cycle 16. The eviction harness completes the writeback of a dirty victim and of a
-write-around and holds two WBB entries of one line. The leader harness reaches
+write-around and holds two WBB entries of one line. The read harness
+reaches a refused read streaming its SLVERR beats in cycle 5, a read whose
+wait clears after its rows are written in cycle 7, and a last beat 12 cycles
+or more after its read became ready in cycle 14. The leader harness reaches
 both a fitting and a clamped walk by cycle 6, a re-seed with a steal pending
 in cycle 12 and the end of its walk in cycle 17, a copy of new leader
 registers while a walk runs, and an executed steal in cycle 29.
@@ -241,6 +251,33 @@ Anything not listed here is a free input, including the whole configuration
    picked response through a copy of the B buffer's two places, moved by the
    buffer's own controls.
 
+``hs_fv_ingress_rd`` (``hs_ingress_rd``)
+   AR, the atomic handshake and the bank queue's grant are free. The write
+   side takes a row only when it is offered. The data array writes only rows
+   that are held and not yet written, each once, at any time. The requester
+   holds RREADY low for at most U = 2 cycles in a row. The harness ages every
+   read tracker entry from the first cycle it can be picked, starting at 1
+   (one cycle after its last row write) or at 2 when its wait has just
+   cleared (two cycles after its predecessor's pick). The age of a picked
+   read moves with it through the pending place, the burst and the two
+   places of the output buffer.
+
+   We prove the age with a bound on the cycles still to come. For a read that
+   waits, the bound counts every beat ahead of it in the output buffer, the
+   burst and the pending place, 256 beats for each row between the arbiter's
+   last grant and its own, and 256 of its own. Each beat takes U + 1 cycles,
+   less the cycles that the beat at the port has already waited. Once the read
+   waits, the R pipeline never runs dry ahead of it, so that bound falls by at
+   least one every cycle. Helper invariants tie the arbiter's grant mask to
+   the pending or burst entry and the rows of each descriptor to the rows its
+   entry holds, so that a retire frees only its own rows. The slang front end
+   cannot name a memory inside another module, so the harness keeps a copy of
+   the two fields of each stored descriptor that the invariants need and
+   assumes that the descriptor RAM returns that copy the cycle after a read,
+   which is what its model does. Run by hand on a copy of the RTL whose
+   arbiter always grants the lowest request, the proof fails on
+   ``entry_in_time``.
+
 ``hs_fv_steal`` (``hs_steal_ctrl``)
    Owner reads and commits follow the tag pipeline: each bank reads only sets
    of its own bank and only while ``init_done_o`` is high, a commit comes
@@ -261,10 +298,11 @@ Not proved
 ----------
 
 * The whole slice is not run through a proof. The data array, prediction
-  engine and register file have no formal harness, and the ingress has one
-  of its B channel only. The R side of the response budget is stated in
-  the specification but not proved, because a read ahead may stream up to
-  64 beats and an age of several hundred cycles does not fit k-induction.
+  engine and register file have no formal harness, and the ingress has
+  harnesses of its B and R channels only, not of the way in.
+* The R budget is an upper bound from the RTL, not shown to be reached. It
+  is far above what reads within the rules need, because a refused burst of
+  256 beats counts for every read ahead.
 * The recency rows and MSHR uniqueness at the pipeline level are bounded
   at 15 cycles, with atomics, maintenance operations and
   appends to the MSHR file in the run. The 15-cycle run takes six to eight
@@ -388,9 +426,10 @@ every reachable state. The parts stand as follows:
      - ``hs_fv_evict`` (``writeback_bound``)
      - proved, k-induction at depth 18
    * - Response to the port under the requester's ready bound
-     - 16 for B, a formula of U for R
-     - ``hs_fv_ingress`` (``b_bound``) for B
-     - B proved, k-induction at depth 19; R not proved
+     - 16 for B, 3,844 for R
+     - ``hs_fv_ingress`` (``b_bound``) for B, ``hs_fv_ingress_rd``
+       (``r_bound``) for R
+     - B proved, k-induction at depth 19; R proved, k-induction at depth 4
 
 The parts add up along the request's path: the 2 cycles to the queue, the
 queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
@@ -411,8 +450,8 @@ Properties in simulation
 ``formal/hs_props_bind.sv`` binds one property module into each of
 ``hs_tag_bank`` (recency decision and rewrite, recency rows and commit
 timing), ``hs_mshr_file``, ``hs_evict_wbb``, ``hs_evict`` (including the OWT
-announcement and the writeback ages), ``hs_ingress_wr`` (the B ages) and
-``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
+announcement and the writeback ages), ``hs_ingress_wr`` (the B ages),
+``hs_ingress_rd`` (the R ages) and ``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
 macros, so they are checked in every build that keeps assertions on. The
 recency decision is checked in the decide cycle and the rewrite in the commit
 cycle, on the row and move that the bank registered between them.
@@ -476,6 +515,15 @@ low BREADY cycles either). With both binds, the full build passed
 each), and the 256-set build passed ``smoke``. With ``B_BOUND`` lowered to
 3 cycles by hand, ``random_pressure`` failed on ``b_bound``.
 
+A bind into ``hs_ingress_rd`` ages every read tracker entry and every
+picked read as the read harness does, and checks each last R beat at the
+port against ``R_BOUND`` (4,096 cycles by default, for the same reason).
+With it, the full build passed ``smoke``, ``random_pressure``,
+``reset_traffic``, ``random_errors`` and ``atomic_refused``, and the
+256-set build passed ``smoke`` and ``random_errors`` (seed 1 each). With
+``R_BOUND`` lowered to 3 cycles by hand, ``random_pressure`` failed on
+``r_bound``.
+
 Running the proofs
 ------------------
 
@@ -496,7 +544,9 @@ tasks were measured again on their own after the harness was rewritten, as
 were the two new ingress tasks (``make formal-evict.bound`` and the like, on
 the same shared machine).
 They replace ``evict.bmc`` (339 s) and the old ``evict.prove`` (43 s), and
-the two ingress tasks add 12 s, so the whole run should now take about 21
+the two ingress tasks add 12 s. The two read tasks of the ingress harness
+were measured the same way and add about 2 minutes (``ingress.read_prove``
+took 118 s and 128 s, and 107 s in an earlier run of SymbiYosys by hand), so the whole run should now take about 23
 minutes of processor time, which has not been measured as a whole. PDR's
 time varies from run to run (``tag.prove`` took 166 s and 179 s in earlier
 runs), so each limit is at least three times the longest time seen and at
@@ -585,4 +635,14 @@ least two minutes.
      - smtbmc (Yices)
      - cover, up to 24 cycles
      - 8 s
+     - 120 s
+   * - ``ingress.read_prove``
+     - smtbmc (Yices)
+     - k-induction, depth 4, R budget and its helpers
+     - 128 s
+     - 420 s
+   * - ``ingress.read_cover``
+     - smtbmc (Yices)
+     - cover, up to 20 cycles
+     - 5 s
      - 120 s

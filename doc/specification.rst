@@ -1816,9 +1816,10 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
        T\ :sub:`R` = T\ :sub:`OWT` = 16
    * - Last RDB row written, or a write slot's response in, to the last R
        beat or to B (T\ :sub:`O`)
-     - 3 + 64 NUM_RDB_ROWS (U + 1) for R, and 1 + (NUM_WSLOTS + 1) (U + 1)
-       = 16 for B with U = 2, counted from the later of that event and the
-       pick of the same ID's previous read or B
+     - 1 + (U + 1) (1 + 256 (NUM_RDB_ROWS + 1)) = 3,844 for R, and
+       1 + (NUM_WSLOTS + 1) (U + 1) = 16 for B, both with U = 2 and counted
+       from the later of that event and the pick of the same ID's previous
+       read or B
 
 The round R counts the replay stage and register (2), the pipeline to a
 re-arm's commit (4), the fetch behind the other MSHRs' fetches
@@ -1841,9 +1842,18 @@ has left the WBB before the entry was allocated. Here L\ :sub:`B` is counted
 from the later of the AW handshake and the last W beat, because memory may
 take the burst first.
 
-T\ :sub:`O` counts the other reads (or write slots) that the round-robin pick
-may take first, one per entry, each read with up to 64 beats of one byte (a
-whole line), and every beat held up to U cycles. For B it counts
+For R, T\ :sub:`O` counts the reads that may leave ahead of the read and
+its own beats, each beat held up to U cycles. A read can be picked one cycle
+after its last row write and two after its predecessor's pick. Up to
+NUM_RDB_ROWS reads leave ahead of it: the one in the burst, the pending one,
+and one pick for each row between the arbiter's last grant and the read's
+own row. One of those rows may be the row of the burst, which retires and
+takes a new read while ours waits. A read may have 256 beats, not only the
+64 of a one-byte burst over a line, because a refused burst answers each of
+its len + 1 beats with SLVERR. One beat of an older read may still sit in
+the output buffer. That gives 1 + 256 (NUM_RDB_ROWS + 1) beats, and the
+last of them leaves within (U + 1) times that many cycles of the read
+becoming ready, less one. For B it counts
 NUM_WSLOTS + 1 turns of the port of up to U + 1 cycles, one for the response
 already at the port and one for each slot that the pick may serve up to and
 including the write's own, plus the cycle of the pick. Which budgets the proofs have

@@ -321,10 +321,12 @@ in the testbench's forked test dispatch.
   writebacks (about 38) does not fit in the proofs' time. The first merged
   replay and re-arm lie beyond the tag proof's depth.
 * The completion bound of the proof build is stated in parts
-  (`doc/specification.rst`). Only issue to commit is proved. The queue,
-  writeback and response parts have no budget yet, and no testbench
-  assertion checks a composed bound, because the testbench memory model and
-  requester keep no bound on a run of cycles with ready low.
+  (`doc/specification.rst`). Issue to commit, the writeback's B and both
+  response budgets (B and R) are proved. The queue has no budget yet, and no
+  testbench assertion checks a composed bound, because the testbench memory
+  model and requester keep no bound on a run of cycles with ready low. The
+  R budget (3,844 cycles) counts a refused burst of 256 beats for every read
+  ahead, so it is far above what reads within the rules need.
 * The merged-target properties of the MSHR file are bounded at 20 cycles,
   and their environment takes every handshake at once. The target bound
   (50 cycles) and the MSHR bound (100 cycles) are stated but not proved, and
