@@ -246,8 +246,9 @@ define model_check
 endef
 
 # The pipeline model with its search bypass removed must still find the
-# stale issue of the design review's first case, and with an MSHR free that
-# misses the append of its cycle, the lost target.
+# stale issue of the design review's first case, with an MSHR free that
+# misses the append of its cycle, the lost target, and with a replay slot
+# that leaves out the targets in flight, a read outside the list.
 model:
 	@mkdir -p $(MODEL_BUILD)
 	$(call model_check,hs_line_msg,model/hs_line_msg.m,stuck)
@@ -268,6 +269,13 @@ model:
 	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_lostappend > $(MODEL_BUILD)/hs_line_pipe_lostappend.log 2>&1
 	@grep -q "request appended to an MSHR that freed in the same cycle" $(MODEL_BUILD)/hs_line_pipe_lostappend.log
 	@echo "model: hs_line_pipe with a free that misses the append finds the lost target"
+	@sed -E 's/^(  SLOT_AHEAD +: )1;/\10;/' model/hs_line_pipe.m > $(MODEL_BUILD)/hs_line_pipe_headslot.m
+	@grep -q -E "^  SLOT_AHEAD +: 0;" $(MODEL_BUILD)/hs_line_pipe_headslot.m
+	rumur --threads 2 --output $(MODEL_BUILD)/hs_line_pipe_headslot.c $(MODEL_BUILD)/hs_line_pipe_headslot.m > /dev/null
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/hs_line_pipe_headslot $(MODEL_BUILD)/hs_line_pipe_headslot.c -lpthread
+	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_headslot > $(MODEL_BUILD)/hs_line_pipe_headslot.log 2>&1
+	@grep -q "target read outside its list" $(MODEL_BUILD)/hs_line_pipe_headslot.log
+	@echo "model: hs_line_pipe with a replay slot at the list head finds a read outside the list"
 
 clean:
 	rm -rf $(BUILD)

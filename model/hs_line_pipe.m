@@ -5,9 +5,12 @@
 -- MSHRs and WBB entries. A request whose line has an MSHR is appended to its
 -- target list at issue instead. The line checks read a registered search of
 -- the MSHR, WBB and OWT tables, one cycle old, which a bypass corrects with
--- the commit stage's allocations and the tables' frees. One rule is the
--- clock edge: its ruleset parameters are the environment's choices for the
--- cycle, and it computes every next-state value from the current state.
+-- the commit stage's allocations and the tables' frees. The MSHRs send their
+-- targets back through the replay port, a pick register, a read copy and a
+-- replay register, and a replay held by a write of its line gives way until
+-- an OWT entry of the line retires. One rule is the clock edge: its ruleset
+-- parameters are the environment's choices for the cycle, and it computes
+-- every next-state value from the current state.
 --
 -- Left out, because they cannot change the line checks at this size or are
 -- covered by the message model: the second bank and the one-prediction rule,
@@ -15,7 +18,8 @@
 -- tag ECC, write errors, atomics, the order of responses per ID (the model
 -- checks the order of commits per line instead), and the replacement policy
 -- (the victim and the bypass bit are free choices). A fill arrives whole
--- unless TWO_BEATS is set.
+-- unless TWO_BEATS is set, and is done when it arrives, so the copy walk
+-- of served reads and its hold on the target RAM are left out too.
 -- Data is the number of the write that produced it, and any write sets the
 -- whole line.
 
@@ -40,11 +44,19 @@ const
 
   -- Merging rules. MERGE_SET_HOLD = 1 holds an append behind an operation
   -- of its set in lookup to commit. FREE_SEES_APPEND = 1 keeps an MSHR that
-  -- would free in the cycle a target is appended to it. REARM_HOLDS = 1
-  -- holds a re-arm behind a write-around or OWT entry of its line.
+  -- would free in the cycle a target is appended to it.
   MERGE_SET_HOLD   : 1;
   FREE_SEES_APPEND : 1;
-  REARM_HOLDS      : 1;
+
+  -- Replay port. SLOT_AHEAD = 1 fixes a target's ring slot at its pick as
+  -- the list head plus the MSHR's targets in flight, and 0 as the head
+  -- alone. WAIT_DROPS_LATER = 1 drops the other targets of a waiting MSHR
+  -- from the read copy and the pick register. OFFER_REGISTERED = 1 offers
+  -- an OWT entry from the valid bits of the cycle before, so a retired
+  -- entry is never taken again in the cycle after its B.
+  SLOT_AHEAD       : 1;
+  WAIT_DROPS_LATER : 1;
+  OFFER_REGISTERED : 1;
 
   -- TWO_BEATS = 1 brings a fill in as two beats in two cycles, either of
   -- which can fail. The fill's targets are those held at the first beat.
@@ -64,6 +76,7 @@ type
   mshr_t   : 0 .. NUM_MSHRS - 1;
   target_t : 0 .. NUM_TARGETS - 1;
   tcount_t : 0 .. NUM_TARGETS;
+  ahead_t  : 0 .. 3;
   wbb_t    : 0 .. NUM_WBB - 1;
   owt_t    : 0 .. NUM_OWT - 1;
 
@@ -72,7 +85,7 @@ type
   mshr_mask_t : 0 .. (1 << NUM_MSHRS) - 1;
   err_t       : 0 .. NUM_MSHRS;
   wbb_mask_t  : 0 .. (1 << NUM_WBB) - 1;
-  owt_mask_t  : 0 .. (1 << NUM_OWT) - 1;
+  write_t     : 0 .. NUM_OWT;
 
   stage_t   : enum { LOOKUP, CHECK, DECIDE, COMMIT };
   kind_t    : enum { READ, WRITE_FULL, WRITE_PART };
@@ -85,6 +98,9 @@ type
   -- error, an MSHR's invalidate after a fill error, or the first remaining
   -- target of an MSHR that re-arms it
   pkind_t : enum { P_REQ, P_REPLAY, P_SERVE, P_ERROR, P_INVAL, P_REARM };
+
+  -- What the replay port carries, as the MSHR file names it
+  rkind_t : enum { K_PRIMARY, K_MERGED, K_SERVED, K_ERROR, K_INVAL, K_REARM };
 
   -- M_FETCH and M_FORWARD wait for the fill, and M_BEAT for its second
   -- beat when fills come in two. M_LEAD completes the first
@@ -131,13 +147,30 @@ type
     expect : val_t;
     fwd    : wbb_t;
     tgt    : array [target_t] of op_t;
+    head   : target_t;
     count  : tcount_t;
     lead   : tcount_t;
     err    : boolean;
     fill   : val_t;
     held   : tcount_t;
     fwding : boolean;
+    ahead   : ahead_t;
+    waiting : boolean;
+    req     : boolean;
+    rkind   : rkind_t;
   end;
+
+  -- One register of the replay port. The pick register holds a ring slot,
+  -- the read copy and the replay register the target read from it.
+  port_rec : record
+    valid : boolean;
+    mshr  : mshr_t;
+    kind  : rkind_t;
+    slot  : target_t;
+    op    : op_t;
+  end;
+
+  port_stage_t : enum { PICK, COPY, REPLAY };
 
   wbb_rec : record
     valid   : boolean;
@@ -187,6 +220,11 @@ var
   mem       : array [line_t] of val_t;
   golden    : array [line_t] of val_t;
   errs_left : 0 .. ERRORS;
+  port      : array [port_stage_t] of port_rec;
+  rr_next   : mshr_t;
+  owt_was   : array [owt_t] of boolean;
+  retired   : boolean;
+  retired_line : line_t;
 
 -- Helpers
 
@@ -326,9 +364,14 @@ begin
   return exists k : owt_t do owt[k].valid & owt[k].line = l endexists;
 end;
 
+function owt_offered(k : owt_t) : boolean;
+begin
+  return !owt[k].valid & (OFFER_REGISTERED = 0 | !owt_was[k]);
+end;
+
 function owt_free() : boolean;
 begin
-  return exists k : owt_t do !owt[k].valid endexists;
+  return exists k : owt_t do owt_offered(k) endexists;
 end;
 
 -- Issue checks of a new request, from the registered search only. With an
@@ -354,49 +397,157 @@ begin
     free_wbbs() > reserved_wbbs();
 end;
 
--- An MSHR's own operations are exempt from its own hold. Those that reach
--- the way or memory keep the write holds, and a re-arm needs a WBB credit.
-function replay_kind(m : mshr_t) : pkind_t;
+-- Lists are rings of NUM_TARGETS slots, with the primary at the head
+function slot_of(m : mshr_t; i : tcount_t) : target_t;
+begin
+  return (mshrs[m].head + i) % NUM_TARGETS;
+end;
+
+function list_at(m : mshr_t; i : tcount_t) : op_t;
+begin
+  return mshrs[m].tgt[slot_of(m, i)];
+end;
+
+-- Hold rule 4 from the live tables, which the tag pipeline applies to the
+-- replay register
+function write_held(l : line_t) : boolean;
+var r : search_rec;
+begin
+  r := live_search(l);
+  return r.around | r.owt;
+end;
+
+-- What an MSHR sends next, from its state
+function sends(m : mshr_t) : boolean;
+begin
+  return mshrs[m].state = M_LEAD | mshrs[m].state = M_REPLAY | mshrs[m].state = M_INVAL |
+         mshrs[m].state = M_REARM;
+end;
+
+function due_kind(m : mshr_t) : rkind_t;
 begin
   switch mshrs[m].state
   case M_LEAD:
     if mshrs[m].err then
-      return P_ERROR;
+      return K_ERROR;
     else
-      return P_SERVE;
+      return K_SERVED;
     endif;
   case M_REPLAY:
-    return P_REPLAY;
+    if ops[list_at(m, 0)].merged then
+      return K_MERGED;
+    else
+      return K_PRIMARY;
+    endif;
   case M_INVAL:
+    return K_INVAL;
+  else
+    return K_REARM;
+  endswitch;
+end;
+
+-- One more target of the kind in flight is due
+function more_due(m : mshr_t) : boolean;
+begin
+  if !sends(m) then
+    return false;
+  endif;
+  switch due_kind(m)
+  case K_SERVED, K_ERROR:
+    return mshrs[m].lead > mshrs[m].ahead;
+  case K_MERGED:
+    return mshrs[m].count > mshrs[m].ahead;
+  else
+    return false;
+  endswitch;
+end;
+
+function pkind_of(k : rkind_t) : pkind_t;
+begin
+  switch k
+  case K_PRIMARY, K_MERGED:
+    return P_REPLAY;
+  case K_SERVED:
+    return P_SERVE;
+  case K_ERROR:
+    return P_ERROR;
+  case K_INVAL:
     return P_INVAL;
   else
     return P_REARM;
   endswitch;
 end;
 
-function replay_ok(m : mshr_t) : boolean;
+function idle_port() : port_rec;
+var r : port_rec;
+begin
+  r.valid := false;
+  undefine r.mshr;
+  undefine r.kind;
+  undefine r.slot;
+  undefine r.op;
+  return r;
+end;
+
+function in_port(m : mshr_t) : ahead_t;
+var n : ahead_t;
+begin
+  n := 0;
+  for st : port_stage_t do
+    if port[st].valid & port[st].mshr = m then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- Round-robin pick over the registered request bits, leaving out the MSHR
+-- in the pick register. NUM_MSHRS is no pick.
+function pick_req(m : mshr_t) : boolean;
+begin
+  return mshrs[m].req & !(port[PICK].valid & port[PICK].mshr = m);
+end;
+
+function grant() : 0 .. NUM_MSHRS;
+var g : 0 .. NUM_MSHRS;
+begin
+  g := NUM_MSHRS;
+  for m : mshr_t do
+    if g = NUM_MSHRS & m >= rr_next & pick_req(m) then
+      g := m;
+    endif;
+  endfor;
+  for m : mshr_t do
+    if g = NUM_MSHRS & pick_req(m) then
+      g := m;
+    endif;
+  endfor;
+  return g;
+end;
+
+-- The replay register issues past every hold but the write holds, which
+-- make it give way. A re-arm also needs a WBB credit.
+function replay_fires() : boolean;
 var l : line_t;
 begin
-  if !(mshrs[m].state = M_LEAD | mshrs[m].state = M_REPLAY | mshrs[m].state = M_INVAL |
-       mshrs[m].state = M_REARM) then
+  if !port[REPLAY].valid then
     return false;
   endif;
-  l := mshrs[m].line;
-  if set_busy(set_of(l)) then
+  l := mshrs[port[REPLAY].mshr].line;
+  if write_held(l) | set_busy(set_of(l)) then
     return false;
   endif;
-  if mshrs[m].state = M_REPLAY then
-    return !seen[l].around & !seen[l].owt;
-  elsif mshrs[m].state = M_REARM then
-    return (REARM_HOLDS = 0 | (!seen[l].around & !seen[l].owt)) & free_wbbs() > reserved_wbbs();
+  if port[REPLAY].kind = K_REARM then
+    return free_wbbs() > reserved_wbbs();
   endif;
   return true;
 end;
 
 -- Issue: replays first, then the oldest eligible request
 function issue_pick() : issue_rec;
-var r : issue_rec;
-    l : line_t;
+var r    : issue_rec;
+    l    : line_t;
+    live : search_rec;
 begin
   r.valid  := false;
   r.merge  := false;
@@ -405,23 +556,21 @@ begin
   undefine r.op;
   undefine r.mshr;
   undefine r.pin;
-  for m : mshr_t do
-    if !r.valid & replay_ok(m) then
-      r.valid := true;
-      r.pk    := replay_kind(m);
-      r.mshr  := m;
-      if r.pk != P_INVAL then
-        r.op := mshrs[m].tgt[0];
-      endif;
-      if r.pk = P_REARM then
-        l := mshrs[m].line;
-        r.pinned := seen[l].full;
-        if seen[l].full then
-          r.pin := seen[l].newest;
-        endif;
+  if replay_fires() then
+    r.valid := true;
+    r.pk    := pkind_of(port[REPLAY].kind);
+    r.mshr  := port[REPLAY].mshr;
+    if r.pk != P_INVAL then
+      r.op := port[REPLAY].op;
+    endif;
+    if r.pk = P_REARM then
+      live := live_search(mshrs[r.mshr].line);
+      r.pinned := live.full;
+      if live.full then
+        r.pin := live.newest;
       endif;
     endif;
-  endfor;
+  endif;
   for o : op_t do
     if !r.valid & issue_ok(o) then
       r.valid := true;
@@ -512,7 +661,7 @@ begin
   stop := false;
   for t : target_t do
     if !stop & t < n then
-      if ops[mshrs[m].tgt[t]].kind = READ then
+      if ops[list_at(m, t)].kind = READ then
         r := t + 1;
       else
         stop := true;
@@ -547,16 +696,16 @@ end;
 
 -- Every allowed set of choices leads to its own next state
 function choices_ok(arrival : arrival_t; choice : choice_t; fills : mshr_mask_t;
-                    err : err_t; steps : wbb_mask_t; writes : owt_mask_t) : boolean;
+                    err : err_t; steps : wbb_mask_t; write : write_t) : boolean;
 var aws : 0 .. NUM_WBB;
     o   : op_t;
     s   : set_t;
 begin
-  for k : owt_t do
-    if bit(writes, k) & !b_ok(k) then
+  if write != 0 then
+    if !b_ok(write - 1) then
       return false;
     endif;
-  endfor;
+  endif;
 
   for m : mshr_t do
     if bit(fills, m) & !fill_ok(m) then
@@ -637,6 +786,7 @@ begin
   undefine mshrs[m].fill;
   undefine mshrs[m].held;
   undefine mshrs[m].fwding;
+  mshrs[m].head := 0;
 end;
 
 procedure clear_wbb(e : wbb_t);
@@ -651,10 +801,10 @@ begin
   undefine wbb[e].data;
 end;
 
+-- The line stays for the cycle after the B, when the replay port reads it
 procedure clear_owt(k : owt_t);
 begin
   owt[k].valid := false;
-  undefine owt[k].line;
   undefine owt[k].data;
 end;
 
@@ -669,20 +819,16 @@ end;
 procedure pop_target(m : mshr_t);
 begin
   assert mshrs[m].count > 0 "pop from an empty target list";
-  for t : target_t do
-    if t + 1 < mshrs[m].count then
-      mshrs[m].tgt[t] := mshrs[m].tgt[t + 1];
-    endif;
-  endfor;
+  undefine mshrs[m].tgt[mshrs[m].head];
+  mshrs[m].head  := (mshrs[m].head + 1) % NUM_TARGETS;
   mshrs[m].count := mshrs[m].count - 1;
-  undefine mshrs[m].tgt[mshrs[m].count];
 end;
 
 procedure append(m : mshr_t; o : op_t);
 begin
   assert mshrs[m].state != M_FREE "request appended to an MSHR that freed in the same cycle";
   assert mshrs[m].count < NUM_TARGETS "append to a full target list";
-  mshrs[m].tgt[mshrs[m].count] := o;
+  mshrs[m].tgt[slot_of(m, mshrs[m].count)] := o;
   mshrs[m].count := mshrs[m].count + 1;
   ops[o].state  := O_WAIT;
   ops[o].merged := true;
@@ -742,14 +888,26 @@ begin
     endfor;
   endfor;
   for m : mshr_t do
-    mshrs[m].count := 0;
+    mshrs[m].count   := 0;
     clear_mshr(m);
+    mshrs[m].ahead   := 0;
+    mshrs[m].waiting := false;
+    mshrs[m].req     := false;
+    undefine mshrs[m].rkind;
   endfor;
+  for st : port_stage_t do
+    port[st] := idle_port();
+  endfor;
+  rr_next := 0;
+  retired := false;
+  undefine retired_line;
   for e : wbb_t do
     clear_wbb(e);
   endfor;
   for k : owt_t do
     clear_owt(k);
+    undefine owt[k].line;
+    owt_was[k] := false;
   endfor;
   for l : line_t do
     seen[l] := live_search(l);
@@ -767,9 +925,9 @@ end;
 -- Clock edge
 
 ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t;
-        steps : wbb_mask_t; writes : owt_mask_t do
+        steps : wbb_mask_t; write : write_t do
   rule "clock"
-    choices_ok(arrival, choice, fills, err, steps, writes) & !quiet()
+    choices_ok(arrival, choice, fills, err, steps, write) & !quiet()
   ==>
   var iss       : issue_rec;
       live      : search_rec;
@@ -793,10 +951,163 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       data      : val_t;
       failed    : boolean;
       st        : stage_rec;
+      fire      : boolean;
+      wait_now  : boolean;
+      replay_free : boolean;
+      copy_drop : boolean;
+      copy_move : boolean;
+      copy_free : boolean;
+      pick_drop : boolean;
+      pick_move : boolean;
+      pick_free : boolean;
+      pick_now  : boolean;
+      g         : 0 .. NUM_MSHRS;
+      next_port : array [port_stage_t] of port_rec;
+      next_ahead : array [mshr_t] of 0 .. 4;
+      next_wait : array [mshr_t] of boolean;
+      next_req  : array [mshr_t] of boolean;
+      next_kind : array [mshr_t] of rkind_t;
+      next_was  : array [owt_t] of boolean;
+      filled    : array [mshr_t] of boolean;
+      appended  : array [mshr_t] of 0 .. 1;
+      fallen    : 0 .. NUM_OWT;
+      fall_line : line_t;
   begin
     -- Everything below up to the table updates reads the current state only
 
     iss := issue_pick();
+    fire := iss.valid & iss.pk != P_REQ;
+
+    -- A replay leaves the port in list order, of the kind its MSHR sends now
+    if fire then
+      m := iss.mshr;
+      assert mshrs[m].state != M_FREE & !mshrs[m].waiting "a replay issued for a free or waiting MSHR";
+      switch port[REPLAY].kind
+      case K_PRIMARY:
+        assert mshrs[m].state = M_REPLAY & !ops[list_at(m, 0)].merged "primary replay that is not due";
+      case K_MERGED:
+        assert mshrs[m].state = M_REPLAY & ops[list_at(m, 0)].merged "replay into the way that is not due";
+      case K_SERVED:
+        assert mshrs[m].state = M_LEAD & !mshrs[m].err "served read that is not due";
+      case K_ERROR:
+        assert mshrs[m].state = M_LEAD & mshrs[m].err "error completion that is not due";
+      case K_INVAL:
+        assert mshrs[m].state = M_INVAL "invalidate that is not due";
+      case K_REARM:
+        assert mshrs[m].state = M_REARM "re-arm that is not due";
+      endswitch;
+      if port[REPLAY].kind != K_INVAL then
+        assert mshrs[m].count > 0 & iss.op = list_at(m, 0) "replay issued out of list order";
+      endif;
+    endif;
+
+    -- Replay port moves and drops
+    wait_now    := port[REPLAY].valid & write_held(mshrs[port[REPLAY].mshr].line);
+    replay_free := !port[REPLAY].valid | fire | wait_now;
+    copy_drop   := wait_now & WAIT_DROPS_LATER = 1 & port[COPY].valid &
+                   port[COPY].mshr = port[REPLAY].mshr;
+    copy_move   := port[COPY].valid & !copy_drop & replay_free;
+    copy_free   := !port[COPY].valid | copy_move | copy_drop;
+    pick_drop   := wait_now & WAIT_DROPS_LATER = 1 & port[PICK].valid &
+                   port[PICK].mshr = port[REPLAY].mshr;
+    pick_move   := port[PICK].valid & !pick_drop & copy_free;
+    pick_free   := !port[PICK].valid | pick_move | pick_drop;
+    g           := grant();
+    pick_now    := g != NUM_MSHRS & pick_free;
+    if pick_now & wait_now then
+      pick_now := g != port[REPLAY].mshr;
+    endif;
+
+    next_port := port;
+    if copy_move then
+      next_port[REPLAY] := port[COPY];
+    elsif fire | wait_now then
+      next_port[REPLAY] := idle_port();
+    endif;
+
+    -- The target RAM is read from the pick register alone
+    if pick_move then
+      m := port[PICK].mshr;
+      next_port[COPY] := port[PICK];
+      undefine next_port[COPY].slot;
+      if port[PICK].kind = K_INVAL then
+        undefine next_port[COPY].op;
+      else
+        assert (port[PICK].slot + NUM_TARGETS - mshrs[m].head) % NUM_TARGETS < mshrs[m].count
+               "target read outside its list";
+        if iss.valid & iss.merge then
+          if iss.mshr = m then
+            assert slot_of(m, mshrs[m].count) != port[PICK].slot "one target row read and written in one cycle";
+          endif;
+        endif;
+        next_port[COPY].op := mshrs[m].tgt[port[PICK].slot];
+      endif;
+    elsif copy_move | copy_drop then
+      next_port[COPY] := idle_port();
+    endif;
+
+    if pick_now then
+      assert mshrs[g].state != M_FREE "a free MSHR picked";
+      next_port[PICK].valid := true;
+      next_port[PICK].mshr  := g;
+      next_port[PICK].kind  := mshrs[g].rkind;
+      next_port[PICK].slot  := slot_of(g, SLOT_AHEAD * mshrs[g].ahead);
+      undefine next_port[PICK].op;
+    elsif pick_move | pick_drop then
+      next_port[PICK] := idle_port();
+    endif;
+
+    -- Targets in flight, waiting marks and request bits, from the current
+    -- state. A fill that is done overrides the request bit below.
+    for x : mshr_t do
+      if wait_now & port[REPLAY].mshr = x then
+        next_ahead[x] := 0;
+        next_wait[x]  := true;
+      else
+        next_ahead[x] := mshrs[x].ahead;
+        if fire then
+          if iss.mshr = x then
+            next_ahead[x] := next_ahead[x] - 1;
+          endif;
+        endif;
+        next_wait[x] := mshrs[x].waiting & !(retired & mshrs[x].line = retired_line);
+      endif;
+      if pick_now & g = x then
+        next_ahead[x] := next_ahead[x] + 1;
+      endif;
+      if mshrs[x].state = M_FREE then
+        next_wait[x] := false;
+      endif;
+
+      next_req[x] := mshrs[x].state != M_FREE & !mshrs[x].waiting &
+                     !(wait_now & port[REPLAY].mshr = x);
+      if next_req[x] then
+        if mshrs[x].ahead = 0 then
+          next_req[x] := sends(x);
+        else
+          next_req[x] := more_due(x);
+        endif;
+      endif;
+      if next_req[x] then
+        next_kind[x] := due_kind(x);
+      else
+        undefine next_kind[x];
+      endif;
+      filled[x]   := false;
+      appended[x] := 0;
+    endfor;
+
+    -- OWT retirement, seen from the valid bits of the cycle before
+    fallen := 0;
+    undefine fall_line;
+    for x : owt_t do
+      next_was[x] := owt[x].valid;
+      if owt_was[x] & !owt[x].valid then
+        fallen    := fallen + 1;
+        fall_line := owt[x].line;
+      endif;
+    endfor;
+    assert fallen <= 1 "two OWT entries retired in one cycle";
 
     -- The registered checks must agree with the tables as they are now
     if iss.valid then
@@ -811,7 +1122,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       elsif iss.pk = P_REQ then
         assert !live.mshr "request issued while an MSHR holds its line";
       endif;
-      if !iss.merge & (iss.pk = P_REQ | iss.pk = P_REARM | iss.pk = P_REPLAY) then
+      if !iss.merge then
         assert !live.around "request issued while a write-around of its line is buffered";
         assert !live.owt "request issued while a write of its line is outstanding";
       endif;
@@ -890,6 +1201,9 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
         base[x] := 0;
       endif;
     endfor;
+    if iss.valid & iss.merge then
+      appended[iss.mshr] := 1;
+    endif;
     if iss.valid & iss.merge & FREE_SEES_APPEND = 1 then
       append(iss.mshr, iss.op);
     endif;
@@ -898,7 +1212,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
     for x : mshr_t do
       if bit(fills, x) then
         l := mshrs[x].line;
-        o := mshrs[x].tgt[0];
+        o := list_at(x, 0);
         assert base[x] > 0 "fill for an MSHR with no targets";
         if mshrs[x].state = M_BEAT then
           data := mshrs[x].fill;
@@ -925,6 +1239,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
         endif;
         mshrs[x].state  := M_BEAT;
       elsif bit(fills, x) then
+        filled[x] := true;
         if mshrs[x].state = M_BEAT then
           base[x] := mshrs[x].held;
           failed  := failed | mshrs[x].err;
@@ -983,6 +1298,22 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       append(iss.mshr, iss.op);
     endif;
 
+    -- A fill that is done sets its request bit from the state it leaves,
+    -- without the append of this cycle
+    for x : mshr_t do
+      if filled[x] then
+        next_req[x] := sends(x) & !mshrs[x].waiting;
+        if next_req[x] & (mshrs[x].state = M_REPLAY | mshrs[x].state = M_REARM) then
+          next_req[x] := mshrs[x].count > appended[x] | due_kind(x) = K_PRIMARY;
+        endif;
+        if next_req[x] then
+          next_kind[x] := due_kind(x);
+        else
+          undefine next_kind[x];
+        endif;
+      endif;
+    endfor;
+
     -- Writeback buffer: readout, AW, W
     for e : wbb_t do
       switch step[e]
@@ -991,7 +1322,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       case S_AW:
         k := 0;
         for x : owt_t do
-          if !owt[x].valid then
+          if owt_offered(x) then
             k := x;
           endif;
         endfor;
@@ -1009,7 +1340,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       new_owt[x] := false;
     endfor;
     for x : owt_t do
-      if bit(writes, x) then
+      if write = x + 1 then
         l := owt[x].line;
         assert owt[x].data != JUNK "unfilled data written back";
         assert owt[x].data > mem[l] "writebacks of one line reached memory out of commit order";
@@ -1020,7 +1351,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
     for e : wbb_t do
       if step[e] = S_AW then
         for x : owt_t do
-          if owt[x].valid & owt[x].line = wbb[e].line & !bit(writes, x) then
+          if owt[x].valid & owt[x].line = wbb[e].line & write != x + 1 then
             new_owt[x] := true;
           endif;
         endfor;
@@ -1150,7 +1481,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
             assert got_m "miss without an MSHR";
             m := commit_m;
             mshrs[m].line   := l;
-            mshrs[m].tgt[0] := o;
+            mshrs[m].tgt[mshrs[m].head] := o;
             mshrs[m].count  := 1;
           endif;
           ops[o].merged := false;
@@ -1295,6 +1626,40 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
         seen[x] := old_seen[x];
       endif;
     endfor;
+
+    -- Replay port, counts in flight and request bits
+    port := next_port;
+    if pick_now then
+      rr_next := (g + 1) % NUM_MSHRS;
+    endif;
+    for x : mshr_t do
+      if mshrs[x].state = M_FREE then
+        assert next_ahead[x] = 0 & !next_req[x] & !next_wait[x]
+               "an MSHR freed with a target in the replay port or while waiting";
+      endif;
+      mshrs[x].ahead   := next_ahead[x];
+      mshrs[x].waiting := next_wait[x];
+      mshrs[x].req     := next_req[x];
+      if next_req[x] then
+        mshrs[x].rkind := next_kind[x];
+      else
+        undefine mshrs[x].rkind;
+      endif;
+    endfor;
+
+    -- Retirement register. A line is kept for the cycle after its B.
+    retired := fallen > 0;
+    if fallen > 0 then
+      retired_line := fall_line;
+    else
+      undefine retired_line;
+    endif;
+    for x : owt_t do
+      owt_was[x] := next_was[x];
+      if !owt[x].valid & !owt_was[x] then
+        undefine owt[x].line;
+      endif;
+    endfor;
   end;
 end;
 
@@ -1326,8 +1691,18 @@ invariant "every waiting request is a target of the MSHR of its line"
     ops[o].state = O_WAIT ->
       exists m : mshr_t do
         mshrs[m].state != M_FREE & mshrs[m].line = ops[o].line &
-        exists t : target_t do t < mshrs[m].count & mshrs[m].tgt[t] = o endexists
+        exists t : target_t do t < mshrs[m].count & list_at(m, t) = o endexists
       endexists
+  endforall;
+
+invariant "the targets in flight of an MSHR are those in the replay port"
+  forall m : mshr_t do
+    mshrs[m].ahead = in_port(m)
+  endforall;
+
+invariant "the replay port holds live MSHRs that are not waiting"
+  forall st : port_stage_t do
+    port[st].valid -> (mshrs[port[st].mshr].state != M_FREE & !mshrs[port[st].mshr].waiting)
   endforall;
 
 invariant "one outstanding write per line at memory"
@@ -1382,3 +1757,9 @@ cover "a request waits on a full target list"
   exists o : op_t do
     ops[o].state = O_QUEUED & seen[ops[o].line].mshr & mshrs[seen[ops[o].line].idx].count = NUM_TARGETS
   endexists;
+
+cover "a replay gives way"
+  exists m : mshr_t do mshrs[m].waiting endexists;
+
+cover "an OWT retirement releases a waiting MSHR"
+  exists m : mshr_t do mshrs[m].waiting & retired & mshrs[m].line = retired_line endexists;
