@@ -324,10 +324,14 @@ Replay port review
      - The pipeline model issues replays straight from the MSHR, so it
        cannot find faults of the port's pick, drop and release rules.
      - medium
-     - The model is to gain the port's registers, the counts in flight and
-       giving way.
-     - not done
-     - planned: ``model/hs_line_pipe.m``; meanwhile ``dv/unit/mshr``
+     - The pipeline model has the port's three registers, the counts in
+       flight, the registered request bits and giving way with its
+       registered release, and checks the order and kind of every replay.
+       Dropping several targets of a waiting MSHR and the registered OWT
+       offer need four requests, so only a run by hand reaches them.
+     - done
+     - pipeline model (``model/hs_line_pipe.m``, ``make model``, and a
+       run by hand with four requests); ``dv/unit/mshr``
 
 Later changes
 -------------

@@ -5,9 +5,11 @@ Two Murphi models check the line protocol at the smallest sizes where
 requests meet on one line. The message model (``model/hs_line_msg.m``) takes
 every commit as one atomic step and checks what the MSHRs, their target
 lists, the writeback buffer and the outstanding writes do with it. The
-pipeline model (``model/hs_line_pipe.m``) runs one tag-pipeline bank cycle by
-cycle and checks that the issue checks and the appends to target lists,
-which read registered copies of those tables, never act on stale state.
+pipeline model (``model/hs_line_pipe.m``) runs one tag-pipeline bank and the
+MSHR file's replay port cycle by cycle. It checks that the issue checks and
+the appends to target lists, which read registered copies of those tables,
+never act on stale state, and that the port's pick, drop and release rules
+send every list in order and never lose or strand a target.
 ``make model`` generates both verifiers with Rumur, compiles them and runs
 them outside CI. Any error, and any run longer than five minutes, fails the
 target.
@@ -43,9 +45,9 @@ Pipeline model
 --------------
 
 The state is the bank queue, the four stage registers behind issue, the tags
-of one set, the MSHRs with their target lists, the WBB, the OWT, the
-registered search, memory and the last value written to each line. One rule
-is the clock edge. It computes every next-state value from the current
+of one set, the MSHRs with their target lists, the replay port, the WBB, the
+OWT, the registered search, memory and the last value written to each line.
+One rule is the clock edge. It computes every next-state value from the current
 state, and its ruleset parameters are the environment's choices for that
 cycle:
 
@@ -53,7 +55,7 @@ cycle:
 * the predictor's bypass bit and the victim way, for an operation in decide;
 * which MSHRs receive their fill or forward, and which one fill fails;
 * which WBB entries advance by one step (readout done, AW sent, W burst done);
-* which OWT entries receive their B response.
+* which OWT entry, if any, receives its B response.
 
 A set of choices is allowed only when each of them changes the state, so
 every rule that fires is a different cycle.
@@ -65,17 +67,14 @@ every rule that fires is a different cycle.
    * - Stage
      - What the model does
    * - Issue
-     - An MSHR's own operation goes first: a replay into the filled way, a
-       served read, an error completion, the invalidate or a re-arm. Else
-       the oldest request that passes the checks: no older queued request to
-       its line and, with an MSHR on its line in the registered search, room
+     - The replay register goes first when it passes its holds (below).
+       Else the oldest request that passes the checks: no older queued
+       request to its line and, with an MSHR on its line in the registered search, room
        in that MSHR's list, where it is appended. Without an MSHR it also
        needs no operation to its set in lookup to commit, no write-around or
        OWT entry of its line, and an MSHR and a WBB entry free beyond those
        that operations in flight have reserved. A request whose line has a
-       full WBB entry pins the newest one. The MSHR's operations keep the
-       same-set hold, and a replay or a re-arm also the write holds. A
-       re-arm takes a WBB credit.
+       full WBB entry pins the newest one.
    * - Lookup
      - Reads the tags.
    * - Check
@@ -111,6 +110,46 @@ B response each come in any later cycle. A fill arrives whole, or with
 ``TWO_BEATS`` as two beats in two cycles, either of which can fail. Memory
 reads the line's value when the fill returns, and a write takes effect at its
 B response, which comes after its W burst. One AW is sent per cycle.
+
+Replay port
+~~~~~~~~~~~
+
+Every replay into the filled way, primary replay, served read, error
+completion, invalidate and re-arm leaves its MSHR through the port's three
+registers, as the specification describes them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - What the model does
+   * - Pick register
+     - Round-robin pick over the registered request bits, leaving out the
+       MSHR already in the register. It loads the MSHR, its registered kind
+       and the ring slot of its target, the list head plus the MSHR's
+       targets in flight.
+   * - Read copy
+     - Reads the target at that slot from the list as it is in the cycle the
+       pick register moves on, and keeps it.
+   * - Replay register
+     - Holds the replay for issue, ahead of the queue, until the same-set
+       hold passes. A re-arm also needs a WBB credit. When a write-around or
+       OWT entry of its line is live, the replay gives way instead.
+
+A register takes a new entry when it is empty or its own entry moves on.
+Each MSHR keeps its count of targets in flight, a waiting mark, and a request
+bit and kind computed from its state of the cycle before. Only a fill that is
+done sets them from the new state, leaving out the append of its cycle. A
+list changes only when a target issues. A target that gives way is dropped
+with every other target of its MSHR in the port and a pick of that MSHR in
+the same cycle, its count in flight drops to zero and the MSHR is marked
+waiting. The OWT's valid bits are registered, and an entry whose bit falls
+loads its line into a retirement register. In the next cycle this releases
+a waiting MSHR of that line, which can be picked from the cycle after. An
+OWT entry is offered for a new write only when its valid bit was low in the
+cycle before as well, so its line still reads the retired line in the cycle
+after the B.
 
 Sizes
 ~~~~~
@@ -177,28 +216,42 @@ Checks
      - invariants
    * - A replay hits its filled way, and a re-arm never hits
      - at decide and at commit
+   * - A replay leaves its MSHR in list order, of the kind the MSHR sends
+       now, and never while the MSHR waits
+     - at every issue from the replay register
+   * - A target is read inside its list, never from a row written in the
+       same cycle, and only a live MSHR is picked
+     - at every pick and read
+   * - The targets in flight of an MSHR are exactly those in the port, and
+       a waiting MSHR has none
+     - invariants, and at every free
+   * - At most one OWT entry retires per cycle
+     - at every clock edge
    * - Memory and cache agree with the last write when idle
      - invariant
    * - No deadlock
      - stuttering detection: a state in which every allowed choice leads back
-       to the same state fails. Once every request has finished the model
-       restarts, so the idle end state does not count.
+       to the same state fails, such as an MSHR that waits with no write of
+       its line left to release it. Once every request has finished the
+       model restarts, so the idle end state does not count.
 
-The default run must also reach six cover points: a served read commits, a
+The default run must also reach eight cover points: a served read commits, a
 re-arm commits, a merged target replays into its filled way, a merged target
 completes with a fill's error, an invalidate commits with a target appended
-after the error, and a request waits on a full list.
+after the error, a request waits on a full list, a replay gives way, and an
+OWT retirement releases a waiting MSHR.
 
 Left out
 ~~~~~~~~
 
 The second bank and the one-prediction-per-cycle rule, the tag SRAM's single
-port, the data-queue credits, partition masks, tag ECC, write errors,
-atomics (which merge and order like a partial write), response order per
-ID (the message model checks it, and the pipeline model checks the order of
-commits per line) and the replacement policy. The
-victim and the bypass bit are free choices, which covers every decision the
-policy can take. The default run brings a fill in as one beat, and only the
+port, the data-queue credits, the WBB credits of replays other than re-arms,
+the fill beats' way through the data array and the copy walk that holds the
+target RAM's read port for served reads, partition masks, tag ECC, write
+errors, atomics (which merge and order like a partial write), response order
+per ID (the message model checks it, and the pipeline model checks the order
+of commits per line) and the replacement policy. The victim and the bypass
+bit are free choices, which covers every decision the policy can take. The default run brings a fill in as one beat, and only the
 ``TWO_BEATS`` run checks appends between the two beats and a failure of the
 second beat after a good first one.
 
@@ -247,8 +300,46 @@ forwards from it, so no data goes wrong. The issue rule says the checks are
 exact, so the model corrects the OWT search with the previous cycle's AW as
 well (``AW_BYPASS``), as the tag queue does.
 
+For the replay port we keep a list's primary at its head, in a ring of
+``NUM_TARGETS`` slots, where the RTL keeps the primary in a register beside
+a ring of appended targets. A primary replay is then read from the list like
+any other target. With two targets the ring wraps as soon as the primary
+leaves, so a slot fixed at a pick is read after the head has moved, and a
+later append reuses the slot behind it. A re-arm also stays at the head of
+its list until its commit, where the RTL takes it off at issue and records
+it as the primary at commit. Nothing else of that MSHR is picked between the
+two, so the port sees no difference.
+
+Every kind that the port sends obeys hold rule 4, the served reads, error
+completions and invalidates included, which the model used to let through.
+The tag pipeline applies the rule to the replay register from the live
+tables, as the RTL does, so giving way needs no registered search.
+
+The pick follows the RTL's round-robin pointer rather than a free choice.
+With two MSHRs either one goes first, depending on the last grant, so both
+orders are explored.
+
+The write response channel carries one B per cycle, and the retirement
+register takes one line per cycle, which the RTL asserts. The model used to
+allow several B responses in one cycle and now allows one.
+
+The request bits are one cycle late for appends, commits and releases, as
+the specification allows. The model computes them from the state before each
+edge, and for a fill that is done from the state the fill leaves, without the
+append of its cycle, as the RTL does. A fill is done in the model in the
+cycle it arrives (or its second beat does), so the cycles the RTL spends
+queueing both beats to the data array are left out.
+
+With the slot taken at the list head alone (``SLOT_AHEAD`` = 0), the model
+finds a read outside the list, the last case below. ``make model`` runs
+that variant and requires the failure.
+
 Results
 ~~~~~~~
+
+The table gives the runs of ``make model`` on the present models. The whole
+target took 6 minutes of wall time on two threads, while other jobs kept
+the machine's load between 26 and 43 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -260,8 +351,38 @@ Results
      - Result
    * - Message model, default
      - 3,031,717
-     - 118 s
+     - 93 s
      - no error
+   * - Pipeline model with the replay port, default
+     - 58,214
+     - 110 s
+     - no error, every cover point reached
+   * - Pipeline model, pick slot at the list head
+     - 10,888
+     - 14 s
+     - read outside the list (below)
+   * - Pipeline model without the bypass
+     - 785
+     - 1 s
+     - stale MSHR check (below)
+   * - Pipeline model, free without the append
+     - 729
+     - 1 s
+     - lost append (below)
+
+We also ran the pipeline model with the port by hand with four requests,
+under the same load. It found no error in 916,564 states (2,126 s) and
+reached every cover point. The runs below were made before the replay port
+was added to the pipeline model, with the machine under a load of 60 to 100.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 12 26
+
+   * - Run
+     - States
+     - Time
+     - Result
    * - Message model, three targets
      - 3,032,722
      - 202 s
@@ -286,34 +407,26 @@ Results
      - 25,451
      - 249 s
      - no error
-   * - Pipeline model without the bypass
-     - about 650
-     - 1 s
-     - stale MSHR check (below)
    * - Pipeline model with the plan's bypass only
      - about 14,000
      - 187 s
      - stale OWT check (below)
-   * - Pipeline model, free without the append
-     - about 800
-     - 2 s
-     - lost append (below)
    * - Message model with three targets, reads served past a write
      - about 130,000
      - 6 s
      - commit out of arrival order (below)
 
-Times are on two threads, measured while the machine ran other jobs (a load
-of 60 to 100 on 8 cores), so an idle machine runs them several times
-faster. ``make model`` runs the two defaults and the two pipeline variants
-that must fail. The other rows are runs by hand with the constants changed,
-and the runs with two ways, with four requests and with two-beat fills take
-longer than ``make model`` allows.
-A run that stops at an error explores a slightly different number of states
-each time, because the threads race. To check that the checks can fail, we
-also ran the default with one change each. All of these fail as listed. The
-first five were run before merging was added to the models, and the last
-two with it.
+Times are on two threads, and an idle machine runs them several times
+faster. The earlier rows are runs by hand with the constants changed, and
+the runs with two ways, with four requests and with two-beat fills take
+longer than ``make model`` allows. They have not been repeated with the
+replay port. A run that stops at an error explores a slightly different
+number of states each time, because the threads race.
+
+To check that the checks can fail, we also ran the default with one change
+each. All of these fail as listed. The first five were run before merging
+was added to the models, the next two with it, and the last four with the
+replay port.
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +449,25 @@ two with it.
    * - Reads behind a write are served from the fill (message model with
        three targets)
      - two accesses to one line commit out of arrival order
+   * - A pick's slot leaves out the targets in flight (``SLOT_AHEAD`` = 0)
+     - a target is read outside its list
+   * - The request bit of the MSHR in the pick register is not left out
+     - a target is read outside its list
+   * - The request bit for another replay into the way counts the list but
+       not the targets in flight
+     - a target is read outside its list
+   * - An OWT retirement never clears the waiting mark
+     - deadlock
+
+Four more changes pass at the default size: a report that keeps the other
+targets of its MSHR in the port (``WAIT_DROPS_LATER`` = 0), a report that
+keeps the count in flight, a request bit that ignores the report of its own
+cycle, and an OWT entry offered again in the cycle after its B
+(``OFFER_REGISTERED`` = 0). The first three need a waiting MSHR with two
+targets in the port, which takes a list of two targets of one kind and a
+write of its line, so four requests at least. The fourth needs a write of
+another line sent in the cycle of the B that would release the MSHR, which
+also takes a fourth request.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -350,7 +482,7 @@ next two ``seq_wb_aw`` and ``seq_wb_w``. The two merging cases are
 ``merge_free_race`` (with ``merge_rearm_race`` and ``merge_free_write``
 sweeping the same free for re-arms, partial writes and atomics) and
 ``merge_bypass``, whose later rounds append a write and then a read behind a
-bypassed read.
+bypassed read. The replay port's case has no top-level test of its own yet.
 
 .. list-table::
    :header-rows: 1
@@ -399,3 +531,13 @@ bypassed read.
      - C is served from the fill and commits before B, out of arrival order
        and without B's data. With the fix only reads ahead of B are served,
        B re-arms the MSHR and writes the line, and C replays into it.
+   * - Slot at the list head
+     - Read A of L0 arrives in 0, issues in 1 and allocates at its commit in
+       5. Read B of L0 arrives in 5 and is appended in 6. A's fill arrives
+       in 7, and B is picked in 8. Read C of L0 arrives in 8 and is
+       appended in 9, the cycle in which B's target is read. B issues from
+       the replay register in 11, the cycle in which the MSHR is picked
+       again for C.
+     - The pick names B's slot, which has left the list when it is read in
+       12. With the fix the slot is the head plus B in flight, C's slot, and
+       C replays into the way after B.

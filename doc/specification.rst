@@ -1738,10 +1738,13 @@ keeps the write holds of its line and takes a WBB credit. Every merged
 target commits through the tag pipeline in list order, so the commits of one
 line stay in arrival order.
 
-The pipeline model issues a replay straight from its MSHR. It models neither
-the stages of the replay port nor giving way, so the order of a list through
-the port is checked by the MSHR unit test and the MSHR proofs, and giving
-way by the MSHR unit test alone.
+The pipeline model also runs the replay port cycle by cycle, with the pick
+register, the target read from it, the replay register, the counts in
+flight, the request bits and giving way with its registered release. It
+finds no fault in the port's rules. With a pick's slot taken at the list
+head alone, it finds an MSHR picked again in the cycle its previous target
+issues, whose pick names the slot that target is leaving, so the slot counts
+the targets in flight.
 
 Reset and initialisation
 ------------------------
