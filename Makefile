@@ -247,8 +247,9 @@ endef
 
 # The pipeline model with its search bypass removed must still find the
 # stale issue of the design review's first case, with an MSHR free that
-# misses the append of its cycle, the lost target, and with a replay slot
-# that leaves out the targets in flight, a read outside the list.
+# misses the append of its cycle, the lost target, with a replay slot that
+# leaves out the targets in flight, a read outside the list, and with an OWT
+# entry offered in the cycle of its B, a waiting MSHR that is never released.
 model:
 	@mkdir -p $(MODEL_BUILD)
 	$(call model_check,hs_line_msg,model/hs_line_msg.m,stuck)
@@ -276,6 +277,13 @@ model:
 	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_headslot > $(MODEL_BUILD)/hs_line_pipe_headslot.log 2>&1
 	@grep -q "target read outside its list" $(MODEL_BUILD)/hs_line_pipe_headslot.log
 	@echo "model: hs_line_pipe with a replay slot at the list head finds a read outside the list"
+	@sed -E 's/^(  OFFER_REGISTERED +: )1;/\10;/' model/hs_line_pipe.m > $(MODEL_BUILD)/hs_line_pipe_offer.m
+	@grep -q -E "^  OFFER_REGISTERED +: 0;" $(MODEL_BUILD)/hs_line_pipe_offer.m
+	rumur --threads 2 --deadlock-detection stuttering --output $(MODEL_BUILD)/hs_line_pipe_offer.c $(MODEL_BUILD)/hs_line_pipe_offer.m > /dev/null
+	gcc -O2 -mcx16 -o $(MODEL_BUILD)/hs_line_pipe_offer $(MODEL_BUILD)/hs_line_pipe_offer.c -lpthread
+	@! $(MODEL_RUN) $(MODEL_BUILD)/hs_line_pipe_offer > $(MODEL_BUILD)/hs_line_pipe_offer.log 2>&1
+	@grep -q "deadlock" $(MODEL_BUILD)/hs_line_pipe_offer.log
+	@echo "model: hs_line_pipe with an OWT entry offered in the cycle of its B finds the waiting MSHR never released"
 
 clean:
 	rm -rf $(BUILD)

@@ -52,8 +52,8 @@ const
   -- the list head plus the MSHR's targets in flight, and 0 as the head
   -- alone. WAIT_DROPS_LATER = 1 drops the other targets of a waiting MSHR
   -- from the read copy and the pick register. OFFER_REGISTERED = 1 offers
-  -- an OWT entry from the valid bits of the cycle before, so a retired
-  -- entry is never taken again in the cycle after its B.
+  -- an OWT entry from the valid bits of the cycle before, and 0 offers an
+  -- entry in the cycle of its B, so its valid bit may never fall.
   SLOT_AHEAD       : 1;
   WAIT_DROPS_LATER : 1;
   OFFER_REGISTERED : 1;
@@ -364,14 +364,19 @@ begin
   return exists k : owt_t do owt[k].valid & owt[k].line = l endexists;
 end;
 
-function owt_offered(k : owt_t) : boolean;
+-- An OWT entry offered for the AW of this cycle. Without the registered
+-- offer, an entry whose B comes in the same cycle is offered too.
+function owt_offered(k : owt_t; write : write_t) : boolean;
 begin
-  return !owt[k].valid & (OFFER_REGISTERED = 0 | !owt_was[k]);
+  if OFFER_REGISTERED = 1 then
+    return !owt[k].valid & !owt_was[k];
+  endif;
+  return !owt[k].valid | write = k + 1;
 end;
 
-function owt_free() : boolean;
+function owt_free(write : write_t) : boolean;
 begin
-  return exists k : owt_t do owt_offered(k) endexists;
+  return exists k : owt_t do owt_offered(k, write) endexists;
 end;
 
 -- Issue checks of a new request, from the registered search only. With an
@@ -590,14 +595,14 @@ begin
   return r;
 end;
 
-function wbb_step(e : wbb_t) : step_t;
+function wbb_step(e : wbb_t; write : write_t) : step_t;
 begin
   if !wbb[e].valid then
     return S_NONE;
   elsif !wbb[e].ready then
     return S_READOUT;
   elsif !wbb[e].sent then
-    if !wbb[e].younger & !owt_has_line(wbb[e].line) & owt_free() then
+    if !wbb[e].younger & !owt_has_line(wbb[e].line) & owt_free(write) then
       return S_AW;
     else
       return S_NONE;
@@ -722,10 +727,10 @@ begin
   aws := 0;
   for e : wbb_t do
     if bit(steps, e) then
-      if wbb_step(e) = S_NONE then
+      if wbb_step(e, write) = S_NONE then
         return false;
       endif;
-      if wbb_step(e) = S_AW then
+      if wbb_step(e, write) = S_AW then
         aws := aws + 1;
       endif;
     endif;
@@ -935,6 +940,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       base      : array [mshr_t] of tcount_t;
       step      : array [wbb_t] of step_t;
       new_owt   : array [owt_t] of boolean;
+      offered   : array [owt_t] of boolean;
       look_hit  : boolean;
       look_way  : way_t;
       outcome   : outcome_t;
@@ -1181,7 +1187,7 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
 
     for e : wbb_t do
       if bit(steps, e) then
-        step[e] := wbb_step(e);
+        step[e] := wbb_step(e, write);
       else
         step[e] := S_NONE;
       endif;
@@ -1314,32 +1320,10 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
       endif;
     endfor;
 
-    -- Writeback buffer: readout, AW, W
-    for e : wbb_t do
-      switch step[e]
-      case S_READOUT:
-        wbb[e].ready := true;
-      case S_AW:
-        k := 0;
-        for x : owt_t do
-          if owt_offered(x) then
-            k := x;
-          endif;
-        endfor;
-        owt[k].valid := true;
-        owt[k].line  := wbb[e].line;
-        owt[k].data  := wbb[e].data;
-        wbb[e].sent  := true;
-      case S_W:
-        wbb[e].written := true;
-      endswitch;
-    endfor;
-
     -- Memory takes the write and answers B
     for x : owt_t do
+      offered[x] := owt_offered(x, write);
       new_owt[x] := false;
-    endfor;
-    for x : owt_t do
       if write = x + 1 then
         l := owt[x].line;
         assert owt[x].data != JUNK "unfilled data written back";
@@ -1348,14 +1332,27 @@ ruleset arrival : arrival_t; choice : choice_t; fills : mshr_mask_t; err : err_t
         clear_owt(x);
       endif;
     endfor;
+
+    -- Writeback buffer: readout, AW, W
     for e : wbb_t do
-      if step[e] = S_AW then
+      switch step[e]
+      case S_READOUT:
+        wbb[e].ready := true;
+      case S_AW:
+        k := 0;
         for x : owt_t do
-          if owt[x].valid & owt[x].line = wbb[e].line & write != x + 1 then
-            new_owt[x] := true;
+          if offered[x] then
+            k := x;
           endif;
         endfor;
-      endif;
+        owt[k].valid := true;
+        owt[k].line  := wbb[e].line;
+        owt[k].data  := wbb[e].data;
+        new_owt[k]   := true;
+        wbb[e].sent  := true;
+      case S_W:
+        wbb[e].written := true;
+      endswitch;
     endfor;
 
     -- Commit
