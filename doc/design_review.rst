@@ -327,11 +327,12 @@ Replay port review
      - The pipeline model has the port's three registers, the counts in
        flight, the registered request bits and giving way with its
        registered release, and checks the order and kind of every replay.
-       Dropping several targets of a waiting MSHR and the registered OWT
-       offer need four requests, so only a run by hand reaches them.
+       With the OWT offer taken in the cycle of its B it finds case P1.
+       Dropping several targets of a waiting MSHR needs five requests, which
+       no run reaches.
      - done
-     - pipeline model (``model/hs_line_pipe.m``, ``make model``, and a
-       run by hand with four requests); ``dv/unit/mshr``
+     - pipeline model (``model/hs_line_pipe.m``, ``make model``);
+       ``dv/unit/mshr``
 
 Later changes
 -------------

@@ -331,15 +331,21 @@ cycle it arrives (or its second beat does), so the cycles the RTL spends
 queueing both beats to the data array are left out.
 
 With the slot taken at the list head alone (``SLOT_AHEAD`` = 0), the model
-finds a read outside the list, the last case below. ``make model`` runs
-that variant and requires the failure.
+finds a read outside the list, the second last case below. ``make model``
+runs that variant and requires the failure.
+
+An OWT entry is offered only from the valid bits of the cycle before, and a
+B retires its entry before the AW of the same cycle takes one. With the
+entry offered in the cycle of its B (``OFFER_REGISTERED`` = 0), the model
+finds the design review's case P1, the last case below, and ``make model``
+requires that deadlock too.
 
 Results
 ~~~~~~~
 
 The table gives the runs of ``make model`` on the present models. The whole
-target took 6 minutes of wall time on two threads, while other jobs kept
-the machine's load between 26 and 43 on 8 cores.
+target took 8 minutes of wall time on two threads, while other jobs kept
+the machine's load at about 33 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -351,28 +357,33 @@ the machine's load between 26 and 43 on 8 cores.
      - Result
    * - Message model, default
      - 3,031,717
-     - 93 s
+     - 96 s
      - no error
    * - Pipeline model with the replay port, default
      - 58,214
-     - 110 s
+     - 102 s
      - no error, every cover point reached
-   * - Pipeline model, pick slot at the list head
-     - 10,888
-     - 14 s
-     - read outside the list (below)
    * - Pipeline model without the bypass
-     - 785
-     - 1 s
+     - 606
+     - under 1 s
      - stale MSHR check (below)
    * - Pipeline model, free without the append
-     - 729
-     - 1 s
+     - 2,385
+     - 3 s
      - lost append (below)
+   * - Pipeline model, pick slot at the list head
+     - 10,358
+     - 13 s
+     - read outside the list (below)
+   * - Pipeline model, OWT entry offered in the cycle of its B
+     - 57,836
+     - 92 s
+     - waiting MSHR never released (below)
 
 We also ran the pipeline model with the port by hand with four requests,
 under the same load. It found no error in 916,564 states (2,126 s) and
-reached every cover point. The runs below were made before the replay port
+reached every cover point. That run was made before the OWT offer could be
+weakened, and the model's default behaviour has not changed since. The runs below were made before the replay port
 was added to the pipeline model, with the machine under a load of 60 to 100.
 
 .. list-table::
@@ -425,7 +436,7 @@ number of states each time, because the threads race.
 
 To check that the checks can fail, we also ran the default with one change
 each. All of these fail as listed. The first five were run before merging
-was added to the models, the next two with it, and the last four with the
+was added to the models, the next two with it, and the last five with the
 replay port.
 
 .. list-table::
@@ -458,16 +469,19 @@ replay port.
      - a target is read outside its list
    * - An OWT retirement never clears the waiting mark
      - deadlock
+   * - An OWT entry is offered in the cycle of its B (``OFFER_REGISTERED``
+       = 0)
+     - deadlock, a waiting MSHR never released
 
-Four more changes pass at the default size: a report that keeps the other
+Three more changes pass at the default size: a report that keeps the other
 targets of its MSHR in the port (``WAIT_DROPS_LATER`` = 0), a report that
-keeps the count in flight, a request bit that ignores the report of its own
-cycle, and an OWT entry offered again in the cycle after its B
-(``OFFER_REGISTERED`` = 0). The first three need a waiting MSHR with two
-targets in the port, which takes a list of two targets of one kind and a
-write of its line, so four requests at least. The fourth needs a write of
-another line sent in the cycle of the B that would release the MSHR, which
-also takes a fourth request.
+keeps the count in flight, and a request bit that ignores the report of its
+own cycle. They need a waiting MSHR with two targets in the port. With two
+targets per list that takes two targets of one kind behind a primary that
+has left, on an MSHR that forwards from a WBB entry of its line while that
+entry's write is outstanding, so five requests at least. A four-request
+run with the first change was stopped after 450,000 states without an error,
+and no run so far reaches these cases. The MSHR unit test (``dv/unit/mshr``) covers them.
 
 Counterexamples
 ~~~~~~~~~~~~~~~
@@ -482,7 +496,8 @@ next two ``seq_wb_aw`` and ``seq_wb_w``. The two merging cases are
 ``merge_free_race`` (with ``merge_rearm_race`` and ``merge_free_write``
 sweeping the same free for re-arms, partial writes and atomics) and
 ``merge_bypass``, whose later rounds append a write and then a read behind a
-bypassed read. The replay port's case has no top-level test of its own yet.
+bypassed read. The last two cases, from the replay port, have no top-level
+test of their own yet.
 
 .. list-table::
    :header-rows: 1
@@ -541,3 +556,16 @@ bypassed read. The replay port's case has no top-level test of its own yet.
      - The pick names B's slot, which has left the list when it is read in
        12. With the fix the slot is the head plus B in flight, C's slot, and
        C replays into the way after B.
+   * - OWT entry offered in the cycle of its B
+     - A full-line write A of L1 arrives in 0 and allocates at its commit
+       in 4. A full-line write B of L0 arrives in 5 and evicts dirty L1 into
+       WBB entry 0 at its commit in 9. A partial write C of L1 arrives in
+       10, pins entry 0, and at its commit in 14 allocates the way, evicts
+       dirty L0 into WBB entry 1 and forwards from entry 0. The forward
+       arrives in 16 and the AW of L1 takes OWT entry 1 in 18. In 20 C's
+       primary replay gives way to OWT entry 1, whose B comes in the same
+       cycle as the AW of L0, which takes entry 1 again.
+     - Entry 1's valid bit never falls, and the B of L0 in 22 retires line
+       L0, so C's MSHR waits for ever. This is the design review's case P1.
+       With the registered offer, the AW of L0 takes entry 0, entry 1's
+       valid bit falls, and its retirement releases C's MSHR in 22.

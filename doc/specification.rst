@@ -1744,7 +1744,9 @@ flight, the request bits and giving way with its registered release. It
 finds no fault in the port's rules. With a pick's slot taken at the list
 head alone, it finds an MSHR picked again in the cycle its previous target
 issues, whose pick names the slot that target is leaving, so the slot counts
-the targets in flight.
+the targets in flight. With an OWT entry offered in the cycle of its B, it
+finds the design review's case P1, a waiting MSHR that is never released,
+so the offer is registered from the valid bits.
 
 Reset and initialisation
 ------------------------
