@@ -331,7 +331,7 @@ cycle it arrives (or its second beat does), so the cycles the RTL spends
 queueing both beats to the data array are left out.
 
 With the slot taken at the list head alone (``SLOT_AHEAD`` = 0), the model
-finds a read outside the list, the second last case below. ``make model``
+finds a read outside the list, the last case but one below. ``make model``
 runs that variant and requires the failure.
 
 An OWT entry is offered only from the valid bits of the cycle before, and a
@@ -380,11 +380,12 @@ the machine's load at about 33 on 8 cores.
      - 92 s
      - waiting MSHR never released (below)
 
-We also ran the pipeline model with the port by hand with four requests,
-under the same load. It found no error in 916,564 states (2,126 s) and
-reached every cover point. That run was made before the OWT offer could be
-weakened, and the model's default behaviour has not changed since. The runs below were made before the replay port
-was added to the pipeline model, with the machine under a load of 60 to 100.
+We also ran the pipeline model with the port by hand with four requests and
+a queue of 2, under a load of 26 to 43. It found no error in 916,564 states
+(2,126 s) and reached every cover point. That run was made before the OWT
+offer could be weakened, which left the default run's 58,214 states as they
+were. The runs below were made before the replay port was added to the
+pipeline model, with the machine under a load of 60 to 100.
 
 .. list-table::
    :header-rows: 1
