@@ -324,10 +324,15 @@ Replay port review
      - The pipeline model issues replays straight from the MSHR, so it
        cannot find faults of the port's pick, drop and release rules.
      - medium
-     - The model is to gain the port's registers, the counts in flight and
-       giving way.
-     - not done
-     - planned: ``model/hs_line_pipe.m``; meanwhile ``dv/unit/mshr``
+     - The pipeline model has the port's three registers, the counts in
+       flight, the registered request bits and giving way with its
+       registered release, and checks the order and kind of every replay.
+       With the OWT offer taken in the cycle of its B it finds case P1.
+       Dropping several targets of a waiting MSHR needs five requests, which
+       no run reaches.
+     - done
+     - pipeline model (``model/hs_line_pipe.m``, ``make model``);
+       ``dv/unit/mshr``
 
 Later changes
 -------------
