@@ -12,9 +12,10 @@ the MSHR file, was reviewed the same way before its RTL was written, and
 its findings close the document.
 
 "Covered by" names the test or run that covers a finding. A top-level test
-is named as in ``dv/tests.list``, and a unit test by its folder under
-``dv/unit``. "Planned" marks a test or run that does not exist yet. Naming a
-test here says that it targets the case, not that it passes.
+is named as in ``dv/tests.list``, a unit test by its folder under
+``dv/unit``, a proof by its job and task in ``make formal``, and a release
+run by its make target. "Planned" marks a test or run that does not exist
+yet. Naming a test here says that it targets the case, not that it passes.
 
 First review
 ------------
@@ -112,8 +113,9 @@ First review
        counts are what it placed. Reset counts and minimum are build
        parameters.
      - ``dv/unit/repl`` (walk clamping); ``steal_reseed`` (re-seeds and
-       minimum writes at extreme counts under traffic); planned: formal
-       leader-count properties
+       minimum writes at extreme counts under traffic); ``steal.prove``
+       (leader counts and minimum with re-seeds and minimum writes at any
+       time)
    * - 8
      - A policy register write drains only the tag pipeline. Training still
        queued for the last K commits then runs with the new θ, t_revive, F or
@@ -133,7 +135,10 @@ First review
        value of each lookup-dependent feature. Decide selects and adds three.
        If that does not fit, the pipeline gets one more stage.
      - ``dv/unit/engine`` and ``desc_lookup`` (all lookup-dependent
-       descriptors); planned: ``make synth`` timing at the full size
+       descriptors); ``make synth`` for timing at the full size, where the
+       tag pipeline meets, and ``make synth-unit UNIT=hs_tag_pipe``, where
+       the path from the partial sums into the decide stage misses (README,
+       known issues)
    * - 10
      - A WBB entry held from commit to memory's B (about 111 cycles), with
        AWID = WBB index, limits dirty-victim streaming to 16 / 111 = 0.14
@@ -160,7 +165,7 @@ First review
      - Each hashed table is one 64 x 25 macro of four counters a row, with
        the lookup-dependent bit at index bit 0. Training read-modify-writes
        share the port with predictions.
-     - planned: cell count from ``make pnr``
+     - ``make pnr-synth`` (cell and macro count of the 256-set build)
 
 Second review
 -------------
@@ -391,24 +396,25 @@ reviewer who read only the specification and the change.
      - high
      - Only the three searches are registered, and the other rules are
        applied at issue. The text and row L1 now say so.
-     - text fixed
-     - no directed test of this case; ``maint_flush_drain`` and
-       ``maint_backpressure`` run drains and a full WBB beside maintenance
+     - built
+     - ``maint_offer_read``, ``maint_offer_wbb``, ``maint_offer_drain``;
+       ``maint_flush_drain`` and ``maint_backpressure`` run drains and a full
+       WBB beside maintenance
    * - L5
      - A re-arm that takes way 3 in the registering cycle is not seen by a
        set and way operation on that way.
      - high
      - Re-arms are MSHR allocations with their way in the fold. The text
        now says so.
-     - text fixed
-     - no directed test of this case; the assertion ``maint_hold_exact`` in
-       every top-level test
+     - built
+     - ``maint_offer_rearm``; the assertion ``maint_hold_exact`` in every
+       top-level test
    * - L6
      - Read as the AW handshake, the folded event misses a write-around that
        takes an OWT entry while AWREADY is low.
      - medium
      - The text names the event: an OWT entry given to a WBB entry of the
        line, when the entry enters the AW queue.
-     - text fixed
-     - no directed test of this case; the assertion ``maint_hold_exact`` in
-       every top-level test
+     - built
+     - ``maint_offer_around``; the assertion ``maint_hold_exact`` in every
+       top-level test
