@@ -476,9 +476,100 @@ task automatic offer_drain_round(int unsigned round, int unsigned kind, int rele
   check_set_spacing(start, what);
 endtask
 
+// Re-seed walk. The clean of A waits for the B of A's eviction as above, and
+// the B comes in the cycles around the end of a re-seed walk, which holds
+// ARREADY and issue low while it runs. The clean issues only after the walk,
+// in the new epoch.
+task automatic offer_walk_round(int unsigned round, int unsigned kind, int aim, int release_lead,
+                                int b_lead, inout int walk_length);
+  int unsigned set = 800 + 16 * round;
+  hs_addr_t a = make_addr(56, set);
+  hs_line_t line_a = line_at(a);
+  string what = $sformatf("walk round %0d, %s", round, kind_text(kind));
+  int start;
+  int maint;
+  longint reseed_edge;
+  longint walk_end;
+  bit [31:0] ctrl = (32'(model.shadow.force_lru) << CTRL_FORCE_LRU) | (32'h1 << CTRL_RESEED);
+  bit [31:0] epoch;
+  bit [31:0] status;
+
+  void'(write_line(a, 12'h528, make_user(16'h5280, 1)));
+  wait_idle();
+  u_mem.hold_b = 1;
+  void'(read_line(make_addr(57, set), 12'h529, make_user(16'h5281, 1)));
+  wait_write_at_memory(line_a);
+  wait_responses();
+  reg_read(REG_EPOCH, epoch);
+  start = commit_log.size();
+  offer_start(kind, MAINT_MODE_ADDR, a);
+  cycles(20);
+
+  u_apb.write(REG_CTRL, ctrl);
+  reseed_edge = cycle - 1;
+  model.reg_write(REG_CTRL, ctrl);
+  fork
+    begin
+      while (s_arready !== 1'b0) @(posedge clk);
+      while (s_arready !== 1'b1) @(posedge clk);
+      walk_end = cycle;
+    end
+    begin
+      int hold = int'(reseed_edge + walk_length + aim - release_lead - cycle);
+      if (walk_length > 0 && hold > 0) cycles(hold);
+      u_mem.hold_b = 0;
+    end
+  join
+  maint_wait(1, status, what);
+  maint_clear(what);
+  wait_idle();
+  do reg_read(REG_STATUS, status); while (status[STATUS_DRAIN] || !status[STATUS_INIT_DONE]);
+
+  offer_commit(start, what, maint);
+  if (maint < 0) return;
+  check(commit_cycle[maint] - 4 >= walk_end - 1, $sformatf(
+        "%s: the clean issues at %0d, after the walk that ends at %0d",
+        what,
+        commit_cycle[maint] - 4,
+        walk_end
+        ));
+  check(commit_log[maint].epoch == hs_epoch_t'(epoch + 1), $sformatf(
+        "%s: the clean runs in the new epoch", what));
+  for (int i = start; i < commit_log.size(); i++)
+    if (commit_log[i].epoch == hs_epoch_t'(epoch))
+      check(commit_cycle[i] - 4 <= reseed_edge, $sformatf(
+            "%s: %s of line %h issues at %0d with the old epoch, after the access phase at %0d",
+            what,
+            commit_log[i].op.name(),
+            commit_log[i].line,
+            commit_cycle[i] - 4,
+            reseed_edge
+            ));
+  if (walk_length == 0) begin
+    walk_length = int'(walk_end - reseed_edge);
+    return;
+  end
+  begin
+    int offset = int'(last_b_cycle(line_a) + b_lead - walk_end);
+    offset_seen(offset);
+    if (verbose)
+      $display(
+          "%s: offset %0d, walk ends at %0d, B at %0d, maintenance commits at %0d",
+          what,
+          offset,
+          walk_end,
+          last_b_cycle(
+              line_a
+          ),
+          commit_cycle[maint]
+      );
+  end
+endtask
+
 task automatic test_maint_offer_drain();
   int release_lead;
   int drain_lead = 2;
+  int walk_length = 0;
   offer_calibrate();
   reg_write(reg_part(1), 32'h0000_0001);
   offer_drain_round(0, MAINT_CLEAN, 12, 0, release_lead, drain_lead);
@@ -493,7 +584,17 @@ task automatic test_maint_offer_drain();
            drain_new);
   check(drain_old >= 2 && drain_new >= 2,
         "the sweep puts the operation on both sides of the drain");
+
+  // Re-seed walks, the first one to measure the walk
+  offer_walk_round(0, MAINT_CLEAN, 0, release_lead, b_lead, walk_length);
+  $display("maint_offer_drain: a re-seed walk ends %0d cycles after its write", walk_length);
+  offsets_reset();
+  for (int aim = -2; aim <= 3; aim++)
+    offer_walk_round(aim + 4, (aim % 2 == 0) ? MAINT_CLEAN : MAINT_CINV, aim, release_lead, b_lead,
+                     walk_length);
+  offsets_report("maint_offer_drain, re-seed walks", -2, 1);
   check_counters();
+  check_leader_regs();
 endtask
 
 // Way pending from the registering cycle. Way 0 of the set holds P, and
