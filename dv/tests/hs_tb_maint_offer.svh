@@ -810,8 +810,9 @@ task automatic test_maint_offer_around();
   reg_write(reg_part(4), 32'h0000_0000);
   offer_around_round(800, MAINT_CLEAN, 0, 0, lead);
   offsets_reset();
+  // Every kind next to the cycle of the OWT entry, one kind further out
   for (int aim = -7; aim <= 3; aim++)
-    for (int repeat_kind = 0; repeat_kind < 3; repeat_kind++) begin
+    for (int k = 0; k < ((aim >= -1 && aim <= 2) ? 3 : 1); k++) begin
       offer_around_round(810 + round, kind_of(round), lag_of(aim, lead), 1, lead);
       round++;
     end
