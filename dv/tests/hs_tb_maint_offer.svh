@@ -21,6 +21,24 @@ function automatic longint offer_issue();
   return start_edge + offer_lead;
 endfunction
 
+// The START thread of a race, lag cycles behind the access thread
+task automatic offer_start_after(int lag, int unsigned kind, int unsigned mode, hs_addr_t addr,
+                                 int unsigned set = 0);
+  if (lag > 0) cycles(lag);
+  offer_start(kind, mode, addr, set, 0);
+endtask
+
+// Dirty A in way 0 of its set, evicted by another line of partition 1, with
+// memory holding the eviction's B until the test lets it go
+task automatic evict_held(hs_addr_t a, hs_addr_t other);
+  void'(write_line(a, 12'h520, make_user(16'h5200, 1)));
+  wait_idle();
+  u_mem.hold_b = 1;
+  void'(read_line(other, 12'h521, make_user(16'h5201, 1)));
+  wait_write_at_memory(line_at(a));
+  wait_responses();
+endtask
+
 // An invalidate of a line that is not cached, on an idle slice
 task automatic offer_calibrate();
   int start;
@@ -176,10 +194,7 @@ task automatic offer_read_round(int unsigned set, int unsigned variant, int unsi
         default: void'(write_bytes(a + 24, 3, 12'h503, make_user(16'h5003, 1)));
       endcase
     end
-    if (with_maint) begin
-      if (lag > 0) cycles(lag);
-      offer_start(kind, MAINT_MODE_ADDR, a);
-    end
+    if (with_maint) offer_start_after(lag, kind, MAINT_MODE_ADDR, a);
   join
   if (with_maint) begin
     maint_wait(1, status, what);
@@ -291,10 +306,7 @@ task automatic offer_wbb_round(int unsigned round, int unsigned kind, int lag, b
       launched = cycle;
       void'(read_line(read, 12'h512, make_user(16'h5104, 1)));
     end
-    if (with_maint) begin
-      if (lag > 0) cycles(lag);
-      offer_start(kind, MAINT_MODE_ADDR, a);
-    end
+    if (with_maint) offer_start_after(lag, kind, MAINT_MODE_ADDR, a);
   join
 
   if (with_maint) begin
@@ -388,14 +400,9 @@ task automatic offer_drain_round(int unsigned round, int unsigned kind, int rele
   bit [31:0] status;
   bit [31:0] bypass = 32'd96;
 
-  void'(write_line(a, 12'h520, make_user(16'h5200, 1)));
   for (int i = 0; i < 6; i++)
     void'(read_line(make_addr(53 + i, set + 2 * (i + 1)), sid_t'(i), make_user(16'h5202 + i)));
-  wait_idle();
-  u_mem.hold_b = 1;
-  void'(read_line(make_addr(52, set), 12'h521, make_user(16'h5201, 1)));
-  wait_write_at_memory(line_a);
-  wait_responses();
+  evict_held(a, make_addr(52, set));
   reg_read(REG_EPOCH, epoch);
   start = commit_log.size();
   offer_start(kind, MAINT_MODE_ADDR, a);
@@ -494,12 +501,7 @@ task automatic offer_walk_round(int unsigned round, int unsigned kind, int aim, 
   bit [31:0] epoch;
   bit [31:0] status;
 
-  void'(write_line(a, 12'h528, make_user(16'h5280, 1)));
-  wait_idle();
-  u_mem.hold_b = 1;
-  void'(read_line(make_addr(57, set), 12'h529, make_user(16'h5281, 1)));
-  wait_write_at_memory(line_a);
-  wait_responses();
+  evict_held(a, make_addr(57, set));
   reg_read(REG_EPOCH, epoch);
   start = commit_log.size();
   offer_start(kind, MAINT_MODE_ADDR, a);
@@ -634,10 +636,7 @@ task automatic offer_rearm_round(int unsigned set, bit rearm, int unsigned kind,
       if (rearm) void'(write_bytes(l + 8, 3, 12'h532, make_user(16'h5302, 1)));
       else void'(read_line(l, 12'h533, make_user(16'h5303, 1)));
     end
-    if (with_maint) begin
-      if (lag > 0) cycles(lag);
-      offer_start(kind, MAINT_MODE_SETWAY, '0, set, 0);
-    end
+    if (with_maint) offer_start_after(lag, kind, MAINT_MODE_SETWAY, '0, set);
   join
   if (with_maint) begin
     maint_wait(1, status, what);
@@ -751,10 +750,7 @@ task automatic offer_around_round(int unsigned set, int unsigned kind, int lag, 
       while (!(m_awvalid === 1'b1 && line_of_addr(m_awaddr) == line)) @(posedge clk);
       owt_taken = cycle - 1;
     end
-    if (with_maint) begin
-      if (lag > 0) cycles(lag);
-      offer_start(kind, MAINT_MODE_ADDR, l);
-    end
+    if (with_maint) offer_start_after(lag, kind, MAINT_MODE_ADDR, l);
   join
   cycles(30);
   u_mem.awready_pct = 100;
