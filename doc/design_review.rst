@@ -188,8 +188,10 @@ Second review
      - A WBB entry sends its AW only when no older write of the same line
        remains in the WBB (sent or not) or in the OWT.
      - built
-     - message model with the rule weakened to the OWT alone, which finds
-       this case; ``writearound_order``
+     - ``writearound_order``; the message model in ``make model``, which
+       checks that two writes of a line reach memory in commit order, and
+       which finds this case with the rule weakened to the OWT alone (a run
+       by hand, ``doc/models.rst``)
    * - S2
      - An uncorrectable tag error makes a way match the wrong address, so a
        read returns stale data, and its eviction writes a dirty line to the
