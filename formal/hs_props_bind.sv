@@ -123,7 +123,12 @@ module hs_mshr_file_props
     input hs_append_t     [NUM_TAG_BANKS-1:0] append_i,
     input logic                               replay_valid_o,
     input hs_req_t                            replay_o,
-    input logic                               replay_ready_i
+    input logic                               replay_ready_i,
+    input logic           [NUM_TAG_BANKS-1:0] commit_valid_i,
+    input hs_commit_t     [NUM_TAG_BANKS-1:0] commit_i,
+    input logic                               fetch_valid_o,
+    input hs_mshr_idx_t                       fetch_mshr,
+    input logic                               fetch_ready_i
 );
 
   `include "hs_assert.svh"
@@ -256,6 +261,42 @@ module hs_mshr_file_props
       `HS_ASSERT(mshr_target_bound, listed |-> (32'(wait_q[m][t]) < TARGET_BOUND))
     end
   end
+
+  // Fetches owed: one for every new MSHR, and one for a re-arm whose commit is
+  // good and that is a read, an atomic or a partial write that allocated
+  logic [NUM_MSHRS-1:0] owed_q;
+  logic [NUM_MSHRS-1:0] owed_d;
+
+  always_comb begin
+    owed_d = owed_q;
+    if (fetch_valid_o && fetch_ready_i) begin
+      owed_d[fetch_mshr] = 1'b0;
+    end
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (commit_valid_i[b] && commit_i[b].replay && commit_i[b].merged
+          && !commit_i[b].from_fill && (rearm_q[commit_i[b].mshr] != '0)) begin
+        owed_d[commit_i[b].mshr] = 1'b0;
+      end
+      if (alloc_valid_i[b] && !alloc_i[b].rearm) begin
+        owed_d[alloc_i[b].idx] = 1'b1;
+      end
+      if (alloc_valid_i[b] && alloc_i[b].rearm) begin
+        owed_d[alloc_i[b].idx] = (commit_i[b].resp == RESP_OKAY)
+            && ((alloc_i[b].primary.op != OP_WRITE)
+                || (alloc_i[b].alloc && !alloc_i[b].primary.full_line));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
+  `HS_ASSERT(mshr_fetch_owed, (fetch_valid_o && fetch_ready_i) |-> owed_q[fetch_mshr])
 
   // Age of every live MSHR since its allocation or its last append
   logic [NUM_MSHRS-1:0][AGE_W-1:0] age_q;
@@ -553,7 +594,12 @@ bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (
     .append_i      (append_i),
     .replay_valid_o(replay_valid_o),
     .replay_o      (replay_o),
-    .replay_ready_i(replay_ready_i)
+    .replay_ready_i(replay_ready_i),
+    .commit_valid_i(commit_valid_i),
+    .commit_i      (commit_i),
+    .fetch_valid_o (fetch_valid_o),
+    .fetch_mshr    (fetch_o.mshr),
+    .fetch_ready_i (fetch_ready_i)
 );
 
 bind hs_evict_wbb hs_evict_wbb_props u_evict_wbb_props (
