@@ -1272,8 +1272,8 @@ never waiting when it is allocated.
 
 Giving way adds the wait for every write of the line outstanding when a
 target is first offered to the time that target leaves its MSHR. The
-target and MSHR bounds of the proofs assume no write of the line is
-outstanding.
+target and MSHR budgets of "Completion bound of the proof build" count it
+through the write bound L\ :sub:`W`.
 
 Errors and reset at the port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1781,6 +1781,9 @@ environment keeps its own bounds:
    * - U
      - the requester holds RREADY and BREADY low for at most U cycles in a
        row while the slice holds the matching valid high
+   * - L\ :sub:`W`
+     - a write of a line (a writeback or a write-around) has its B taken
+       within L\ :sub:`W` cycles of the commit that creates its WBB entry
 
 No configuration drain, re-seed or maintenance operation is started while
 the request is outstanding, because software may start them at any rate.
@@ -1802,13 +1805,14 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
      - not yet bounded
    * - Issue to commit
      - PIPE_STAGES - 1 = 4, exactly
-   * - MSHR allocation to its free (T\ :sub:`M`), with A = 0 and
-       L\ :sub:`R` = 2
-     - 2 R + 4 = 100, where one round R = 2 + 4 + (NUM_MSHRS + 1) +
+   * - MSHR allocation or last append to its free (T\ :sub:`M`), with
+       A = 0, L\ :sub:`R` = 2 and L\ :sub:`W` = 12
+     - 2 (R + G) + 4 = 176, where one round R = 2 + 4 + (NUM_MSHRS + 1) +
        2 L\ :sub:`R` + 8 (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 = 48
+       and giving way G = 2 (L\ :sub:`W` + 2 + 2 + NUM_MSHRS - 1) = 38
    * - An appended target's wait in its list (T\ :sub:`T`), with the same
        bounds
-     - R + 2 = 50
+     - R + G + 2 = 88
    * - Writeback buffer allocation to B (T\ :sub:`WB`)
      - not yet bounded
    * - Last RDB row written, or a write slot's response in, to the last R
@@ -1820,8 +1824,21 @@ re-arm's commit (4), the fetch behind the other MSHRs' fetches
 (NUM_MSHRS + 1), its two fill beats, each passed by the two beats of every
 other MSHR's fill holding the port for 4 cycles, the fill queue and entry update (2), the
 other MSHRs' replays picked first (NUM_MSHRS - 1) and a walk holding the
-target RAM's port (4). Which budgets the proofs have checked, and to what
-depth, is listed in the formal proof document.
+target RAM's port (4).
+
+G covers the wait of a target that gives way. A write of its line that is
+outstanding when the target reaches the replay register started no later
+than the commit that ended the round before, so it retires within
+L\ :sub:`W` cycles of that commit. The MSHR is released 2 cycles after the
+B, and its target is picked again behind the other MSHRs and reaches the
+replay register 2 cycles later. It can be reported once more for a second
+write of the line that the port had already passed, which G counts as a
+second wait of the same length. A list of the proof build holds one
+appended target, so after its append the MSHR finishes the round in
+progress and the target's own round, each with its G, and frees.
+
+Which budgets the proofs have checked, and how, is listed in the formal
+proof document.
 
 Performance targets
 -------------------
