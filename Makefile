@@ -76,8 +76,8 @@ coverage-build coverage-runs: gen
 # limit is at least three times the longest processor time seen for the task
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
-FORMAL_RUNS := tag.bmc evict.bmc mshr.bound tag.prove evict.prove tag.cover mshr.cover \
-  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover
+FORMAL_RUNS := tag.bmc evict.bmc mshr.prove mshr.cover tag.prove evict.prove tag.cover \
+  steal.prove steal.cover repl.prove repl.cover evict.cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
@@ -85,9 +85,8 @@ FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.evict.bmc   := 1050
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 360
-FORMAL_LIMIT.mshr.bound  := 900
-FORMAL_LIMIT.mshr.prove  := 120
-FORMAL_LIMIT.mshr.cover  := 300
+FORMAL_LIMIT.mshr.prove  := 210
+FORMAL_LIMIT.mshr.cover  := 600
 FORMAL_LIMIT.steal.prove := 120
 FORMAL_LIMIT.steal.cover := 120
 FORMAL_LIMIT.repl.prove  := 120

@@ -8,17 +8,22 @@
 // and commit. Every replay it takes commits exactly PIPE_STAGES - 1 cycles
 // later in the bank of its line. A re-arm's commit may carry its MSHR's
 // allocation with rearm set and the replayed request as primary, and must
-// when the re-arm is not a write and its response, which is free, is good. Memory, the data array and the replay port answer within
-// READY_BOUND cycles of being able to.
+// when the re-arm is not a write and its response, which is free, is good.
+// Memory, the data array and the replay port answer within READY_BOUND
+// cycles of being able to, except that a replay held by a write of its line
+// gives way, and every write of a line retires within WRITE_BOUND cycles.
 
 module hs_fv_mshr
   import hs_pkg::*;
+  import hs_mshr_pkg::*;
   import hs_fv_pkg::*;
 #(
-    parameter int unsigned READY_BOUND  = 1,
-    parameter int unsigned ROUND_BOUND  = 48,
-    parameter int unsigned FREE_BOUND   = 2 * ROUND_BOUND + 4,
-    parameter int unsigned TARGET_BOUND = ROUND_BOUND + 2
+    parameter int unsigned READY_BOUND = 1,
+    parameter int unsigned WRITE_BOUND = 12,
+    parameter int unsigned ROUND_BOUND = 48,
+    parameter int unsigned GIVE_WAY_BOUND = 2 * (WRITE_BOUND + 2 + 2 + NUM_MSHRS - 1),
+    parameter int unsigned FREE_BOUND = 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4,
+    parameter int unsigned TARGET_BOUND = ROUND_BOUND + GIVE_WAY_BOUND + 2
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -34,12 +39,17 @@ module hs_fv_mshr
     input hs_fill_beat_t                      fill_i,
     input logic                               fill_op_ready_i,
     input logic                               replay_ready_i,
-    input logic                               rearm_error_i
+    input logic                               replay_wait_i,
+    input logic           [      NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t       [      NUM_OWT-1:0] owt_line_i,
+    input logic                               rearm_error_i,
+    input hs_mshr_idx_t                       track_i
 );
 
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
   localparam int unsigned TARGET_AGE_W = $clog2(TARGET_BOUND + 1);
   localparam int unsigned WAIT_W = $clog2(READY_BOUND + 1) + 1;
+  localparam int unsigned WRITE_AGE_W = $clog2(WRITE_BOUND + 1);
   localparam int unsigned INVAL_DELAY = PIPE_STAGES - 1;
   localparam int unsigned LEFT_W = $clog2(MSHR_TARGETS + 1) + 1;
   localparam hs_pc_t WATCH_PC = '1;
@@ -97,9 +107,9 @@ module hs_fv_mshr
       .replay_valid_o  (replay_valid),
       .replay_o        (replay),
       .replay_ready_i  (replay_ready_i),
-      .replay_wait_i   (1'b0),
-      .owt_valid_i     ('0),
-      .owt_line_i      ('0),
+      .replay_wait_i   (replay_wait_i),
+      .owt_valid_i     (owt_valid_i),
+      .owt_line_i      (owt_line_i),
       .bresp_valid_o   (bresp_valid),
       .bresp_o         (bresp),
       .err_valid_o     (err_valid),
@@ -265,17 +275,78 @@ module hs_fv_mshr
           fetched_q[fill_i.mshr] <= 1'b0;
         end
       end
-      fetch_stall_q  <= (fetch_valid && !fetch_ready_i) ? fetch_stall_q + 1'b1 : '0;
-      op_stall_q     <= (fill_op_valid && !fill_op_ready_i) ? op_stall_q + 1'b1 : '0;
-      replay_stall_q <= (replay_valid && !replay_ready_i) ? replay_stall_q + 1'b1 : '0;
+      fetch_stall_q <= (fetch_valid && !fetch_ready_i) ? fetch_stall_q + 1'b1 : '0;
+      op_stall_q <= (fill_op_valid && !fill_op_ready_i) ? op_stall_q + 1'b1 : '0;
+      replay_stall_q <= (replay_valid && !replay_ready_i && !replay_wait_i) ?
+          replay_stall_q + 1'b1 : '0;
+    end
+  end
+
+  // Writes of a line outstanding, from the commit that starts one to the
+  // retirement of its OWT entry. The file sees only the fall of the valid
+  // bit, so one interval stands for the write-around WBB entry and the OWT
+  // entry after it.
+  logic     [NUM_OWT-1:0]                  owt_valid_q;
+  hs_line_t [NUM_OWT-1:0]                  owt_line_q;
+  logic     [NUM_OWT-1:0][WRITE_AGE_W-1:0] owt_age_q;
+  logic     [NUM_OWT-1:0]                  owt_start;
+  logic     [NUM_OWT-1:0]                  owt_fall;
+  logic                                    replay_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owt_valid_q <= '0;
+      owt_line_q  <= '0;
+      owt_age_q   <= '0;
+    end else begin
+      owt_valid_q <= owt_valid_i;
+      owt_line_q  <= owt_line_i;
+      for (int unsigned o = 0; o < NUM_OWT; o++) begin
+        owt_age_q[o] <= owt_valid_i[o] ? owt_age_q[o] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    replay_held = 1'b0;
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      owt_start[o] = owt_valid_i[o] && !owt_valid_q[o];
+      owt_fall[o]  = owt_valid_q[o] && !owt_valid_i[o];
+      replay_held |= owt_valid_i[o] && (owt_line_i[o] == replay.line);
+    end
+  end
+
+  // Shadow of the fields of the target RAMs that the proof reads: the op and
+  // whether the row holds the followed target. A property cannot name a row
+  // of a RAM, so the harness keeps its own copy, written and read with the
+  // RAMs' own addresses, and ties each RAM's read data to it.
+  localparam int unsigned ROWS = NUM_MSHRS * MSHR_TARGETS;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+
+  logic [NUM_TAG_BANKS-1:0][ROWS-1:0][1:0] shadow_op_q;
+  logic [NUM_TAG_BANKS-1:0][ROWS-1:0]      shadow_watch_q;
+  logic [NUM_TAG_BANKS-1:0][     1:0]      shadow_read_op_q;
+  logic [NUM_TAG_BANKS-1:0]                shadow_read_watch_q;
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_shadow
+    always_ff @(posedge clk_i) begin
+      if (append_valid_i[b]) begin
+        shadow_op_q[b][u_dut.u_targets.g_ram[b].write_row] <= append_i[b].target.op[1:0];
+        shadow_watch_q[b][u_dut.u_targets.g_ram[b].write_row] <=
+            (append_i[b].target.pc == WATCH_PC);
+      end
+      if (u_dut.ram_read[b]) begin
+        shadow_read_op_q[b]    <= shadow_op_q[b][u_dut.u_targets.g_ram[b].read_row];
+        shadow_read_watch_q[b] <= shadow_watch_q[b][u_dut.u_targets.g_ram[b].read_row];
+      end
     end
   end
 
   // Environment
-  logic                 fill_wait_q;
-  hs_fill_beat_t        fill_q;
-  logic [NUM_MSHRS-1:0] appended_q;
-  logic                 watch_q;
+  logic                          fill_wait_q;
+  hs_fill_beat_t                 fill_q;
+  logic          [NUM_MSHRS-1:0] appended_q;
+  logic                          watch_q;
 
   always_ff @(posedge clk_i) begin
     fill_wait_q <= rst_ni && fill_valid_i && !fill_ready;
@@ -385,11 +456,46 @@ module hs_fv_mshr
     assume (32'(fetch_stall_q) < READY_BOUND);
     assume (32'(op_stall_q) < READY_BOUND);
     assume (32'(replay_stall_q) < READY_BOUND);
+
+    // Outstanding writes. A write of a line with a live MSHR starts only at
+    // a re-arm's commit, which may write around. Every write retires within
+    // WRITE_BOUND cycles, one B per cycle, and an OWT entry keeps its line
+    // in the cycle after its B.
+    if (!rst_ni) begin
+      assume (owt_valid_i == '0);
+    end
+    assume ((owt_fall & (owt_fall - 1'b1)) == '0);
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      if (owt_valid_i[o]) begin
+        assume (32'(owt_age_q[o]) < WRITE_BOUND);
+        assume (owt_line_i[o][LINE_W-1:SET_W+TAG_SPAN_W] == '0);
+      end
+      if (owt_valid_q[o]) begin
+        assume (owt_line_i[o] == owt_line_q[o]);
+      end
+      if (owt_start[o] && !(rearm_due && (mshr_line[pipe_out_req.mshr] == owt_line_i[o]))) begin
+        for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+          assume (!(mshr_valid[m] && (mshr_line[m] == owt_line_i[o])));
+        end
+      end
+    end
+
+    // The target RAMs return what the shadow rows hold
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      assume (u_dut.target_data[b].op[1:0] == shadow_read_op_q[b]);
+      assume ((u_dut.target_data[b].pc == WATCH_PC) == shadow_read_watch_q[b]);
+    end
+
+    // Giving way: a replay is reported waiting only while a write of its line
+    // is outstanding, and is then not taken
+    if (replay_wait_i) begin
+      assume (replay_valid && replay_held && !replay_ready_i);
+    end
   end
 
   // Targets left per MSHR: appended and not yet replayed, and re-arms
   // between their replay and their commit
-  logic                            merged_take;
+  logic                             merged_take;
   logic [NUM_MSHRS-1:0][LEFT_W-1:0] left_q;
   logic [NUM_MSHRS-1:0]             rearm_q;
 
@@ -474,23 +580,32 @@ module hs_fv_mshr
     end
   end
 
-  // Age of every live MSHR since its allocation or its last append
-  logic [NUM_MSHRS-1:0][AGE_W-1:0] age_q;
+  // Age of the followed MSHR, which the solver picks at reset and keeps, since
+  // its allocation or its last append
+  hs_mshr_idx_t             track_q;
+  logic         [AGE_W-1:0] age_q;
+  logic                     track_append;
+
+  assign track_append = (append_valid_i[0] && (append_i[0].mshr == track_q))
+      || (append_valid_i[1] && (append_i[1].mshr == track_q));
+
+  always_ff @(posedge clk_i) begin
+    track_q <= track_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
-    end else begin
-      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-        if (!mshr_valid[m]) begin
-          age_q[m] <= '0;
-        end else if ((append_valid_i[0] && (append_i[0].mshr == MSHR_IDX_W'(m))) ||
-                     (append_valid_i[1] && (append_i[1].mshr == MSHR_IDX_W'(m)))) begin
-          age_q[m] <= '0;
-        end else if (age_q[m] != '1) begin
-          age_q[m] <= age_q[m] + 1'b1;
-        end
-      end
+    end else if (!mshr_valid[track_q] || track_append) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assume (track_i == track_q);
     end
   end
 
@@ -500,10 +615,11 @@ module hs_fv_mshr
 
   // Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
   //
-  // With READY_BOUND = 1 every fetch, fill operation and replay is taken as
-  // soon as it is offered, and an owed fill beat comes within 2 cycles in which
-  // the file can take a beat. One round, from the pick of a re-arm to the pick
-  // of the next target of the same MSHR, takes at most ROUND_BOUND cycles:
+  // With READY_BOUND = 1 every fetch, fill operation and replay is taken or
+  // reported waiting as soon as it is offered, and an owed fill beat comes
+  // within 2 cycles in which the file can take a beat. One round, from the
+  // pick of a re-arm to the pick of the next target of the same MSHR, takes
+  // at most ROUND_BOUND cycles when no write of the line is outstanding:
   //   stage and replay register                      2
   //   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
   //   fetch registered, 3 other fetches, taken       5
@@ -512,42 +628,414 @@ module hs_fv_mshr
   //   3 other MSHRs picked first                     3
   //   spare for a walk holding the RAM port          4
   // The beats term lets one fill of each other MSHR (2 beats) pass each of our
-  // beats, each holding the port for 4 cycles while it serves a read. That
-  // gives ROUND_BOUND = 48. A target appended just after its MSHR picked a
-  // re-arm waits for that round and then for its own stage and replay
-  // register, so TARGET_BOUND = ROUND_BOUND + 2. The list holds one appended
-  // target, and after it is appended the MSHR ends at most two rounds later
-  // (the round in progress, and the target's own round when it re-arms), so
-  // FREE_BOUND = 2 * ROUND_BOUND + 4.
+  // beats, each holding the port for 4 cycles while it serves a read.
+  //
+  // A write of the line that is outstanding when a target reaches the replay
+  // register makes it give way. The write retires within WRITE_BOUND cycles
+  // of its start, which is no later than the commit that ends the round
+  // before, and the target is released 2 cycles after the B, can be picked
+  // one cycle later behind the other 3 MSHRs, and is reported again at most
+  // once for each write that the port had already passed. GIVE_WAY_BOUND
+  // counts that wait, the writes' own time plus a release, a pass through
+  // the port of 2 cycles and the other MSHRs' picks for each of the two.
+  //
+  // A target appended just after its MSHR picked a re-arm waits for that
+  // round and then for its own stage and replay register, so TARGET_BOUND is
+  // ROUND_BOUND + GIVE_WAY_BOUND + 2. The list holds one appended target, and
+  // after it is appended the MSHR ends at most two rounds later (the round in
+  // progress, and the target's own round when it re-arms), so FREE_BOUND is
+  // 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4.
 
-  // The merged-target properties are not inductive on their own, so they are
-  // checked with the bounds rather than in the induction run.
-`ifdef HS_FV_BOUND
+  // Merged targets and fetches
+`ifdef HS_FV_LISTS
   // A merged replay belongs to a target appended to its MSHR
   mshr_replay_appended :
   assert property (@(posedge clk_i) !rst_ni || !merged_take || (left_q[replay.mshr] != '0));
-
-  // The followed target replays once, from its own MSHR
-  mshr_target_once :
-  assert property (@(posedge clk_i) !rst_ni || !watch_take
-                   || (watch_q && !watch_done_q && (replay.mshr == watch_mshr_q)));
 
   // Every fetch is owed
   mshr_fetch_owed :
   assert property (@(posedge clk_i) !rst_ni || !fetch_take || owed_q[fetch.mshr]);
 
+  // An MSHR frees only with no target left
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
-    // An MSHR frees only with no target left
     mshr_free_empty :
     assert property (@(posedge clk_i) !rst_ni || mshr_valid[m]
                      || ((left_q[m] == '0) && !rearm_q[m]));
+  end
+`endif
 
-    // Every MSHR frees within FREE_BOUND cycles of its allocation or last append
-    mshr_free_bound :
-    assert property (@(posedge clk_i) !rst_ni || (32'(age_q[m]) < FREE_BOUND));
+  // Helper invariants for the induction. They tie the harness's counts to
+  // the file's own state, and are proved with the properties.
+`ifdef HS_FV_HELPERS
+  // MSHRs whose fill has counted its targets and is not yet done, and those
+  // whose last beat is queued to the data array
+  logic [NUM_MSHRS-1:0] counted_q;
+  logic [NUM_MSHRS-1:0] last_queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q     <= '0;
+      last_queued_q <= '0;
+    end else begin
+      if (u_dut.fill_done) begin
+        counted_q[u_dut.fill_done_mshr]     <= 1'b0;
+        last_queued_q[u_dut.fill_done_mshr] <= 1'b0;
+      end
+      if (fill_take && (fill_i.beat == BEAT_W'(BEATS_PER_LINE - 1))) begin
+        last_queued_q[fill_i.mshr] <= 1'b1;
+      end
+      if (u_dut.fill_count) begin
+        counted_q[u_dut.fill_idx] <= 1'b1;
+      end
+    end
   end
 
-  // The followed target replays within TARGET_BOUND cycles of its append
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_helper
+    localparam hs_mshr_idx_t M = MSHR_IDX_W'(m);
+    logic [1:0] flight;
+    logic       in_pick;
+    logic       in_copy;
+    logic       in_replay;
+    logic       listed_flight;
+    logic       fetch_held;
+    logic       rearm_piped;
+    logic       inval_piped;
+    logic [2:0] piped;
+
+    assign in_pick = u_dut.u_replay.pick_valid_q && (u_dut.u_replay.pick_mshr_q == M);
+    assign in_copy = u_dut.u_replay.copy_valid_q && (u_dut.u_replay.copy_mshr_q == M);
+    assign in_replay = u_dut.u_replay.replay_valid_q && (u_dut.u_replay.replay_q.mshr == M);
+    assign flight = 2'(in_pick) + 2'(in_copy) + 2'(in_replay);
+    assign listed_flight = (in_pick && u_dut.u_replay.from_list(
+        u_dut.u_replay.pick_kind_q
+    )) || (in_copy && u_dut.u_replay.from_list(
+        u_dut.u_replay.copy_kind_q
+    )) || (in_replay && u_dut.u_replay.from_list(
+        u_dut.u_replay.replay_kind_q
+    ));
+    assign fetch_held = u_dut.fetch_valid_q && (u_dut.fetch_q.mshr == M);
+
+    // Kind of the entries in flight, which all have one kind
+    hs_replay_kind_e flight_kind;
+    logic            single_flight;
+
+    always_comb begin
+      flight_kind = u_dut.u_replay.replay_kind_q;
+      if (in_copy) begin
+        flight_kind = u_dut.u_replay.copy_kind_q;
+      end
+      if (in_pick) begin
+        flight_kind = u_dut.u_replay.pick_kind_q;
+      end
+    end
+
+    // Kind of what is in flight, else of a raised request bit
+    hs_replay_kind_e live_kind;
+    logic            kind_live;
+
+    assign kind_live = (flight != '0) || u_dut.replay_req_q[m];
+    assign live_kind = (flight != '0) ? flight_kind : u_dut.replay_kind_q[m];
+
+    assign single_flight = (flight != '0) && (flight_kind != KIND_SERVED)
+        && (flight_kind != KIND_ERROR) && (flight_kind != KIND_MERGED);
+
+    always_comb begin
+      rearm_piped = 1'b0;
+      inval_piped = 1'b0;
+      piped       = '0;
+      for (int unsigned k = 0; k < INVAL_DELAY; k++) begin
+        piped += 3'(pipe_q[k] && (pipe_req_q[k].rearm || (pipe_req_q[k].op == OP_FILL_INVAL))
+            && (pipe_req_q[k].mshr == M));
+        rearm_piped |= pipe_q[k] && pipe_req_q[k].rearm && (pipe_req_q[k].mshr == M);
+        inval_piped |= pipe_q[k] && (pipe_req_q[k].op == OP_FILL_INVAL)
+            && (pipe_req_q[k].mshr == M);
+      end
+    end
+
+    helper_flight :
+    assert property (@(posedge clk_i) !rst_ni || (u_dut.ahead_q[m] == flight));
+    helper_left :
+    assert property (@(posedge clk_i) !rst_ni
+                     || (32'(left_q[m]) == 32'(u_dut.u_targets.count_q[m])));
+    helper_rearm :
+    assert property (@(posedge clk_i) !rst_ni || (rearm_q[m] == rearm_piped));
+    helper_rearm_state :
+    assert property (@(posedge clk_i) !rst_ni
+                     || (rearm_q[m] == (mshr_valid[m] && (u_dut.state_q[m] == ST_REARM_WAIT))));
+    helper_inval_state :
+    assert property (@(posedge clk_i) !rst_ni
+                     || (inval_piped == (mshr_valid[m] && (u_dut.state_q[m] == ST_INVAL_WAIT))));
+    helper_owed :
+    assert property (@(posedge clk_i) !rst_ni
+                     || (owed_q[m] == (u_dut.fetch_pend_q[m] || fetch_held)));
+    helper_fetch_live :
+    assert property (@(posedge clk_i) !rst_ni
+                     || !(u_dut.fetch_pend_q[m] || fetch_held || fetched_q[m])
+                     || (mshr_valid[m] && (u_dut.state_q[m] == ST_FILL)));
+    helper_fetch_once :
+    assert property (@(posedge clk_i) !rst_ni
+                     || (32'(u_dut.fetch_pend_q[m]) + 32'(fetch_held) + 32'(fetched_q[m]) <= 1));
+    helper_idle :
+    assert property (@(posedge clk_i) !rst_ni || mshr_valid[m]
+                     || ((u_dut.u_targets.count_q[m] == '0) && (flight == '0)
+                         && !u_dut.waiting_q[m]));
+    helper_listed :
+    assert property (@(posedge clk_i) !rst_ni || !listed_flight
+                     || (32'(flight) <= 32'(u_dut.u_targets.count_q[m])));
+    helper_waiting :
+    assert property (@(posedge clk_i) !rst_ni || !u_dut.waiting_q[m] || (flight == '0));
+    helper_alone :
+    assert property (@(posedge clk_i) !rst_ni || !single_flight || (flight == 2'd1));
+    helper_same_kind :
+    assert property (@(posedge clk_i) !rst_ni || !(in_pick && in_copy
+                     && (u_dut.u_replay.pick_kind_q != u_dut.u_replay.copy_kind_q))
+                     && !(in_copy && in_replay
+                          && (u_dut.u_replay.copy_kind_q != u_dut.u_replay.replay_kind_q))
+                     && !(in_pick && in_replay
+                          && (u_dut.u_replay.pick_kind_q != u_dut.u_replay.replay_kind_q)));
+    helper_flight_state :
+    assert property (@(posedge clk_i) !rst_ni || (flight == '0)
+                     || (flight_kind == KIND_PRIMARY)
+                        == (u_dut.state_q[m] == ST_PRIMARY)
+                     && ((flight_kind == KIND_INVAL)
+                         == (u_dut.state_q[m] == ST_INVAL)));
+    helper_flight_list :
+    assert property (@(posedge clk_i) !rst_ni || !listed_flight || (u_dut.state_q[m] == ST_LIST));
+    helper_state_known :
+    assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.state_q[m]) <= 32'(ST_REARM_WAIT)));
+    helper_kind_known :
+    assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.replay_kind_q[m]) <= 32'(KIND_REARM)));
+    helper_served_listed :
+    assert property (@(posedge clk_i) !rst_ni
+                     || ((32'(u_dut.serve_q[m]) <= 32'(u_dut.u_targets.count_q[m]))
+                         && (32'(u_dut.err_left_q[m]) <= 32'(u_dut.u_targets.count_q[m]))
+                         && ((u_dut.serve_q[m] == '0) || (u_dut.err_left_q[m] == '0))));
+    helper_fill_counted :
+    assert property (@(posedge clk_i) !rst_ni || !counted_q[m]
+                     || (mshr_valid[m] && (u_dut.state_q[m] == ST_FILL)
+                         && (32'(u_dut.serve_q[m]) <= 32'(u_dut.fill_targets_q[m]))
+                         && (32'(u_dut.fill_targets_q[m]) <= 32'(u_dut.u_targets.count_q[m]))));
+    helper_kind_counts :
+    assert property (@(posedge clk_i) !rst_ni || !kind_live
+                     || ((live_kind == KIND_PRIMARY)
+                         == (u_dut.state_q[m] == ST_PRIMARY))
+                     && ((live_kind == KIND_INVAL)
+                         == (u_dut.state_q[m] == ST_INVAL))
+                     && ((live_kind != KIND_SERVED) || (u_dut.serve_q[m] != '0))
+                     && ((live_kind != KIND_ERROR)
+                         || ((u_dut.err_left_q[m] != '0) && (u_dut.serve_q[m] == '0)))
+                     && ((live_kind != KIND_MERGED)
+                         || ((u_dut.err_left_q[m] == '0) && (u_dut.serve_q[m] == '0)
+                             && u_dut.alloc_q[m] && !u_dut.err_q[m]))
+                     && ((live_kind != KIND_REARM)
+                         || ((u_dut.err_left_q[m] == '0) && (u_dut.serve_q[m] == '0)
+                             && !(u_dut.alloc_q[m] && !u_dut.err_q[m]))));
+    helper_fill_targets_bounded :
+    assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.fill_targets_q[m]) < MSHR_TARGETS));
+    helper_beats_counted :
+    assert property (@(posedge clk_i) !rst_ni
+                     || !((fetched_q[m] && (beats_q[m] != '0)) || last_queued_q[m]
+                          || (fill_wait_q && (fill_q.mshr == M)))
+                     || counted_q[m]);
+    helper_counts_state :
+    assert property (@(posedge clk_i) !rst_ni || !mshr_valid[m]
+                     || ((u_dut.state_q[m] == ST_LIST)
+                         || (u_dut.err_left_q[m] == '0)
+                            && ((u_dut.state_q[m] == ST_FILL)
+                                || (u_dut.serve_q[m] == '0))));
+    helper_served_flight :
+    assert property (@(posedge clk_i) !rst_ni || (flight == '0)
+                     || ((flight_kind != KIND_SERVED)
+                         || (32'(flight) <= 32'(u_dut.serve_q[m])))
+                     && ((flight_kind != KIND_ERROR)
+                         || (32'(flight) <= 32'(u_dut.err_left_q[m]))));
+    helper_waiting_state :
+    assert property (@(posedge clk_i) !rst_ni || !u_dut.waiting_q[m]
+                     || (mshr_valid[m] && ((u_dut.state_q[m] == ST_PRIMARY)
+                                           || (u_dut.state_q[m] == ST_INVAL)
+                                           || ((u_dut.state_q[m] == ST_LIST)
+                                               && (u_dut.u_targets.count_q[m] != '0)))));
+    helper_served_bypass :
+    assert property (@(posedge clk_i) !rst_ni || (u_dut.serve_q[m] == '0)
+                     || (!u_dut.alloc_q[m] && !u_dut.err_q[m]
+                         && (u_dut.primary_q[m].op == OP_READ)));
+    helper_taken :
+    assert property (@(posedge clk_i) !rst_ni || (taken_q[m] == u_dut.reserved_q[m]));
+    helper_reserved_idle :
+    assert property (@(posedge clk_i) !rst_ni || !(u_dut.reserved_q[m] && mshr_valid[m]));
+    helper_piped_once :
+    assert property (@(posedge clk_i) !rst_ni || (32'(piped) <= 1));
+  end
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_offer_helper
+    helper_offer_free :
+    assert property (@(posedge clk_i) !rst_ni || !rsv_valid[b] || !u_dut.busy[rsv_idx[b]]);
+  end
+
+  // Listed rows hold appended targets, the followed target among them while
+  // it waits, and the port carries the list head's fields
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_shadow_helper
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      localparam int unsigned M = r / MSHR_TARGETS;
+      localparam int unsigned T = r % MSHR_TARGETS;
+      logic listed;
+
+      assign listed = mshr_valid[M] && (mshr_line[M][0] == 1'(b))
+          && (32'((T + MSHR_TARGETS - 32'(u_dut.u_targets.head_q[M])) % MSHR_TARGETS)
+              < 32'(u_dut.u_targets.count_q[M]));
+
+      helper_row_access :
+      assert property (@(posedge clk_i) !rst_ni || !listed || (shadow_op_q[b][r] != 2'b11));
+      helper_row_watch :
+      assert property (@(posedge clk_i) !rst_ni || !listed || !shadow_watch_q[b][r]
+                             || (watch_q && !watch_done_q && (watch_mshr_q == MSHR_IDX_W'(M))));
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_port_helper
+    localparam hs_mshr_idx_t M = MSHR_IDX_W'(m);
+    logic [ROW_W-1:0] head_row;
+    logic             head_bank;
+    logic             copy_listed;
+    logic             replay_listed;
+
+    assign head_row = ROW_W'(m * MSHR_TARGETS) + ROW_W'(u_dut.u_targets.head_q[m]);
+    assign head_bank = mshr_line[m][0];
+    assign copy_listed = u_dut.u_replay.copy_valid_q && (u_dut.u_replay.copy_mshr_q == M)
+        && u_dut.u_replay.from_list(
+        u_dut.u_replay.copy_kind_q
+    );
+    assign replay_listed = replay_valid && (replay.mshr == M) && replay.merged;
+
+    helper_pick_slot :
+    assert property (@(posedge clk_i) !rst_ni
+                           || !(u_dut.u_replay.pick_valid_q && (u_dut.u_replay.pick_mshr_q == M)
+                                && u_dut.u_replay.from_list(
+        u_dut.u_replay.pick_kind_q
+    )) || ((u_dut.u_replay.pick_slot_q == u_dut.u_targets.head_q[m]) &&
+           (u_dut.u_replay.pick_bank_q == head_bank)));
+    helper_copy_row :
+    assert property (@(posedge clk_i) !rst_ni || !copy_listed
+                           || ((u_dut.u_replay.copy_bank_q == head_bank)
+                               && (u_dut.u_replay.copy_target.op[1:0]
+                                   == shadow_op_q[head_bank][head_row])
+                               && ((u_dut.u_replay.copy_target.pc == WATCH_PC)
+                                   == shadow_watch_q[head_bank][head_row])));
+    helper_copy_fresh :
+    assert property (@(posedge clk_i) !rst_ni || !copy_listed
+                           || !u_dut.u_replay.copy_fresh_q
+                           || ((shadow_read_op_q[head_bank] == shadow_op_q[head_bank][head_row])
+                               && (shadow_read_watch_q[head_bank]
+                                   == shadow_watch_q[head_bank][head_row])));
+    helper_replay_row :
+    assert property (@(posedge clk_i) !rst_ni || !replay_listed
+                           || ((replay.op[1:0] == shadow_op_q[head_bank][head_row])
+                               && ((replay.pc == WATCH_PC)
+                                   == shadow_watch_q[head_bank][head_row])));
+  end
+
+  helper_watch_done :
+  assert property (@(posedge clk_i) !rst_ni || !watch_done_q || watch_q);
+
+  helper_watch_listed :
+  assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_done_q
+                         || (mshr_valid[watch_mshr_q]
+                             && (u_dut.u_targets.count_q[watch_mshr_q] != '0)
+                             && shadow_watch_q[mshr_line[watch_mshr_q][0]][
+                                ROW_W'(32'(watch_mshr_q) * MSHR_TARGETS)
+                                + ROW_W'(u_dut.u_targets.head_q[watch_mshr_q])]));
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_list_helper
+    helper_count_bounded :
+    assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.u_targets.count_q[m]) < MSHR_TARGETS));
+    helper_tail :
+    assert property (@(posedge clk_i) !rst_ni || (u_dut.u_targets.tail_q[m]
+                     == u_dut.u_targets.slot_at(
+        u_dut.u_targets.head_q[m], u_dut.u_targets.count_q[m]
+    )));
+    helper_primary_access :
+    assert property (@(posedge clk_i) !rst_ni || !mshr_valid[m]
+                     || (u_dut.primary_q[m].op == OP_READ) || (u_dut.primary_q[m].op == OP_WRITE)
+                     || (u_dut.primary_q[m].op == OP_ATOMIC));
+  end
+
+  // List targets on their way to the pipeline are reads, writes and atomics
+  helper_copy_access :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_replay.copy_valid_q
+                   || !u_dut.u_replay.from_list(
+      u_dut.u_replay.copy_kind_q
+  ) || (u_dut.u_replay.copy_target.op != OP_FILL_INVAL));
+  helper_replay_access :
+  assert property (@(posedge clk_i) !rst_ni || !replay_valid || !replay.merged
+                   || (replay.op != OP_FILL_INVAL));
+
+  for (genvar k = 0; k < INVAL_DELAY; k++) begin : g_pipe_helper
+    helper_pipe_access :
+    assert property (@(posedge clk_i) !rst_ni || !pipe_q[k] || !pipe_req_q[k].merged
+                     || (pipe_req_q[k].op != OP_FILL_INVAL));
+  end
+
+  // Last beats queued to the data array, one per MSHR that awaits its done
+  localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned LAST_BIT = WSLOT_W + 1;
+  localparam int unsigned IDX_LSB = WSLOT_W + 2;
+
+  logic         [FIFO_DEPTH-1:0]      fifo_live;
+  logic         [FIFO_DEPTH-1:0]      fifo_last;
+  hs_mshr_idx_t [FIFO_DEPTH-1:0]      fifo_idx;
+  logic         [ NUM_MSHRS-1:0][1:0] lasts_queued;
+
+  always_comb begin
+    lasts_queued = '0;
+    for (int unsigned i = 0; i < FIFO_DEPTH; i++) begin
+      fifo_live[i] = (32'((i + FIFO_DEPTH - 32'(u_dut.u_fill.u_fill_fifo.rd_ptr_q)) % FIFO_DEPTH)
+          < 32'(u_dut.u_fill.u_fill_fifo.count_q));
+      fifo_last[i] = u_dut.u_fill.u_fill_fifo.mem_q[i][LAST_BIT];
+      fifo_idx[i] = u_dut.u_fill.u_fill_fifo.mem_q[i][IDX_LSB+:MSHR_IDX_W];
+      if (fifo_live[i] && fifo_last[i]) begin
+        lasts_queued[fifo_idx[i]] += 2'd1;
+      end
+    end
+  end
+
+  helper_fifo_pointers :
+  assert property (@(posedge clk_i) !rst_ni
+                   || ((32'(u_dut.u_fill.u_fill_fifo.count_q) <= FIFO_DEPTH)
+                       && (32'(u_dut.u_fill.u_fill_fifo.wr_ptr_q)
+                           == (32'(u_dut.u_fill.u_fill_fifo.rd_ptr_q)
+                               + 32'(u_dut.u_fill.u_fill_fifo.count_q)) % FIFO_DEPTH)));
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_fifo_helper
+    helper_last_queued :
+    assert property (@(posedge clk_i) !rst_ni || (32'(lasts_queued[m]) == 32'(last_queued_q[m])));
+    helper_last_after_beats :
+    assert property (@(posedge clk_i) !rst_ni || !last_queued_q[m]
+                     || (!fetched_q[m] && !u_dut.fetch_pend_q[m]
+                         && !(u_dut.fetch_valid_q && (u_dut.fetch_q.mshr == MSHR_IDX_W'(m)))));
+  end
+
+  helper_port_kinds :
+  assert property (@(posedge clk_i) !rst_ni
+                   || ((32'(u_dut.u_replay.pick_kind_q) <= 32'(KIND_REARM))
+                       && (32'(u_dut.u_replay.copy_kind_q) <= 32'(KIND_REARM))
+                       && (32'(u_dut.u_replay.replay_kind_q) <= 32'(KIND_REARM))));
+
+  helper_offers_differ :
+  assert property (@(posedge clk_i) !rst_ni || (rsv_valid != '1) || (rsv_idx[0] != rsv_idx[1]));
+`endif
+
+  // The followed target replays once, from its own MSHR
+`ifdef HS_FV_ONCE
+  mshr_target_once :
+  assert property (@(posedge clk_i) !rst_ni || !watch_take
+                   || (watch_q && !watch_done_q && (replay.mshr == watch_mshr_q)));
+`endif
+
+  // Ages of the followed MSHR and the followed target
+`ifdef HS_FV_AGES
+  mshr_free_bound :
+  assert property (@(posedge clk_i) !rst_ni || (32'(age_q) < FREE_BOUND));
+
   mshr_target_bound :
   assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_done_q
                    || (32'(watch_age_q) < TARGET_BOUND));
@@ -566,13 +1054,16 @@ module hs_fv_mshr
   merged_replay_reached :
   cover property (@(posedge clk_i) rst_ni && merged_take && !replay.rearm && !replay.from_fill);
   served_read_reached :
-  cover property (@(posedge clk_i) rst_ni && merged_take && replay.from_fill &&
-                  !replay.fill_error);
+  cover property (@(posedge clk_i) rst_ni && merged_take && replay.from_fill && !replay.fill_error);
   error_completion_reached :
   cover property (@(posedge clk_i) rst_ni && merged_take && replay.fill_error);
   rearm_reached :
   cover property (@(posedge clk_i) rst_ni && rearm_due);
   watch_done_reached :
   cover property (@(posedge clk_i) rst_ni && watch_take);
+  give_way_reached :
+  cover property (@(posedge clk_i) rst_ni && replay_valid && replay_wait_i);
+  release_reached :
+  cover property (@(posedge clk_i) rst_ni && ((u_dut.release_now & u_dut.waiting_q) != '0));
 
 endmodule

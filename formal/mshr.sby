@@ -2,25 +2,25 @@
 
 [tasks]
 prove
-bound
+ages
 cover
 
 [options]
 prove: mode prove
-prove: depth 4
-bound: mode bmc
-bound: depth 20
+prove: depth 8
+ages: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc yices
-bound: abc bmc3
+prove: smtbmc bitwuzla
+ages: abc pdr
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
-bound: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_BOUND -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+ages: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_HELPERS -DHS_FV_AGES -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+ages: chformal -assert2assume c:*helper_*
 cover: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
 prep -top hs_fv_mshr
 
