@@ -60,7 +60,7 @@ further.
      - bounded, 15 cycles
    * - No two MSHRs hold one line, given the tag pipeline's allocation rule
      - ``hs_fv_mshr``
-     - smtbmc (Yices), induction
+     - smtbmc (Bitwuzla), k-induction, depth 8
      - proved
    * - Every operation that issues commits exactly 4 cycles later
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
@@ -68,25 +68,30 @@ further.
      - ``hs_fv_tag``
      - abc pdr (``prove`` task, which leaves out the other properties)
      - proved
-   * - A merged replay always belongs to a target appended to its MSHR, a
-       followed target is replayed, served, failed or re-armed at most once
-       and only from its own MSHR, and no MSHR frees while a target is listed or a
-       re-arm is between its replay and its commit
+   * - A merged replay always belongs to a target appended to its MSHR,
+       and no MSHR frees while a target is listed or a re-arm is between its
+       replay and its commit, with replays giving way
      - ``hs_fv_mshr``
-     - abc bmc3
-     - bounded, 20 cycles
+     - smtbmc (Bitwuzla), k-induction, depth 8, with helper invariants
+     - proved
    * - Every fetch is owed: a new MSHR fetches once, and a re-arm fetches
        only when its commit is good and it is a read, an atomic or a
        partial write that allocated
      - ``hs_fv_mshr``
-     - abc bmc3
-     - bounded, 20 cycles
-   * - Every appended target leaves its MSHR within 50 cycles
-       (``TARGET_BOUND``), and every MSHR frees within 100 cycles
+     - smtbmc (Bitwuzla), k-induction, depth 8, with helper invariants
+     - proved
+   * - A followed target is replayed, served, failed or re-armed at most
+       once and only from its own MSHR
+     - ``hs_fv_mshr``
+     - smtbmc (Bitwuzla), k-induction, depth 8, with helper invariants
+     - proved
+   * - Every appended target leaves its MSHR within 88 cycles
+       (``TARGET_BOUND``), and every MSHR frees within 176 cycles
        (``FREE_BOUND``) of its allocation or its last append
      - ``hs_fv_mshr``
-     - abc bmc3
-     - bounded, 20 cycles, which is shorter than either bound
+     - abc pdr, helper invariants taken as proved (``ages`` task, not in
+       ``make formal``)
+     - not decided after ten minutes, so not proved
    * - Every WBB allocation (dirty victim or write-around) sends at most one
        AW from its entry, and that AW leaves the manager port exactly once,
        with the victim's line, before its B
@@ -131,9 +136,10 @@ maintenance operation commits in cycle 8, an atomic miss allocates an MSHR
 in cycle 9, two MSHRs are live by cycle 10, and a request to a line with a
 live MSHR is queued by cycle 10. The MSHR harness reaches
 four live MSHRs and a full target list in cycle 6, a partial write's replay,
-a merged replay into the filled way and an error completion in cycle 12, a
-served read in cycle 15, and a re-arm's commit and an invalidate after a
-failed fill in cycle 16. The eviction harness completes the writeback of a dirty victim and of a
+a merged replay into the filled way, an error completion and a replay that
+gives way in cycle 13, the release of that MSHR when the write of its line
+retires in cycle 14, a served read in cycle 16, and a re-arm's commit and an
+invalidate after a failed fill in cycle 17. The eviction harness completes the writeback of a dirty victim and of a
 write-around and holds two WBB entries of one line. The leader harness reaches
 both a fitting and a clamped walk by cycle 6, a re-seed with a steal pending
 in cycle 12 and the end of its walk in cycle 17, a copy of new leader
@@ -188,12 +194,41 @@ Anything not listed here is a free input, including the whole configuration
    as primary, and does unless the re-arm is a write or its response is
    SLVERR. Its way, allocation, forward and response are free. A fetch,
    a fill operation and a replay are taken in the cycle they are offered,
-   and memory returns each owed fill beat within 2 cycles in which the file
-   can take a beat.
+   unless the replay is reported waiting, and memory returns each owed fill
+   beat within 2 cycles in which the file can take a beat.
+
+   The give-way inputs are free. The OWT's valid bits and lines stand for
+   the writes of a line from the commit that creates one to its B, and
+   each write retires within ``WRITE_BOUND`` cycles (L\ :sub:`W` = 12 of
+   the specification). A write of a line starts only while no MSHR holds
+   that line, or at a re-arm's commit of that line, which may write around.
+   An entry keeps its line until the cycle after its B, and at most one B
+   is taken per cycle. The tag pipeline may report the replay in the replay
+   register as waiting only while a write of its line is outstanding, and
+   then does not take it.
 
    The harness follows one appended target, which the solver picks by giving
    it a PC that no other target or primary carries, and counts the listed
-   targets of every MSHR from the appends and the merged replays.
+   targets of every MSHR from the appends and the merged replays. For the
+   ages it follows one MSHR that the solver picks at reset.
+
+   The front end cannot name a row of a RAM in a property, so the harness
+   keeps a shadow of the two fields of each target RAM row that the proof
+   needs (the operation and whether the row holds the followed target),
+   written and read at the RAMs' own addresses in the same cycles. It
+   assumes that each RAM's read data agrees with its shadow, which is what
+   a RAM does. Neither the RAMs nor their shadows are reset, so a read of a
+   row that no append wrote may return anything, as in the slice.
+
+   The induction needs helper invariants (``helper_*``), which are proved
+   with the properties. They tie the harness's counts to the file's state:
+   the targets in flight in the replay port against ``ahead_q`` and the
+   list counts, the kinds in flight against the entry's state and counts,
+   re-arms and invalidates in the pipeline against their wait states, owed
+   fetches against the fetch request and register, the fill's counted
+   targets and its queued last beat, reservations and offers, and the
+   waiting marks. The induction needs depth 8, because at depths 6 and 7
+   its step fails on states that no reset reaches.
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
@@ -250,26 +285,24 @@ Not proved
   commit, so the MSHR freed with the re-arm in flight
   (``mshr_free_empty``, cycle 16), and a re-arm answered SLVERR fetched its
   line again (``mshr_fetch_owed``, cycle 18).
-* The merged-target properties of ``hs_fv_mshr`` are bounded at 20 cycles.
-  The first re-arm commits in cycle 16, so the run covers one round of a
-  list and the first fetch of a re-arm, but not a second round. An
-  induction run of these properties fails on unreachable states of the
-  target lists, and a PDR run did not converge, so only the line uniqueness
-  is proved for every state.
-* The target and MSHR bounds (50 and 100 cycles) are counted by hand in the
-  harness from the file's latencies and the environment above, one round of
-  a list taking at most 48 cycles. The 20-cycle run is shorter than either
-  bound, so it never follows a target or an MSHR for a whole bound and does
-  not check the bounds at all. The 20-cycle run takes about four minutes
-  of processor time, and each cycle takes about 1.4 times as long as the
-  one before, so a run of 55 cycles does not fit.
+* The target and MSHR bounds (88 and 176 cycles) follow the formula of the
+  specification, counted by hand from the file's latencies and the
+  environment above, with one round of a list taking at most 48 cycles and
+  giving way at most 38. The harness writes them as the ages of one
+  followed target and one followed MSHR, and the ``ages`` task of
+  ``formal/mshr.sby`` runs them by PDR with the helper invariants taken as
+  proved (``chformal -assert2assume``). That run had not decided either
+  bound after ten minutes of processor time, so the task is not in ``make
+  formal`` and neither bound is proved. A bounded run does not help,
+  because any depth that fits is far shorter than either bound.
 * The MSHR environment takes every fetch, fill operation and replay in the
-  cycle it is offered. The earlier harness allowed 3 cycles, but with
-  merging its cover run had reached no re-arm by cycle 16, and a bounded
-  run that deep does not fit. The stall paths of the file are therefore
-  exercised only in simulation. In the
-  slice the tag pipeline can also hold a replay behind its hazards for
-  longer.
+  cycle it is offered, unless the replay gives way. The earlier harness
+  allowed 3 cycles, but with merging its cover run had reached no re-arm
+  by cycle 16. The stall paths of the file are therefore exercised only in
+  simulation. In the slice the tag pipeline can also hold a replay behind
+  its other hazards for longer. A replay into the filled way that misses on
+  a tag error and is written around is not modelled, because the harness
+  commits such replays as hits.
 * No bound is proved for writebacks, because a 40-cycle run with a bound
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
@@ -343,13 +376,13 @@ every reachable state. The parts stand as follows:
      - proved (the pipeline never stalls after issue, so no age counter is
        needed)
    * - MSHR allocation or last append to free
-     - 100
+     - 176
      - ``hs_fv_mshr`` (``mshr_free_bound``)
-     - stated, not checked (the 20-cycle run is shorter)
+     - stated, not proved (PDR undecided)
    * - Appended target to its replay
-     - 50
+     - 88
      - ``hs_fv_mshr`` (``mshr_target_bound``)
-     - stated, not checked (the 20-cycle run is shorter)
+     - stated, not proved (PDR undecided)
    * - WBB allocation to B
      - not yet bounded
      - ``hs_fv_evict`` follows the item, with no age
@@ -362,7 +395,7 @@ every reachable state. The parts stand as follows:
 The parts add up along the request's path: the 2 cycles to the queue, the
 queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
 lifetime (which contains the fetch, the fill and every replay of its list,
-so an appended target's 50 cycles lie inside it), and last the response's
+so an appended target's 88 cycles lie inside it), and last the response's
 way out. A write-around adds its writeback's B before the write's own B, and
 a dirty victim's writeback adds nothing to the request that evicted it.
 
@@ -416,7 +449,15 @@ the proof's bounds hold only under its environment. A testbench with a
 bind keeps the whole list of every MSHR, so it checks that each merged
 replay is the head of its MSHR's list (operation, PC, write slot, read rows,
 offset and partition), that no MSHR frees with a listed target or a re-arm
-in flight, and that a re-arm keeps its own MSHR's line. The MSHR unit
+in flight, and that a re-arm keeps its own MSHR's line. The fetch
+property (``mshr_fetch_owed``) is checked there as in the proof, with a
+re-arm's commit found from the MSHR's re-arm in flight. With it the full
+build passed ``merge_rearm``, ``merge_rearm_race``, ``merge_around``,
+``replay_giveway``, ``merge_random``, ``merge_fill_error``,
+``merge_bypass_once``, ``replay_hol``, ``merge_atomic``,
+``merge_free_race``, ``merge_error_race``, ``merge_full`` and ``smoke``
+(seed 1 each), and a planted inversion of the property stopped
+``merge_rearm``. The MSHR unit
 testbench does not load the bind file, whose other binds name modules that
 it leaves out. Run by hand with the MSHR part of the bind added, it passed
 seeds 1 and 2 with about 5,200 appends, 140 served reads, 150 error
@@ -440,7 +481,13 @@ JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
 28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
 from run to run (``evict.prove`` took 104 s in an earlier run and
 ``tag.prove`` 166 s and 179 s), so each limit is at least three times the
-longest time seen and at least two minutes.
+longest time seen and at least two minutes. The two MSHR tasks were
+measured on their own ``make formal-mshr.prove`` and ``make
+formal-mshr.cover`` runs on the same machine, with a load average near 28.
+They replace the three MSHR tasks of the earlier run (313 s of processor
+time, limits of 1,320 s in all) and take 266 s, with limits of 810 s. The
+induction takes 241 s with Yices and 67 s with Bitwuzla, while the cover
+run is faster with Yices, so each task uses its faster solver.
 
 .. list-table::
    :header-rows: 1
@@ -482,20 +529,15 @@ longest time seen and at least two minutes.
      - 9 s
      - 120 s
    * - ``mshr.prove``
-     - smtbmc (Yices)
-     - k-induction, depth 4
-     - 8 s
-     - 120 s
-   * - ``mshr.bound``
-     - abc bmc3
-     - bounded, 20 cycles
-     - 228 s
-     - 900 s
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 8, with helper invariants
+     - 67 s
+     - 210 s
    * - ``mshr.cover``
      - smtbmc (Yices)
-     - cover, up to 24 cycles
-     - 77 s
-     - 300 s
+     - cover, up to 24 cycles (all reached by 17)
+     - 199 s
+     - 600 s
    * - ``steal.prove``
      - abc pdr
      - induction (PDR)

@@ -325,11 +325,12 @@ in the testbench's forked test dispatch.
   writeback and response parts have no budget yet, and no testbench
   assertion checks a composed bound, because the testbench memory model and
   requester keep no bound on a run of cycles with ready low.
-* The merged-target properties of the MSHR file are bounded at 20 cycles,
-  and their environment takes every handshake at once. The target bound
-  (50 cycles) and the MSHR bound (100 cycles) are stated but not proved, and
-  the proof harness ties the give-way inputs of the replay port low, so the
-  proofs do not cover giving way.
+* The merged-target and fetch properties of the MSHR file are proved by
+  k-induction with giving way in the proof, but their environment takes
+  every other handshake at once, and the proof assumes that the target RAMs
+  return what was written to them. The target bound (88 cycles) and the
+  MSHR bound (176 cycles) of the proof build are stated but not proved
+  (`doc/formal.rst`).
 * The Murphi pipeline model issues replays straight from the MSHR, so it
   does not model the registered replay port, its counts in flight or giving
   way (design review row P7).
