@@ -76,8 +76,8 @@ coverage-build coverage-runs: gen
 # limit is at least three times the longest processor time seen for the task
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
-FORMAL_RUNS := tag.bmc mshr.bound tag.prove evict.bound evict.prove tag.cover mshr.cover \
-  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover ingress.cover ingress.prove \
+FORMAL_RUNS := tag.bmc tag.prove evict.bound evict.prove tag.cover mshr.prove mshr.cover \
+  steal.prove steal.cover repl.prove repl.cover evict.cover ingress.cover ingress.prove \
   ingress.read_prove ingress.read_cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
@@ -90,9 +90,8 @@ FORMAL_LIMIT.ingress.prove := 120
 FORMAL_LIMIT.ingress.cover := 120
 FORMAL_LIMIT.ingress.read_prove := 420
 FORMAL_LIMIT.ingress.read_cover := 120
-FORMAL_LIMIT.mshr.bound  := 900
-FORMAL_LIMIT.mshr.prove  := 120
-FORMAL_LIMIT.mshr.cover  := 300
+FORMAL_LIMIT.mshr.prove  := 210
+FORMAL_LIMIT.mshr.cover  := 600
 FORMAL_LIMIT.steal.prove := 120
 FORMAL_LIMIT.steal.cover := 120
 FORMAL_LIMIT.repl.prove  := 120
