@@ -77,11 +77,14 @@ coverage-build coverage-runs: gen
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
 FORMAL_RUNS := tag.bmc evict.bmc mshr.bound tag.prove evict.prove tag.cover mshr.cover \
-  steal.prove steal.cover mshr.prove repl.prove repl.cover evict.cover
+  steal.prove steal.cover tag.rows mshr.prove repl.prove repl.cover evict.cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
+FORMAL_LIMIT.tag.rows    := 120
+# The queue budget is run by hand only, because its proof does not finish
+FORMAL_LIMIT.tag.queue   := 3600
 FORMAL_LIMIT.evict.bmc   := 1050
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 360

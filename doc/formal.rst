@@ -50,9 +50,9 @@ further.
      - proved for every row, configuration and request
    * - Every recency row of both tag banks is a permutation with good parity
        once the bank's walk is done
-     - ``hs_fv_tag``
-     - abc bmc3
-     - bounded, 15 cycles
+     - ``hs_fv_tag`` (``rows`` task, without the MSHR file)
+     - smtbmc (Yices), k-induction, depth 2
+     - proved for every reachable state, with the MSHR file's outputs free
    * - No two MSHRs hold one line, no allocation is made for a line that an
        MSHR holds, and the two banks never allocate one line in one cycle
      - ``hs_fv_tag``
@@ -62,6 +62,15 @@ further.
      - ``hs_fv_mshr``
      - smtbmc (Yices), induction
      - proved
+   * - A queued request that waits without a hazard of its line or a
+       missing credit reaches issue within 143 cycles of its push
+       (``queue_wait_bound``), because within 8 cycles either it or an older
+       entry of its queue leaves (``queue_wait_gap``). The budget and its
+       conditions are given below, under `Completion bound`_
+     - ``hs_fv_tag`` (``queue`` task, without the MSHR file)
+     - abc pdr
+     - not proved. PDR had no result after QTIME minutes of processor
+       time and was stopped
    * - Every operation that issues commits exactly 4 cycles later
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
@@ -173,6 +182,15 @@ Anything not listed here is a free input, including the whole configuration
    the memory port could cause, and more. The banks append to the MSHR file
    as they do in the slice.
 
+``hs_fv_tag`` without the MSHR file (tasks ``rows`` and ``queue``)
+   The same harness, built with ``HS_FV_BANKS``, leaves out the MSHR file and
+   takes its outputs (valid bits, lines, full flags, way holds, reservations
+   and the replay port) as free inputs. The request fields that only the
+   data path and the predictor read (offset, read rows, write slot, PC) are
+   tied to zero, so the queues keep no state for them. The ``queue`` task
+   uses 2 tags per set and adds the conditions of the queue budget (see
+   `Bank queue budget`_).
+
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
    taken index once. It allocates only lines in its own sets, and never a
@@ -223,10 +241,19 @@ Anything not listed here is a free input, including the whole configuration
 Not proved
 ----------
 
+* The queue budget T\ :sub:`Q` is stated but not proved. PDR on the
+  ``queue`` task had no result after QTIME minutes of processor time, and
+  a run with only ``queue_wait_gap`` had none after GAPTIME minutes. The
+  engine kept widening its abstraction of the two queues, which hold 16
+  entries each at the proof build. The harness does reach long waits,
+  because without the last condition a bounded run fails
+  ``queue_wait_gap`` in step 14 (see `Bank queue budget`_). Helper invariants over the queue (age order, same-line and
+  same-set matrices, hazard flags) would be the next step. The simulation
+  binds check the bound on every queue entry.
 * The whole slice is not run through a proof. The ingress, data array,
   prediction engine and register file have no formal harness.
-* The recency rows and MSHR uniqueness at the pipeline level are bounded
-  at 15 cycles, with atomics, maintenance operations and
+* MSHR uniqueness at the pipeline level, with the real MSHR file, is
+  bounded at 15 cycles, with atomics, maintenance operations and
   appends to the MSHR file in the run. The 15-cycle run takes six to eight
   minutes of processor time (5.5 without atomics and maintenance), and each
   of its last three cycles takes about three times as long as the one
@@ -239,12 +266,14 @@ Not proved
   A planted fault that drops the MSHR flag from the queue's issue check
   fails ``mshr_alloc_line_free`` here with a 15-cycle trace, so the depth
   must not go below that.
-* The unbounded recency argument is only partly formal. The decision and
-  rewrite are proved for any row, and the bank writes its state array only
-  with the walk's identity rows and the rewrite of the row it read (repaired
-  if need be) for that operation. Because a set is held from issue to commit, no other write of
-  the set falls between that read and the write. This is seen in the RTL
-  rather than proved.
+* The recency rows close by induction because of the guard. Whatever the
+  array holds, the guard hands a permutation to decide, so we assert as
+  helpers that the row registered for decide is a permutation, that the
+  rewritten row at commit is one, that a pending state write carries a good
+  row, and that every row of a bank is good or has such a write pending
+  once the walk has passed it. With these, k-induction closes at depth 2
+  with the MSHR file's outputs free, so the proof does not lean on the
+  same-set hold or on the order of writes.
 * Two faults of the first merging MSHR file were found by this run and
   are fixed: an error completion's commit was taken for a later re-arm's
   commit, so the MSHR freed with the re-arm in flight
@@ -274,9 +303,12 @@ Not proved
   had not finished its seventeenth cycle after ten minutes, and neither PDR
   run (writebacks, MSHR bound) finished within five minutes. Forwards from
   the WBB are not exercised.
-* The recency rows and MSHR uniqueness of the tag harness, and the release
-  check of the eviction harness, do not close by induction yet. On the tag
-  harness, k-induction at depth 6 (smtbmc, Yices) fails after six minutes
+* MSHR uniqueness in the tag harness and the release check of the
+  eviction harness do not close by induction yet. PDR on the tag harness
+  without the MSHR file, with the file reduced to its valid bits, lines
+  and reservations, was stopped after a few minutes without a result, and
+  no helper invariants were written for it. On the tag harness with the
+  MSHR file, k-induction at depth 6 (smtbmc, Yices) fails after six minutes
   on ``mshr_alloc_banks_differ`` from a pipeline state that no reset
   reaches, and PDR over all its properties had proved 2 outputs when it was
   stopped after five minutes. On the eviction harness, PDR had not decided
@@ -333,10 +365,10 @@ every reachable state. The parts stand as follows:
      - 2
      - none
      - not proved
-   * - Bank queue to issue
-     - not yet bounded
-     - none
-     - not proved
+   * - Bank queue to issue (T\ :sub:`Q`), under the conditions below
+     - 143
+     - ``hs_fv_tag`` (``queue_wait_bound``)
+     - stated and checked in simulation, not proved (PDR did not finish)
    * - Issue to commit
      - 4, exactly
      - ``hs_fv_tag`` (``commit_after_issue``)
@@ -366,6 +398,72 @@ so an appended target's 50 cycles lie inside it), and last the response's
 way out. A write-around adds its writeback's B before the write's own B, and
 a dirty victim's writeback adds nothing to the request that evicted it.
 
+Bank queue budget
+~~~~~~~~~~~~~~~~~
+
+The ``queue`` task follows one request from its push into a bank queue. We
+count the cycles since the request or an older entry of its queue last
+left (the gap) and assert that the gap never passes G = PIPE_STAGES + 3 = 8.
+An older entry of the same set holds the set for 4 cycles after it issues,
+and the tag writes of requests that issued meanwhile to other sets can
+close the lookup slot for up to 2 more. Counted by hand, the request or an
+older entry then leaves by the seventh cycle, so 8 leaves a cycle to spare.
+A queue holds at most REQ_QUEUE_DEPTH - 1 older entries and each leaves
+only once, so the wait is at most
+
+   T\ :sub:`Q` = REQ_QUEUE_DEPTH (G + 1) - 1 = 16 x 9 - 1 = 143 cycles.
+
+The harness asserts the gap, the age bound, and the relation that carries
+one to the other (age + older entries x (G + 1) <= (REQ_QUEUE_DEPTH - 1)
+(G + 1) + gap), which makes the age bound follow from the gap by
+induction.
+
+The budget is conditional. While the request waits:
+
+* no configuration drain, re-seed or maintenance operation starts, and no
+  replay is offered. Replays go ahead of the queue, so the replays of the
+  MSHR lists add to the wait, and they are counted in T\ :sub:`M` and
+  T\ :sub:`T`;
+* no MSHR, OWT entry or write-around WBB entry holds its line, as seen by
+  it and by every older entry of its line. Otherwise the request appends or
+  waits for T\ :sub:`M`, or waits for T\ :sub:`WB`;
+* its bank holds an MSHR and a WBB reservation and both data queue credits,
+  and the prediction engine is ready. These come back within T\ :sub:`M`,
+  T\ :sub:`WB`, the data array's queue and the engine's tracking FIFO;
+* for a read or an atomic, no request joins its bank queue.
+
+The last condition covers a real unbounded wait. A predicted request
+(read or atomic) can lose the prediction slot to the other bank in every
+cycle that bank has priority, and its own bank then issues the oldest
+unpredicted request instead, which may be a younger write. A younger write
+to the read's set holds the set for 4 cycles, and one to another set that
+rewrites its tag row closes the lookup slot 3 cycles later. Either can end
+in a cycle in which the other bank has priority again, so a stream of such
+writes keeps the read waiting for as long as it lasts. We ran the ``queue``
+task without the last condition (``HS_FV_QUEUE_OPEN``) as a bounded run of
+16 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Stimulus
+     - Expected
+     - Seen
+   * - Bank 1 offers a read in every cycle. Bank 0 holds read X, and
+       writes to bank 0 arrive after it.
+     - X issues within 9 cycles of the last older entry leaving
+       (``queue_wait_gap``), and within T\ :sub:`Q` in all.
+     - Step 14 fails ``queue_wait_gap``. X has no older entry, and in cycle
+       8, with X eligible, bank 1 takes the prediction slot and bank 0
+       issues a younger write to X's set, which holds the set again.
+
+A write cannot be passed this way, because its bank issues an
+unpredicted request whenever it does not take the prediction slot, and
+that is the write itself or an older entry. A fix in the RTL would let a
+bank that loses the prediction slot issue an unpredicted request only when
+it is older than the bank's oldest eligible predicted one.
+
 The composed bound is not yet checked in the slice testbench either. The
 testbench memory model and requester drop their ready signals by a
 percentage per cycle, so they keep no bound of their own on a run of low
@@ -377,8 +475,9 @@ Properties in simulation
 
 ``formal/hs_props_bind.sv`` binds one property module into each of
 ``hs_tag_bank`` (recency decision and rewrite, recency rows and commit
-timing), ``hs_mshr_file``, ``hs_evict_wbb``, ``hs_evict`` (including the OWT
-announcement) and ``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
+timing), ``hs_tag_select`` (the queue budget), ``hs_mshr_file``,
+``hs_evict_wbb``, ``hs_evict`` (including the OWT announcement) and
+``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
 macros, so they are checked in every build that keeps assertions on. The
 recency decision is checked in the decide cycle and the rewrite in the commit
 cycle, on the row and move that the bank registered between them.
@@ -400,6 +499,17 @@ which shows that the binds reach the banks. Slang and Verilator's lint
 (``-Wall``, assertions on) read the file with each of the three builds.
 Verilator reports only ``SYNCASYNCNET`` on ``rst_ni``, which the RTL's own
 assertions already give in any build with assertions on.
+
+The queue budget is checked on every entry of both bank queues. An entry
+counts its age from its push and stays under the check while every
+condition of the budget has held since then, so an entry that once saw a
+hazard, a missing credit, a replay offer or, for a read or an atomic, a
+later push is no longer checked. With the queue bind added, the full build
+passed ``smoke``, ``random``, ``same_line``, ``fig_stream``,
+``fig_stream32``, ``fig_hit_rate``, ``random_pressure``, ``random_state``
+and ``reset_traffic``, and the 256-set build passed ``smoke`` (seed 1
+each). A copy of the bind with the bound set to 2 failed ``random`` on an
+entry of bank 0, which shows that the check reaches the queues.
 
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and, after the check stage's
@@ -440,7 +550,10 @@ JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
 28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
 from run to run (``evict.prove`` took 104 s in an earlier run and
 ``tag.prove`` 166 s and 179 s), so each limit is at least three times the
-longest time seen and at least two minutes.
+longest time seen and at least two minutes. ``tag.rows`` was added later and
+timed alone (``make formal-tag.rows``). The ``queue`` task of ``tag.sby`` is
+not part of ``make formal``, because its proof does not finish. It runs by
+hand with ``make formal-tag.queue``, whose limit is an hour.
 
 .. list-table::
    :header-rows: 1
@@ -461,6 +574,11 @@ longest time seen and at least two minutes.
      - induction (PDR), commit timing only
      - 190 s
      - 600 s
+   * - ``tag.rows``
+     - smtbmc (Yices)
+     - k-induction, depth 2, recency rows
+     - 34 s
+     - 120 s
    * - ``tag.cover``
      - smtbmc (Yices)
      - cover, up to 12 cycles

@@ -1798,8 +1798,13 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
      - Budget in cycles
    * - AR handshake, or last W beat, to the bank queue
      - 2
-   * - Bank queue to issue (T\ :sub:`Q`)
-     - not yet bounded
+   * - Bank queue to issue (T\ :sub:`Q`), while its line has no MSHR, OWT
+       entry or write-around, its bank holds an MSHR and a WBB reservation
+       and both data queue credits, the prediction engine is ready and no
+       replay is offered. A read or an atomic also needs no later request
+       in its bank queue, because younger writes can otherwise pass it for
+       as long as they keep coming.
+     - REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 = 143
    * - Issue to commit
      - PIPE_STAGES - 1 = 4, exactly
    * - MSHR allocation to its free (T\ :sub:`M`), with A = 0 and

@@ -6,6 +6,8 @@
 // prediction, ownership, WBB and OWT state are free. Memory fills, data-queue
 // pops, the fetch handshake and the maintenance holds are constrained only as
 // the memory port, the data array and the maintenance engine guarantee them.
+// Built with HS_FV_BANKS, the harness leaves the MSHR file out and takes its
+// outputs as free inputs.
 
 module hs_fv_tag
   import hs_pkg::*;
@@ -42,6 +44,19 @@ module hs_fv_tag
     input logic                                  fetch_ready_i,
     input logic                                  fill_valid_i,
     input hs_fill_beat_t                         fill_i,
+`ifdef HS_FV_BANKS
+    input logic             [     NUM_MSHRS-1:0] mshr_valid_i,
+    input hs_line_t         [     NUM_MSHRS-1:0] mshr_line_i,
+    input logic             [     NUM_MSHRS-1:0] mshr_holds_way_i,
+    input hs_way_t          [     NUM_MSHRS-1:0] mshr_way_i,
+    input logic             [     NUM_MSHRS-1:0] mshr_full_i,
+    input logic             [ NUM_TAG_BANKS-1:0] mshr_rsv_valid_i,
+    input hs_mshr_idx_t     [ NUM_TAG_BANKS-1:0] mshr_rsv_idx_i,
+    input logic                                  replay_valid_i,
+    input hs_req_t                               replay_i,
+    input logic                                  track_i,
+    input logic                                  track_bank_i,
+`endif
     input logic                                  fill_op_ready_i
 );
 
@@ -87,10 +102,42 @@ module hs_fv_tag
   hs_train_req_t                      train;
   logic           [NUM_TAG_BANKS-1:0] owner_rd_valid;
   hs_set_t        [NUM_TAG_BANKS-1:0] owner_rd_set;
-  logic        [NUM_TAG_BANKS-1:0]    err_valid;
-  hs_err_evt_t [NUM_TAG_BANKS-1:0]    err;
+  logic           [NUM_TAG_BANKS-1:0] err_valid;
+  hs_err_evt_t    [NUM_TAG_BANKS-1:0] err;
   logic           [NUM_TAG_BANKS-1:0] commit_valid;
   hs_commit_t     [NUM_TAG_BANKS-1:0] commit;
+
+  // Request lines are kept to a few tags per set, which is enough to fill
+  // every way and evict. The queue budget needs only two lines per set.
+`ifdef HS_FV_QUEUE
+  localparam int unsigned TAG_SPAN_W = 1;
+`else
+  localparam int unsigned TAG_SPAN_W = 3;
+`endif
+
+  // Requests. The bank harness drops the fields that only the data path and
+  // the predictor read, so the queues keep no state for them.
+  hs_req_t [NUM_TAG_BANKS-1:0] req;
+  hs_req_t                     replay_req;
+
+  always_comb begin
+    req        = req_i;
+    replay_req = replay;
+`ifdef HS_FV_BANKS
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      req[b].line[LINE_W-1:SET_W+TAG_SPAN_W] = '0;
+      req[b].offset = '0;
+      req[b].rdb_row = '0;
+      req[b].wslot = '0;
+      req[b].pc = '0;
+    end
+    replay_req.line[LINE_W-1:SET_W+TAG_SPAN_W] = '0;
+    replay_req.offset = '0;
+    replay_req.rdb_row = '0;
+    replay_req.wslot = '0;
+    replay_req.pc = '0;
+`endif
+  end
 
   hs_tag_pipe u_pipe (
       .clk_i              (clk_i),
@@ -100,10 +147,10 @@ module hs_fv_tag
       .cfg_drain_req_i    (cfg_drain_req_i),
       .cfg_drain_idle_o   (drain_idle),
       .req_valid_i        (req_valid_i),
-      .req_i              (req_i),
+      .req_i              (req),
       .req_ready_o        (req_ready),
       .replay_valid_i     (replay_valid),
-      .replay_i           (replay),
+      .replay_i           (replay_req),
       .replay_ready_o     (replay_ready),
       .replay_wait_o      (replay_wait),
       .maint_valid_i      (maint_valid_i),
@@ -167,6 +214,18 @@ module hs_fv_tag
       .commit_o           (commit)
   );
 
+`ifdef HS_FV_BANKS
+  // MSHR file state and replays are free
+  assign mshr_valid     = mshr_valid_i;
+  assign mshr_line      = mshr_line_i;
+  assign mshr_holds_way = mshr_holds_way_i;
+  assign mshr_way       = mshr_way_i;
+  assign mshr_full      = mshr_full_i;
+  assign mshr_rsv_valid = mshr_rsv_valid_i;
+  assign mshr_rsv_idx   = mshr_rsv_idx_i;
+  assign replay_valid   = replay_valid_i;
+  assign replay         = replay_i;
+`else
   // MSHR file
   logic        fetch_valid;
   hs_fetch_t   fetch;
@@ -218,6 +277,8 @@ module hs_fv_tag
       .err_o           (mshr_err)
   );
 
+`endif
+
   // Reset in the first cycle
   logic first_q = 1'b1;
 
@@ -225,6 +286,7 @@ module hs_fv_tag
     first_q <= 1'b0;
   end
 
+`ifndef HS_FV_BANKS
   // Fetches accepted and fill beats returned, per MSHR
   logic [NUM_MSHRS-1:0]           fetched_q;
   logic [NUM_MSHRS-1:0][BEAT_W:0] beats_q;
@@ -252,6 +314,8 @@ module hs_fv_tag
     end
   end
 
+`endif
+
   // Data operations queued per data bank, so that pops match pushes
   localparam int unsigned DOP_CNT_W = 5;
   logic [NUM_DATA_BANKS-1:0][DOP_CNT_W-1:0] dops_q;
@@ -271,9 +335,7 @@ module hs_fv_tag
     end
   end
 
-  // Environment. Request lines are kept to TAG_SPAN tags per set, which is
-  // enough to fill every way and evict, and the configuration is held.
-  localparam int unsigned TAG_SPAN_W = 3;
+  // Environment
 
   hs_cfg_t                           cfg_q;
   logic                              fill_wait_q;
@@ -282,8 +344,12 @@ module hs_fv_tag
   hs_req_t       [NUM_TAG_BANKS-1:0] maint_q;
 
   always_ff @(posedge clk_i) begin
-    cfg_q        <= cfg_i;
-    fill_wait_q  <= rst_ni && fill_valid_i && !fill_ready;
+    cfg_q <= cfg_i;
+`ifndef HS_FV_BANKS
+    fill_wait_q <= rst_ni && fill_valid_i && !fill_ready;
+`else
+    fill_wait_q <= 1'b0;
+`endif
     fill_q       <= fill_i;
     maint_wait_q <= rst_ni ? (maint_valid_i & ~maint_issue) : '0;
     maint_q      <= maint_i;
@@ -365,6 +431,7 @@ module hs_fv_tag
         assume (dops_q[d] != '0);
       end
     end
+`ifndef HS_FV_BANKS
     if (fill_valid_i) begin
       assume (fetched_q[fill_i.mshr]);
       assume (32'(fill_i.beat) == 32'(beats_q[fill_i.mshr]));
@@ -372,13 +439,153 @@ module hs_fv_tag
     if (fill_wait_q) begin
       assume (fill_valid_i && (fill_i == fill_q));
     end
+`else
+    if (replay_valid_i) begin
+      assume ((replay_i.op == OP_READ) || (replay_i.op == OP_WRITE) || (replay_i.op == OP_ATOMIC));
+      assume (replay_i.replay);
+    end
+`endif
   end
 
-  // Properties. The induction task (HS_FV_TIMING) keeps only the commit
-  // timing, because the other properties do not close by induction yet.
+`ifdef HS_FV_QUEUE
+  // Queue budget. The solver picks one push to follow. While it waits, no
+  // drain, re-seed, maintenance or replay starts, no MSHR, OWT entry or
+  // write-around holds its line, and the bank holds every reservation and
+  // credit. A predicted request also sees no later push to its bank, because
+  // younger unpredicted requests can otherwise pass it for as long as they
+  // keep coming.
+  localparam int unsigned AGE_W = 9;
+  localparam int unsigned QUEUE_GAP = PIPE_STAGES + 3;
+  localparam int unsigned QUEUE_BOUND = REQ_QUEUE_DEPTH * (QUEUE_GAP + 1) - 1;
+
+  logic                                    tracking_q;
+  logic                                    track_bank_q;
+  logic [    QUEUE_IDX_W-1:0]              track_slot_q;
+  logic                                    track_pred_q;
+  logic [          AGE_W-1:0]              age_q;
+  logic [          AGE_W-1:0]              gap_q;
+  logic                                    older_pop;
+  logic [      QUEUE_IDX_W:0]              older_left;
+  logic                                    track_push;
+  logic                                    track_pop;
+  logic [    QUEUE_IDX_W-1:0]              push_slot    [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              pop_vec      [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              mshr_live    [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              owt_live     [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              around       [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              credit_ok    [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              valid_q      [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              older        [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              same_line    [NUM_TAG_BANKS];
+  logic [  NUM_TAG_BANKS-1:0][BANK_DQ-1:0] data_credit;
+  logic                                    track_mshr;
+  logic                                    track_owt;
+  logic                                    track_around;
+  logic                                    track_credit;
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_queue
+    assign push_slot[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.push_slot;
+    assign pop_vec[b]     = u_pipe.g_bank[b].u_bank.u_select.u_queue.pop_vec;
+    assign mshr_live[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.mshr_live;
+    assign owt_live[b]    = u_pipe.g_bank[b].u_bank.u_select.u_queue.owt_live;
+    assign around[b]      = u_pipe.g_bank[b].u_bank.u_select.u_queue.around;
+    assign credit_ok[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.credit_ok;
+    assign valid_q[b]     = u_pipe.g_bank[b].u_bank.u_select.u_queue.valid_q;
+    assign older[b]       = u_pipe.g_bank[b].u_bank.u_select.u_queue.older_q[track_slot_q];
+    assign same_line[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.same_q[track_slot_q];
+    assign data_credit[b] = u_pipe.g_bank[b].u_bank.credit_ok;
+  end
+
+  assign track_push = !tracking_q && track_i && req_valid_i[track_bank_i] &&
+      req_ready[track_bank_i];
+  assign track_pop = tracking_q && pop_vec[track_bank_q][track_slot_q];
+  assign older_pop = (pop_vec[track_bank_q] & older[track_bank_q] & valid_q[track_bank_q]) != '0;
+  assign older_left = $countones(older[track_bank_q] & valid_q[track_bank_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q   <= 1'b0;
+      track_bank_q <= 1'b0;
+      track_slot_q <= '0;
+      track_pred_q <= 1'b0;
+      age_q        <= '0;
+      gap_q        <= '0;
+    end else if (track_push) begin
+      tracking_q   <= 1'b1;
+      track_bank_q <= track_bank_i;
+      track_slot_q <= push_slot[track_bank_i];
+      track_pred_q <= req_predicted(req[track_bank_i]);
+      age_q        <= '0;
+      gap_q        <= '0;
+    end else if (tracking_q) begin
+      tracking_q <= !track_pop;
+      if (age_q != '1) begin
+        age_q <= age_q + 1'b1;
+      end
+      if (older_pop) begin
+        gap_q <= '0;
+      end else if (gap_q != '1) begin
+        gap_q <= gap_q + 1'b1;
+      end
+    end
+  end
+
+  assign track_mshr   = mshr_live[track_bank_q][track_slot_q];
+  assign track_owt    = owt_live[track_bank_q][track_slot_q];
+  assign track_around = around[track_bank_q][track_slot_q];
+  assign track_credit = credit_ok[track_bank_q][track_slot_q];
+
+  always_comb begin
+    if (tracking_q) begin
+      assume (!cfg_drain_req_i && owner_init_done_i);
+      assume (!replay_valid_i && (maint_valid_i == '0));
+      assume (!track_mshr && !track_owt && !track_around);
+
+      // Older entries of its line see the same tables. The tables here are
+      // free and may change under a waiting entry, so we state it.
+      for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+        if (same_line[track_bank_q][i] && valid_q[track_bank_q][i]) begin
+          assume (!mshr_live[track_bank_q][i] && !owt_live[track_bank_q][i] &&
+                  !around[track_bank_q][i]);
+        end
+      end
+      assume (track_credit && mshr_rsv_valid[track_bank_q] && wbb_rsv_valid_i[track_bank_q]);
+      assume (data_credit[track_bank_q] == '1);
+      assume (pred_ready_i);
+`ifndef HS_FV_QUEUE_OPEN
+      if (track_pred_q) begin
+        assume (!(req_valid_i[track_bank_q] && req_ready[track_bank_q]));
+      end
+`endif
+    end
+  end
+
+  // Each older entry that leaves buys QUEUE_GAP + 1 cycles, so the age stays
+  // within the bound
+  queue_wait_gap :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(gap_q) <= QUEUE_GAP));
+  queue_wait_progress :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(age_q) + 32'(older_left) *
+                   (QUEUE_GAP + 1) <= (REQ_QUEUE_DEPTH - 1) * (QUEUE_GAP + 1) + 32'(gap_q)));
+  queue_wait_bound :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(age_q) <= QUEUE_BOUND));
+`endif
+
+  // Properties. Each task keeps its own group: the commit timing
+  // (HS_FV_TIMING), the recency rows (HS_FV_ROWS) or the queue budget
+  // (HS_FV_QUEUE). The bounded run checks the MSHR lines and the timing with
+  // the real MSHR file.
+`ifndef HS_FV_TIMING
+`ifndef HS_FV_BANKS
+  `define HS_FV_CHECK_LINES
+`endif
+`endif
+`ifdef HS_FV_ROWS
+  `define HS_FV_CHECK_ROWS
+`endif
 
   // No two MSHRs hold one line
-`ifndef HS_FV_TIMING
+`ifdef HS_FV_CHECK_LINES
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 `endif
@@ -399,7 +606,7 @@ module hs_fv_tag
       end
     end
 
-`ifndef HS_FV_TIMING
+`ifdef HS_FV_CHECK_LINES
     mshr_alloc_line_free :
     assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || mshr_alloc[b].rearm
                      || (held == '0));
@@ -418,9 +625,62 @@ module hs_fv_tag
       end
     end
 
-`ifndef HS_FV_TIMING
+`ifdef HS_FV_CHECK_ROWS
     state_rows_permutation :
     assert property (@(posedge clk_i) !rst_ni || !walk_written_q || (row_ok == '1));
+`endif
+
+`ifdef HS_FV_ROWS
+    // Induction helpers. The guard hands decide a permutation whatever was
+    // stored, so every row on its way to the array is good, and a row that is
+    // not yet good has its good write pending.
+    logic                          walk_now;
+    logic         [BANK_SET_W-1:0] walk_row;
+    logic                          valid_d;
+    logic                          valid_m;
+    hs_repl_row_t                  check_row;
+    hs_repl_row_t                  moved_row;
+    logic                          write_pending;
+    logic         [BANK_SET_W-1:0] write_row;
+    logic         [   STATE_W-1:0] write_word;
+    logic                          write_ok;
+    logic         [ BANK_SETS-1:0] row_covered;
+
+    assign walk_now = u_pipe.g_bank[b].u_bank.walk_q;
+    assign walk_row = u_pipe.g_bank[b].u_bank.walk_row_q;
+    assign valid_d = u_pipe.g_bank[b].u_bank.valid_d_q;
+    assign valid_m = u_pipe.g_bank[b].u_bank.valid_m_q;
+    assign check_row = u_pipe.g_bank[b].u_bank.check_d_q.state;
+    assign moved_row = u_pipe.g_bank[b].u_bank.moved_row;
+    assign write_pending = u_pipe.g_bank[b].u_bank.state_we_q;
+    assign write_row = u_pipe.g_bank[b].u_bank.state_wrow_q;
+    assign write_word = u_pipe.g_bank[b].u_bank.state_wword_q;
+    assign write_ok = is_permutation(
+        hs_repl_row_t'(write_word)
+    ) && (write_word[STATE_W-1-:NUM_WAYS] == repl_parity(
+        hs_repl_row_t'(write_word)
+    ));
+
+    always_comb begin
+      for (int unsigned r = 0; r < BANK_SETS; r++) begin
+        row_covered[r] = row_ok[r] || (write_pending && (32'(write_row) == r));
+      end
+    end
+
+    decide_row_permutation :
+    assert property (@(posedge clk_i) !rst_ni || !valid_d || is_permutation(check_row));
+    commit_row_permutation :
+    assert property (@(posedge clk_i) !rst_ni || !valid_m || is_permutation(moved_row));
+    state_write_good :
+    assert property (@(posedge clk_i) !rst_ni || !write_pending || write_ok);
+    walk_done_stays :
+    assert property (@(posedge clk_i) !rst_ni || !walk_written_q || !walk_now);
+
+    for (genvar r = 0; r < BANK_SETS; r++) begin : g_row
+      state_row_covered :
+      assert property (@(posedge clk_i) !rst_ni || (walk_now && (32'(walk_row) <= r))
+                       || row_covered[r]);
+    end
 `endif
 
     // Issue to commit takes exactly PIPE_STAGES - 1 cycles
@@ -437,14 +697,16 @@ module hs_fv_tag
       end
     end
 
+`ifndef HS_FV_BANKS
     commit_after_issue :
     assert property (@(posedge clk_i) !rst_ni || (commit_valid[b] == issued_q[HOLD_STAGES-1]));
     commit_line_issued :
     assert property (@(posedge clk_i) !rst_ni || !commit_valid[b]
                      || (commit[b].line == issued_line_q[HOLD_STAGES-1]));
+`endif
   end
 
-`ifndef HS_FV_TIMING
+`ifdef HS_FV_CHECK_LINES
   mshr_alloc_banks_differ :
   assert property (@(posedge clk_i) !rst_ni || (mshr_alloc_valid != '1)
                    || (mshr_alloc[0].line != mshr_alloc[1].line));

@@ -102,6 +102,71 @@ module hs_tag_bank_props
 
 endmodule
 
+// Queue wait of every entry that waits without a hazard or a missing
+// credit, counted from its push
+module hs_tag_queue_props
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+#(
+    parameter int unsigned QUEUE_BOUND = 0
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       issue_en,
+    input logic                       replay_valid,
+    input logic                       maint_valid,
+    input logic                       pred_ready,
+    input logic                       push,
+    input logic [    QUEUE_IDX_W-1:0] push_slot,
+    input logic [REQ_QUEUE_DEPTH-1:0] valid_q,
+    input logic [REQ_QUEUE_DEPTH-1:0] predicted,
+    input logic [REQ_QUEUE_DEPTH-1:0] mshr_live,
+    input logic [REQ_QUEUE_DEPTH-1:0] owt_live,
+    input logic [REQ_QUEUE_DEPTH-1:0] around,
+    input logic [REQ_QUEUE_DEPTH-1:0] credit_ok
+);
+
+  `include "hs_assert.svh"
+
+  localparam int unsigned AGE_W = $clog2(QUEUE_BOUND + 2);
+
+  // An entry stays clean while nothing that the budget excludes happens
+  logic [REQ_QUEUE_DEPTH-1:0]            clean_q;
+  logic [REQ_QUEUE_DEPTH-1:0][AGE_W-1:0] age_q;
+  logic [REQ_QUEUE_DEPTH-1:0]            clean_now;
+
+  always_comb begin
+    for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+      clean_now[i] = clean_q[i] && issue_en && !replay_valid && !maint_valid &&
+          !mshr_live[i] && !owt_live[i] && !around[i] && credit_ok[i] &&
+          (!predicted[i] || (pred_ready && !push));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clean_q <= '0;
+      age_q   <= '0;
+    end else begin
+      for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+        clean_q[i] <= clean_now[i];
+        if (age_q[i] != '1) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+      if (push) begin
+        clean_q[push_slot] <= 1'b1;
+        age_q[push_slot]   <= '0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < REQ_QUEUE_DEPTH; i++) begin : g_entry
+    `HS_ASSERT(queue_wait_bound, (valid_q[i] && clean_now[i]) |-> (32'(age_q[i]) <= QUEUE_BOUND))
+  end
+
+endmodule
+
 // One MSHR per line, merged targets replayed once and in list order, and
 // bounded lifetimes
 module hs_mshr_file_props
@@ -540,6 +605,25 @@ bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
     .issue_line    (issue_req.line),
     .commit_valid_o(commit_valid_o),
     .commit_line   (commit_o.line)
+);
+
+bind hs_tag_select hs_tag_queue_props #(
+    .QUEUE_BOUND(hs_pkg::REQ_QUEUE_DEPTH * (hs_pkg::PIPE_STAGES + 4) - 1)
+) u_tag_queue_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .issue_en    (issue_en_i),
+    .replay_valid(replay_valid_i),
+    .maint_valid (maint_valid_i),
+    .pred_ready  (pred_ready_i),
+    .push        (u_queue.push),
+    .push_slot   (u_queue.push_slot),
+    .valid_q     (u_queue.valid_q),
+    .predicted   (u_queue.predicted),
+    .mshr_live   (u_queue.mshr_live),
+    .owt_live    (u_queue.owt_live),
+    .around      (u_queue.around),
+    .credit_ok   (u_queue.credit_ok)
 );
 
 bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (
