@@ -69,8 +69,8 @@ further.
        conditions are given below, under `Completion bound`_
      - ``hs_fv_tag`` (``queue`` task, without the MSHR file)
      - abc pdr
-     - not proved. PDR had no result after QTIME minutes of processor
-       time and was stopped
+     - not proved. PDR had no result after 21 minutes of processor time
+       and was stopped
    * - Every operation that issues commits exactly 4 cycles later
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
@@ -242,14 +242,16 @@ Not proved
 ----------
 
 * The queue budget T\ :sub:`Q` is stated but not proved. PDR on the
-  ``queue`` task had no result after QTIME minutes of processor time, and
-  a run with only ``queue_wait_gap`` had none after GAPTIME minutes. The
-  engine kept widening its abstraction of the two queues, which hold 16
-  entries each at the proof build. The harness does reach long waits,
-  because without the last condition a bounded run fails
-  ``queue_wait_gap`` in step 14 (see `Bank queue budget`_). Helper invariants over the queue (age order, same-line and
-  same-set matrices, hazard flags) would be the next step. The simulation
-  binds check the bound on every queue entry.
+  ``queue`` task had no result after 21 minutes of processor time (44 of
+  wall time), and
+  a run with only ``queue_wait_gap`` was stopped without one after eight
+  minutes of wall time on the loaded machine. The engine kept widening its
+  abstraction of the two queues, which hold 16 entries each at the proof
+  build. The harness does reach long waits, because without the last
+  condition a bounded run fails ``queue_wait_gap`` in step 14 (see `Bank
+  queue budget`_). Helper invariants over the queue (age order, same-line
+  and same-set matrices, hazard flags) would be the next step. The
+  simulation binds check the bound on every queue entry.
 * The whole slice is not run through a proof. The ingress, data array,
   prediction engine and register file have no formal harness.
 * MSHR uniqueness at the pipeline level, with the real MSHR file, is
@@ -550,10 +552,17 @@ JOBS=2`` of all 13 tasks on a shared 8-core machine with a load average near
 28 s user, 24 s system) and 21.6 minutes of wall time. PDR's time varies
 from run to run (``evict.prove`` took 104 s in an earlier run and
 ``tag.prove`` 166 s and 179 s), so each limit is at least three times the
-longest time seen and at least two minutes. ``tag.rows`` was added later and
-timed alone (``make formal-tag.rows``). The ``queue`` task of ``tag.sby`` is
-not part of ``make formal``, because its proof does not finish. It runs by
-hand with ``make formal-tag.queue``, whose limit is an hour.
+longest time seen and at least two minutes.
+
+``tag.rows`` was added later. With the recency rows moved there,
+``tag.bmc`` checks only the MSHR lines and the commit timing. Each of the
+four tag tasks was then run alone with its make target on the same loaded
+machine: ``tag.bmc`` took 415 s, ``tag.prove`` 148 s, ``tag.cover`` 160 s
+and ``tag.rows`` 34 s, 757 s together against 786 s for the three tag
+tasks in the run above. The table gives these times for ``tag.bmc`` and
+``tag.rows``. The ``queue`` task of ``tag.sby`` is not part of ``make
+formal``, because its proof does not finish. It runs by hand with ``make
+formal-tag.queue``, whose limit is an hour.
 
 .. list-table::
    :header-rows: 1
@@ -566,8 +575,8 @@ hand with ``make formal-tag.queue``, whose limit is an hour.
      - Wall-time limit
    * - ``tag.bmc``
      - abc bmc3
-     - bounded, 15 cycles
-     - 455 s
+     - bounded, 15 cycles, MSHR lines and commit timing
+     - 415 s
      - 1,500 s
    * - ``tag.prove``
      - abc pdr
