@@ -275,7 +275,9 @@ Not proved
   row, and that every row of a bank is good or has such a write pending
   once the walk has passed it. With these, k-induction closes at depth 2
   with the MSHR file's outputs free, so the proof does not lean on the
-  same-set hold or on the order of writes.
+  same-set hold or on the order of writes. On a copy of the RTL that
+  inverts the parity of every state write, the task ends without a pass,
+  because the induction step fails ``state_write_good`` in both banks.
 * Two faults of the first merging MSHR file were found by this run and
   are fixed: an error completion's commit was taken for a later re-arm's
   commit, so the MSHR freed with the re-arm in flight
