@@ -77,12 +77,15 @@ coverage-build coverage-runs: gen
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
 FORMAL_RUNS := tag.bmc tag.prove evict.bound evict.prove tag.cover mshr.prove mshr.cover \
-  steal.prove steal.cover repl.prove repl.cover evict.cover ingress.cover ingress.prove \
+  steal.prove steal.cover tag.rows repl.prove repl.cover evict.cover ingress.cover ingress.prove \
   ingress.read_prove ingress.read_cover
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
+FORMAL_LIMIT.tag.rows    := 120
+# The queue budget is run by hand only, because its proof does not finish
+FORMAL_LIMIT.tag.queue   := 3600
 FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 120
