@@ -9,4 +9,5 @@ dv/tb/hs_tb_requester.sv
 dv/tb/hs_tb_memory.sv
 dv/tb/hs_tb_apb.sv
 dv/tb/hs_tb_protocol.sv
+dv/tb/hs_tb_bound.sv
 dv/tb/tb.sv

@@ -51,6 +51,25 @@ module hs_tb_memory
   int unsigned                      read_error_pct = 0;
   int unsigned                      write_error_pct = 0;
 
+  // With reordering, a read beat or B that has been due this long is sent
+  // ahead of the random choice, so none waits without limit
+  int unsigned                      reorder_wait = 16 * NUM_MSHRS;
+
+  // Environment bounds for the completion check, from the knobs and the
+  // transfers in flight: the longest run of ARREADY, AWREADY or WREADY low,
+  // the longest wait of an R beat after its AR or the previous beat, the
+  // longest wait of B after the last W beat, and whether a knob stalls a
+  // channel for good
+  longint                           ready_low_bound;
+  longint                           read_bound;
+  longint                           write_bound;
+  bit                               stalled;
+  int unsigned                      arready_low_run;
+  int unsigned                      awready_low_run;
+  int unsigned                      wready_low_run;
+  int unsigned                      r_gap_run;
+  int unsigned                      b_gap_run;
+
   // Directed faults: the next fetch of a line fails on the given beats, and
   // the next few writes complete late
   bit          [BEATS_PER_LINE-1:0] fail_next_read          [hs_line_t];
@@ -177,10 +196,14 @@ module hs_tb_memory
     end
     if (eligible.size() == 0) return -1;
     chosen = reorder ? eligible[$urandom_range(eligible.size()-1)] : eligible[0];
+    foreach (eligible[k])
+    if (reads[eligible[k]].due + reorder_wait <= cycle && reads[eligible[k]].due < reads[chosen].due)
+      chosen = eligible[k];
     return chosen;
   endfunction
 
   function automatic int pick_response();
+    int chosen;
     int eligible[$];
     for (int i = 0; i < responses.size(); i++) begin
       bit older_same_id = 0;
@@ -189,10 +212,45 @@ module hs_tb_memory
       if (!reorder && (!pass_late_b || eligible.size() > 0)) break;
     end
     if (eligible.size() == 0) return -1;
-    return reorder ? eligible[$urandom_range(eligible.size()-1)] : eligible[0];
+    chosen = reorder ? eligible[$urandom_range(eligible.size()-1)] : eligible[0];
+    foreach (eligible[k])
+    if (responses[eligible[k]].due + reorder_wait <= cycle &&
+        responses[eligible[k]].due < responses[chosen].due)
+      chosen = eligible[k];
+    return chosen;
   endfunction
 
   always_ff @(posedge clk_i) cycle <= cycle + 1;
+
+  // Environment bounds
+  always @(posedge clk_i) begin
+    automatic longint read_wait = read_latency + jitter;
+    automatic longint write_wait = write_latency + jitter;
+    automatic longint ready_caps[3] = '{
+        low_run_cap(100 - arready_pct),
+        low_run_cap(100 - awready_pct),
+        low_run_cap(100 - wready_pct)
+    };
+
+    foreach (reads[i]) if (reads[i].due - cycle > read_wait) read_wait = reads[i].due - cycle;
+    if (slow_writes > 0 && slow_write_latency > write_wait) write_wait = slow_write_latency;
+    foreach (slow_write_line[line])
+    if (slow_write_line[line] > write_wait) write_wait = slow_write_line[line];
+    foreach (responses[i])
+    if (responses[i].due - cycle > write_wait) write_wait = responses[i].due - cycle;
+
+    // Every other fetch or write can be ahead on R or B, each beat after a
+    // run of gaps
+    read_bound = read_wait + (reorder ? reorder_wait : 0) +
+        NUM_MSHRS * (BEATS_PER_LINE * (longint'(low_run_cap(rgap_pct)) + 1) + beat_gap);
+    write_bound = write_wait + (reorder ? reorder_wait : 0) +
+        NUM_OWT * (longint'(low_run_cap(bgap_pct)) + 1);
+
+    ready_low_bound = 0;
+    foreach (ready_caps[i]) if (ready_caps[i] > ready_low_bound) ready_low_bound = ready_caps[i];
+    stalled = arready_pct == 0 || awready_pct == 0 || wready_pct == 0 || rgap_pct >= 100 ||
+        bgap_pct >= 100 || hold_b;
+  end
 
   // Read address and data
   always @(posedge clk_i or negedge rst_ni) begin
@@ -201,6 +259,8 @@ module hs_tb_memory
       rvalid_o  <= 1'b0;
       reads.delete();
       r_sel = -1;
+      arready_low_run = 0;
+      r_gap_run = 0;
     end else begin
       if (arvalid_i && arready_o) begin
         read_t rd;
@@ -232,7 +292,9 @@ module hs_tb_memory
         reads.push_back(rd);
         reads_accepted++;
       end
-      arready_o <= chance(arready_pct);
+      arready_low_run = (arvalid_i && !arready_o) ? arready_low_run + 1 : 0;
+      arready_o <= chance(arready_pct) ||
+          (arready_pct > 0 && arready_low_run >= low_run_cap(100 - arready_pct));
 
       if (rvalid_o && rready_i) begin
         read_beats++;
@@ -245,7 +307,10 @@ module hs_tb_memory
         r_sel = -1;
       end
       if (!rvalid_o || rready_i) begin
-        automatic int i = chance(rgap_pct) ? -1 : pick_read();
+        automatic bit gap = chance(rgap_pct) && r_gap_run < low_run_cap(rgap_pct);
+        automatic int i;
+        r_gap_run = gap ? r_gap_run + 1 : 0;
+        i = gap ? -1 : pick_read();
         if (i >= 0) begin
           r_sel = i;
           rid_o    <= M_ID_W'(reads[i].id);
@@ -267,6 +332,9 @@ module hs_tb_memory
       writes.delete();
       responses.delete();
       b_sel = -1;
+      awready_low_run = 0;
+      wready_low_run = 0;
+      b_gap_run = 0;
     end else begin
       if (awvalid_i && awready_o) begin
         write_t wr;
@@ -324,11 +392,15 @@ module hs_tb_memory
           end
         end
       end
-      awready_o <= chance(awready_pct);
+      awready_low_run = (awvalid_i && !awready_o) ? awready_low_run + 1 : 0;
+      awready_o <= chance(awready_pct) ||
+          (awready_pct > 0 && awready_low_run >= low_run_cap(100 - awready_pct));
       begin
         automatic bit missing = 0;
         foreach (writes[k]) if (writes[k].beats < BEATS_PER_LINE) missing = 1;
-        wready_o <= missing && chance(wready_pct);
+        wready_low_run = (wvalid_i && !wready_o && missing) ? wready_low_run + 1 : 0;
+        wready_o <= missing && (chance(wready_pct) ||
+            (wready_pct > 0 && wready_low_run >= low_run_cap(100 - wready_pct)));
       end
 
       if (bvalid_o && bready_i) begin
@@ -339,7 +411,10 @@ module hs_tb_memory
         b_sel = -1;
       end
       if (!bvalid_o || bready_i) begin
-        automatic int i = (hold_b || chance(bgap_pct)) ? -1 : pick_response();
+        automatic bit gap = hold_b || (chance(bgap_pct) && b_gap_run < low_run_cap(bgap_pct));
+        automatic int i;
+        b_gap_run = gap ? b_gap_run + 1 : 0;
+        i = gap ? -1 : pick_response();
         if (i >= 0) begin
           b_sel = i;
           bid_o    <= M_ID_W'(responses[i].id);

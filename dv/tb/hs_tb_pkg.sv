@@ -11,6 +11,19 @@ package hs_tb_pkg;
   // Protocol assertion failures, counted into the test verdict
   int unsigned protocol_errors;
 
+  // Longest run of low ready, or of gaps, that a model draws with a
+  // percentage of low cycles. We force the signal high after a run this long,
+  // which happens with a chance below 1e-12 per run, so the cap bounds every
+  // run without changing what a test does. A signal that is always low has no
+  // cap, and the caller treats it as a stall.
+  localparam int unsigned NO_RUN_CAP = 1_000_000;
+
+  function automatic int unsigned low_run_cap(int unsigned low_pct);
+    if (low_pct == 0) return 0;
+    if (low_pct >= 100) return NO_RUN_CAP;
+    return int'($ceil(-27.7 / $ln(real'(low_pct) / 100.0)));
+  endfunction
+
   localparam bit [1:0] BURST_FIXED = 2'd0;
   localparam bit [1:0] BURST_INCR = 2'd1;
   localparam bit [1:0] BURST_WRAP = 2'd2;
@@ -201,6 +214,13 @@ package hs_tb_pkg;
     longint                          t_first;
     longint                          t_last;
 
+    // Address handshake and last W beat seen, and the cycles of the last R
+    // beat and of B, for the completion bound
+    bit                              addr_done;
+    bit                              data_done;
+    longint                          t_r_done     = -1;
+    longint                          t_b_done     = -1;
+
     // Accepted atomics: one beat; Store, Load and Swap of 1 to 8 bytes aligned
     // to their size with INCR; Compare of 2 to 32 bytes outbound aligned to one
     // half, INCR when aligned to the whole and WRAP when not
@@ -294,6 +314,17 @@ package hs_tb_pkg;
     endfunction
   endclass
 
+  // One response that the completion bound follows: the last R beat or B
+  class hs_bound_entry;
+    hs_txn  txn;
+    bit     on_r;
+    longint start;
+    longint bound;
+    bit     exempt;
+    bit     reported;
+    string  reason;
+  endclass
+
   // Memory behind the manager port, shared by the memory model and scoreboard
   class hs_mem_store;
     line_data_t lines[hs_line_t];
@@ -354,6 +385,9 @@ package hs_tb_pkg;
     int unsigned                      wb_failed_number   [hs_line_t]               [$];
     longint                           wb_failed_cycle    [hs_line_t]               [$];
 
+    // Requests in the order they were accepted, read by the bound checker
+    hs_txn                            started            [$];
+
     int unsigned                      errors;
     // Reads that answered before their commit while an atomic of their ID
     // still owed its R beat
@@ -378,6 +412,7 @@ package hs_tb_pkg;
     // After a reset: dirty data in the cache is lost, memory is the image
     function void reset();
       image.delete();
+      started.delete();
       read_line_q.delete();
       write_line_q.delete();
       read_id_q.delete();
@@ -427,6 +462,7 @@ package hs_tb_pkg;
       if (verbose) $display("%0d AR %s line %h", t.t_addr, t.describe(), t.line);
       read_id_q[t.id].push_back(t);
       if (t.legal) read_line_q[t.line].push_back(t);
+      started.push_back(t);
     endfunction
 
     bit verbose;
@@ -443,6 +479,12 @@ package hs_tb_pkg;
     function void atomic_data_accepted(hs_txn t);
       if (verbose) $display("%0d W of %s taken", t.t_addr, t.describe());
       if (t.returns_data) read_id_q[t.id].push_back(t);
+    endfunction
+
+    // A write counts from its address handshake or its last W beat,
+    // whichever comes later
+    function void write_started(hs_txn t);
+      started.push_back(t);
     endfunction
 
     // Write-around of an atomic: only the bytes at its address are strobed
@@ -888,6 +930,7 @@ package hs_tb_pkg;
       t.beats_seen++;
       if (last || t.beats_seen > t.len) begin
         t.t_last = cycle;
+        t.t_r_done = cycle;
         if (t.legal && !t.committed) answered_early++;
         remove_read(t);
         reads_done++;
@@ -979,6 +1022,8 @@ package hs_tb_pkg;
                  ambiguous_to_atomic[id] ? "atomic" : "read",
                  ambiguous_to_atomic[id] ? "read" : "atomic");
       if (ambiguous_to_atomic[id]) begin
+        read.t_r_done   = atomic.t_r_done;
+        atomic.t_r_done = -1;
         remove_read(read);
         if (read.legal && !read.committed) begin
           read.early_data.push_back(data);
@@ -988,6 +1033,8 @@ package hs_tb_pkg;
         read.beats_seen = 1;
         read_id_q[id].push_front(atomic);
       end else begin
+        atomic.t_r_done = read.t_r_done;
+        read.t_r_done   = -1;
         remove_read(atomic);
         atomic.beats_seen = 1;
         // A read that has committed since has had the beat checked already
@@ -1101,8 +1148,9 @@ package hs_tb_pkg;
       hs_resp_e want = (!t.legal || t.expect_error) ? RESP_SLVERR : RESP_OKAY;
       int lane = t.addr % BEAT_BYTES;
       int base = t.addr[OFFSET_W-1] * BEAT_BYTES;
-      t.t_first = cycle;
-      t.t_last  = cycle;
+      t.t_first  = cycle;
+      t.t_last   = cycle;
+      t.t_r_done = cycle;
       if (want == RESP_OKAY && !t.executed)
         fail($sformatf("R beat before the atomic took effect: %s", t.describe()));
       if (resp != want)
@@ -1153,6 +1201,7 @@ package hs_tb_pkg;
       end
       t = write_id_q[id].pop_front();
       t.t_last = cycle;
+      t.t_b_done = cycle;
       if (verbose) $display("%0d B %s resp %s", cycle, t.describe(), resp.name());
       if (t.legal && !t.no_bytes && !t.committed)
         fail($sformatf("B before commit: %s", t.describe()));

@@ -52,6 +52,15 @@ module hs_tb_requester
   int unsigned  rready_pct = 100;
   int unsigned  bready_pct = 100;
 
+  // Environment bounds for the completion check: the longest run of RREADY
+  // or BREADY low while valid is high, whether either is held low for good,
+  // and the most beats of any read burst since reset
+  longint       response_low_bound;
+  bit           response_stalled;
+  longint       burst_beats;
+  int unsigned  rready_low_run;
+  int unsigned  bready_low_run;
+
   hs_scoreboard sb;
   hs_txn        ar_queue         [$];
   hs_txn        aw_queue         [$];
@@ -158,10 +167,12 @@ module hs_tb_requester
     if (!rst_ni) begin
       arvalid_o <= 1'b0;
       ar_current = null;
+      burst_beats = BEATS_PER_LINE;
     end else begin
       if (arvalid_o && arready_i) begin
         ar_current.t_addr = cycle;
         last_progress = cycle;
+        if (ar_current.len + 1 > burst_beats) burst_beats = ar_current.len + 1;
         sb.read_accepted(ar_current);
         arvalid_o <= 1'b0;
         ar_current = null;
@@ -188,7 +199,9 @@ module hs_tb_requester
       if (awvalid_o && awready_i) begin
         aw_current.t_addr = cycle;
         last_progress = cycle;
+        aw_current.addr_done = 1;
         sb.write_accepted(aw_current);
+        if (aw_current.data_done) sb.write_started(aw_current);
         awvalid_o <= 1'b0;
         aw_current = null;
       end
@@ -217,10 +230,10 @@ module hs_tb_requester
         wvalid_o <= 1'b0;
         w_beat++;
         if (w_beat > w_current.len) begin
-          if (w_current.is_atomic) begin
-            w_current.t_data = cycle;
-            sb.atomic_data_accepted(w_current);
-          end
+          w_current.t_data = cycle;
+          w_current.data_done = 1;
+          if (w_current.is_atomic) sb.atomic_data_accepted(w_current);
+          if (w_current.addr_done) sb.write_started(w_current);
           w_current = null;
           w_beat    = 0;
         end
@@ -240,7 +253,16 @@ module hs_tb_requester
     if (!rst_ni) begin
       rready_o <= 1'b0;
       bready_o <= 1'b0;
+      rready_low_run = 0;
+      bready_low_run = 0;
     end else begin
+      automatic int unsigned rready_cap = low_run_cap(100 - rready_pct);
+      automatic int unsigned bready_cap = low_run_cap(100 - bready_pct);
+      rready_low_run = (rvalid_i && !rready_o) ? rready_low_run + 1 : 0;
+      bready_low_run = (bvalid_i && !bready_o) ? bready_low_run + 1 : 0;
+      response_low_bound = (rready_cap > bready_cap) ? rready_cap : bready_cap;
+      response_stalled = rready_pct == 0 || bready_pct == 0;
+
       if (rvalid_i && rready_o) begin
         sb.read_beat(cycle, rid_i, rdata_i, hs_resp_e'(rresp_i), rlast_i);
         last_progress = cycle;
@@ -249,8 +271,8 @@ module hs_tb_requester
         sb.write_resp(cycle, bid_i, hs_resp_e'(bresp_i));
         last_progress = cycle;
       end
-      rready_o <= chance(rready_pct);
-      bready_o <= chance(bready_pct);
+      rready_o <= chance(rready_pct) || (rready_pct > 0 && rready_low_run >= rready_cap);
+      bready_o <= chance(bready_pct) || (bready_pct > 0 && bready_low_run >= bready_cap);
     end
   end
 

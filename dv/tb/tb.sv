@@ -333,6 +333,26 @@ module tb;
       .pslverr_i  (pslverr)
   );
 
+  hs_tb_bound u_bound (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cycle_i           (u_req.cycle),
+      .ready_low_i       (u_mem.ready_low_bound),
+      .read_wait_i       (u_mem.read_bound),
+      .write_wait_i      (u_mem.write_bound),
+      .memory_stalled_i  (u_mem.stalled),
+      .response_low_i    (u_req.response_low_bound),
+      .burst_beats_i     (u_req.burst_beats),
+      .response_stalled_i(u_req.response_stalled),
+      .psel_i            (psel),
+      .penable_i         (penable),
+      .pwrite_i          (pwrite),
+      .paddr_i           (paddr),
+      .pwdata_i          (pwdata),
+      .pready_i          (pready),
+      .prdata_i          (prdata)
+  );
+
   // Shared objects
   hs_mem_store  mem;
   hs_scoreboard sb;
@@ -346,6 +366,7 @@ module tb;
     u_req.sb = sb;
     u_mem.sb = sb;
     u_mem.mem = mem;
+    u_bound.sb = sb;
   end
 
   // Cycle count, and outcome statistics from the commit record
