@@ -366,11 +366,12 @@ so an appended target's 50 cycles lie inside it), and last the response's
 way out. A write-around adds its writeback's B before the write's own B, and
 a dirty victim's writeback adds nothing to the request that evicted it.
 
-The composed bound is not yet checked in the slice testbench either. The
-testbench memory model and requester drop their ready signals by a
-percentage per cycle, so they keep no bound of their own on a run of low
-ready cycles, and a composed bound would first need such a bound in both
-models and the missing parts above.
+The slice testbench checks the composed bound on every request of every
+top-level test, at the size of the build under test and with its models' own
+bounds (``dv/tb/hs_tb_bound.sv``). The models cap every run of low ready and
+every memory wait, and the parts that are not yet bounded above take the
+interim budgets given in the specification's section "Completion bound of
+the proof build". A request that passes its bound fails the test.
 
 Properties in simulation
 ------------------------

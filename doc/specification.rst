@@ -1823,6 +1823,96 @@ other MSHRs' replays picked first (NUM_MSHRS - 1) and a walk holding the
 target RAM's port (4). Which budgets the proofs have checked, and to what
 depth, is listed in the formal proof document.
 
+Full and 256-set builds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The same sum holds at the full and 256-set sizes, and the slice testbench
+checks it for every request of every top-level test. We take each request
+along the longest of its paths, because the testbench does not know at
+acceptance whether it will hit, miss or merge. An MSHR's lifetime T\ :sub:`M`
+contains every replay of its list, so it covers a primary miss, a merged
+target and a re-arm, and a replay then needs its commit and a data operation
+(4 + T\ :sub:`D`). The bound of each kind is then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Bound in cycles, from the AR handshake, or from the later of the AW
+       handshake and the last W beat
+   * - Read
+     - 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`O,R`
+   * - Write, to B
+     - 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`WB` +
+       T\ :sub:`O,B`
+   * - Atomic, to its R beat and to B
+     - as a write, with T\ :sub:`O,R` for the R beat
+
+Until the proofs bound the bank queue, the writeback and the response, the
+testbench uses the interim budgets below. Each one counts every item that
+the rules of this document let go first, so it is far above what a test
+sees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Budget
+     - Interim value
+   * - T\ :sub:`WB`
+     - NUM_WBB (3 (A + 1) + L\ :sub:`B`) + 4, every WBB entry ahead on AW
+       and every older write of the line taking an AW, two W beats and a B
+   * - R
+     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch, plus
+       T\ :sub:`WB` for a write of the line that a replay gives way to
+   * - T\ :sub:`M`
+     - MSHR_TARGETS R + 4, one round for each target that the list can hold
+   * - T\ :sub:`D`
+     - 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1) + 3,
+       since a data bank holds no operation for more than five cycles
+   * - T\ :sub:`Q`
+     - ⌈2 REQ_QUEUE_DEPTH / NUM_MSHRS⌉ T\ :sub:`M` + (⌈2 REQ_QUEUE_DEPTH /
+       NUM_WBB⌉ + 2) T\ :sub:`WB` + T\ :sub:`D` + PIPE_STAGES
+       (REQ_QUEUE_DEPTH + NUM_MSHRS MSHR_TARGETS), enough frees of MSHRs and
+       WBB entries for both queues, the writes of the line, a data credit and
+       a same-set hold for every request and replay that may issue first,
+       with the one-prediction slot shared fairly between the banks
+   * - T\ :sub:`O,R`
+     - 5 + NUM_RDB_ROWS × beats × (U + 1), every beat in the RDB ahead of the
+       read's last one, where beats is the longest read burst since reset
+   * - T\ :sub:`O,B`
+     - 2 + 2 NUM_WSLOTS (U + 1), every B of a write slot ahead of this one
+
+The environment bounds are those of the testbench models at the time. Each
+model draws a low ready or a gap with a percentage, and forces the signal
+high after a run that the percentage reaches with a chance below 10\ :sup:`-12`
+(⌈-27.7 / ln p⌉ cycles for a chance p of low). In practice the cap changes
+no test, but it bounds every run. A is the longest such run of ARREADY, AWREADY and
+WREADY and U that of RREADY and BREADY. L\ :sub:`R` is the read latency and
+jitter, or the latest due time of a fetch in flight, plus NUM_MSHRS (2 (G +
+1) + beat gap) for the fetches ahead of it on R with G the cap on a run of R
+gaps. L\ :sub:`B` is the write latency and jitter, or the latest due time of
+a B in flight (a deliberately slow write included), plus NUM_OWT (G + 1) for
+the B responses ahead of it. A memory that reorders adds 16 NUM_MSHRS cycles
+to both, after which it sends an overdue beat or B ahead of its random
+choice. The testbench evaluates the bound every cycle, and a request keeps
+the largest value it has seen while outstanding, so a test that raises a
+latency raises the bound of the requests that can wait for it. With the
+testbench's default models (20-cycle reads, 10-cycle writes, every ready
+high) a read's bound in the full build is 42,915 cycles, as the ``smoke``
+test of ``make test`` prints it.
+
+A request is not checked when it is outstanding during, or accepted in, a
+configuration drain, a re-seed or a maintenance operation, which this
+section excludes, or while a model holds a ready low, or R or B back, for
+good, which leaves no environment bound. The testbench sees a drain from the
+write of a shadowed register until ``STATUS`` reads it done, and maintenance
+from its ``START`` write until ``MAINT_STATUS`` reads it not busy. A request
+whose R or B must wait for an unchecked one of its ID is not checked either,
+and a reset drops every request. Each test reports how many responses it
+checked and skipped and the longest latency against its bound.
+
 Performance targets
 -------------------
 

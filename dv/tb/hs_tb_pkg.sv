@@ -14,8 +14,8 @@ package hs_tb_pkg;
   // Longest run of low ready, or of gaps, that a model draws with a
   // percentage of low cycles. We force the signal high after a run this long,
   // which happens with a chance below 1e-12 per run, so the cap bounds every
-  // run without changing what a test does. A signal that is always low has no
-  // cap, and the caller treats it as a stall.
+  // run without changing what a test does. A signal that is always low gets
+  // NO_RUN_CAP, and the caller treats it as a stall.
   localparam int unsigned NO_RUN_CAP = 1_000_000;
 
   function automatic int unsigned low_run_cap(int unsigned low_pct);
