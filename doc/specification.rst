@@ -1864,10 +1864,13 @@ sees.
      - NUM_WBB (3 (A + 1) + L\ :sub:`B`) + 4, every WBB entry ahead on AW
        and every older write of the line taking an AW, two W beats and a B
    * - R
-     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch, plus
-       T\ :sub:`WB` for a write of the line that a replay gives way to
+     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch
+   * - G
+     - 2 (T\ :sub:`WB` + 2 + 2 + NUM_MSHRS - 1), two waits of a target that
+       gives way to a write of its line
    * - T\ :sub:`M`
-     - MSHR_TARGETS R + 4, one round for each target that the list can hold
+     - MSHR_TARGETS (R + G) + 4, one round for each target that the list can
+       hold
    * - T\ :sub:`D`
      - 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1) + 3,
        since a data bank holds no operation for more than five cycles
@@ -1890,17 +1893,17 @@ high after a run that the percentage reaches with a chance below 10\ :sup:`-12`
 (⌈-27.7 / ln p⌉ cycles for a chance p of low). In practice the cap changes
 no test, but it bounds every run. A is the longest such run of ARREADY, AWREADY and
 WREADY and U that of RREADY and BREADY. L\ :sub:`R` is the read latency and
-jitter, or the latest due time of a fetch in flight, plus NUM_MSHRS (2 (G +
-1) + beat gap) for the fetches ahead of it on R with G the cap on a run of R
+jitter, or the latest due time of a fetch in flight, plus NUM_MSHRS (2 (g +
+1) + beat gap) for the fetches ahead of it on R, with g the cap on a run of R
 gaps. L\ :sub:`B` is the write latency and jitter, or the latest due time of
-a B in flight (a deliberately slow write included), plus NUM_OWT (G + 1) for
-the B responses ahead of it. A memory that reorders adds 16 NUM_MSHRS cycles
+a B in flight (a deliberately slow write included), plus NUM_OWT (g + 1) for
+the B responses ahead of it, with g the cap on a run of B gaps. A memory that reorders adds 16 NUM_MSHRS cycles
 to both, after which it sends an overdue beat or B ahead of its random
 choice. The testbench evaluates the bound every cycle, and a request keeps
 the largest value it has seen while outstanding, so a test that raises a
 latency raises the bound of the requests that can wait for it. With the
 testbench's default models (20-cycle reads, 10-cycle writes, every ready
-high) a read's bound in the full build is 42,915 cycles, as the ``smoke``
+high) a read's bound in the full build is 64,835 cycles, as the ``smoke``
 test of ``make test`` prints it.
 
 A request is not checked when it is outstanding during, or accepted in, a

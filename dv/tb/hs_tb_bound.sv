@@ -31,6 +31,7 @@ module hs_tb_bound
 
   // Budgets in cycles
   longint        budget_round;
+  longint        budget_giveway;
   longint        budget_mshr;
   longint        budget_writeback;
   longint        budget_data;
@@ -54,10 +55,11 @@ module hs_tb_bound
     budget_writeback = NUM_WBB * (3 * (ready_low + 1) + write_wait) + 4;
 
     // MSHR round as the specification counts it, with A cycles before each
-    // AR and one writeback of the line to give way to
+    // AR, and two waits of a target that gives way to a write of its line
     budget_round = 2 + (PIPE_STAGES - 1) + (NUM_MSHRS + 1) * (ready_low + 1) + 2 * read_wait +
-        8 * (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 + budget_writeback;
-    budget_mshr = MSHR_TARGETS * budget_round + 4;
+        8 * (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4;
+    budget_giveway = 2 * (budget_writeback + 2 + 2 + NUM_MSHRS - 1);
+    budget_mshr = MSHR_TARGETS * (budget_round + budget_giveway) + 4;
 
     // Data array: one operation per bank at a time, none longer than five
     // cycles, behind both tag banks' queues and the fill and scrub queues
