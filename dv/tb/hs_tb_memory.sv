@@ -222,36 +222,6 @@ module hs_tb_memory
 
   always_ff @(posedge clk_i) cycle <= cycle + 1;
 
-  // Environment bounds
-  always @(posedge clk_i) begin
-    automatic longint read_wait = read_latency + jitter;
-    automatic longint write_wait = write_latency + jitter;
-    automatic longint ready_caps[3] = '{
-        low_run_cap(100 - arready_pct),
-        low_run_cap(100 - awready_pct),
-        low_run_cap(100 - wready_pct)
-    };
-
-    foreach (reads[i]) if (reads[i].due - cycle > read_wait) read_wait = reads[i].due - cycle;
-    if (slow_writes > 0 && slow_write_latency > write_wait) write_wait = slow_write_latency;
-    foreach (slow_write_line[line])
-    if (slow_write_line[line] > write_wait) write_wait = slow_write_line[line];
-    foreach (responses[i])
-    if (responses[i].due - cycle > write_wait) write_wait = responses[i].due - cycle;
-
-    // Every other fetch or write can be ahead on R or B, each beat after a
-    // run of gaps
-    read_bound = read_wait + (reorder ? reorder_wait : 0) +
-        NUM_MSHRS * (BEATS_PER_LINE * (longint'(low_run_cap(rgap_pct)) + 1) + beat_gap);
-    write_bound = write_wait + (reorder ? reorder_wait : 0) +
-        NUM_OWT * (longint'(low_run_cap(bgap_pct)) + 1);
-
-    ready_low_bound = 0;
-    foreach (ready_caps[i]) if (ready_caps[i] > ready_low_bound) ready_low_bound = ready_caps[i];
-    stalled = arready_pct == 0 || awready_pct == 0 || wready_pct == 0 || rgap_pct >= 100 ||
-        bgap_pct >= 100 || hold_b;
-  end
-
   // Read address and data
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,6 +393,37 @@ module hs_tb_memory
         end
       end
     end
+  end
+
+  // Environment bounds. This stays the last process of the module, because
+  // a process placed above the others would change their random seeds.
+  always @(posedge clk_i) begin
+    automatic longint read_wait = read_latency + jitter;
+    automatic longint write_wait = write_latency + jitter;
+    automatic longint ready_caps[3] = '{
+        low_run_cap(100 - arready_pct),
+        low_run_cap(100 - awready_pct),
+        low_run_cap(100 - wready_pct)
+    };
+
+    foreach (reads[i]) if (reads[i].due - cycle > read_wait) read_wait = reads[i].due - cycle;
+    if (slow_writes > 0 && slow_write_latency > write_wait) write_wait = slow_write_latency;
+    foreach (slow_write_line[line])
+    if (slow_write_line[line] > write_wait) write_wait = slow_write_line[line];
+    foreach (responses[i])
+    if (responses[i].due - cycle > write_wait) write_wait = responses[i].due - cycle;
+
+    // Every other fetch or write can be ahead on R or B, each beat after a
+    // run of gaps
+    read_bound = read_wait + (reorder ? reorder_wait : 0) +
+        NUM_MSHRS * (BEATS_PER_LINE * (longint'(low_run_cap(rgap_pct)) + 1) + beat_gap);
+    write_bound = write_wait + (reorder ? reorder_wait : 0) +
+        NUM_OWT * (longint'(low_run_cap(bgap_pct)) + 1);
+
+    ready_low_bound = 0;
+    foreach (ready_caps[i]) if (ready_caps[i] > ready_low_bound) ready_low_bound = ready_caps[i];
+    stalled = arready_pct == 0 || awready_pct == 0 || wready_pct == 0 || rgap_pct >= 100 ||
+        bgap_pct >= 100 || hold_b;
   end
 
 endmodule
