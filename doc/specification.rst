@@ -1849,10 +1849,12 @@ target and a re-arm, and a replay then needs its commit and a data operation
    * - Atomic, to its R beat and to B
      - as a write, with T\ :sub:`O,R` for the R beat
 
-Until the proofs bound the bank queue, the writeback and the response, the
-testbench uses the interim budgets below. Each one counts every item that
-the rules of this document let go first, so it is far above what a test
-sees.
+The testbench evaluates the budgets below at the build's sizes. The
+writeback and response budgets follow the table above, with a chain of
+every WBB entry on one line, and the data array's budget T\ :sub:`D` for the
+readout D. Until the proofs bound the bank queue, the testbench uses the
+interim T\ :sub:`Q` below. Each budget counts every item that the rules of
+this document let go first, so the bound is far above what a test sees.
 
 .. list-table::
    :header-rows: 1
@@ -1860,9 +1862,12 @@ sees.
 
    * - Budget
      - Interim value
+   * - T\ :sub:`D`
+     - 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1) + 3,
+       since a data bank holds no operation for more than five cycles
    * - T\ :sub:`WB`
-     - NUM_WBB (3 (A + 1) + L\ :sub:`B`) + 4, every WBB entry ahead on AW
-       and every older write of the line taking an AW, two W beats and a B
+     - max(T\ :sub:`OWT`, T\ :sub:`D`) + 2 NUM_WBB T\ :sub:`OWT`, with
+       T\ :sub:`OWT` = 1 + 2 NUM_OWT (A + 1) + L\ :sub:`B`
    * - R
      - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch
    * - G
@@ -1871,9 +1876,6 @@ sees.
    * - T\ :sub:`M`
      - MSHR_TARGETS (R + G) + 4, one round for each target that the list can
        hold
-   * - T\ :sub:`D`
-     - 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1) + 3,
-       since a data bank holds no operation for more than five cycles
    * - T\ :sub:`Q`
      - ⌈2 REQ_QUEUE_DEPTH / NUM_MSHRS⌉ T\ :sub:`M` + (⌈2 REQ_QUEUE_DEPTH /
        NUM_WBB⌉ + 2) T\ :sub:`WB` + T\ :sub:`D` + PIPE_STAGES
@@ -1882,10 +1884,9 @@ sees.
        a same-set hold for every request and replay that may issue first,
        with the one-prediction slot shared fairly between the banks
    * - T\ :sub:`O,R`
-     - 5 + NUM_RDB_ROWS × beats × (U + 1), every beat in the RDB ahead of the
-       read's last one, where beats is the longest read burst since reset
+     - 3 + 64 NUM_RDB_ROWS (U + 1)
    * - T\ :sub:`O,B`
-     - 2 + 2 NUM_WSLOTS (U + 1), every B of a write slot ahead of this one
+     - 1 + (NUM_WSLOTS + 1) (U + 1)
 
 The environment bounds are those of the testbench models at the time. Each
 model draws a low ready or a gap with a percentage, and forces the signal
@@ -1901,9 +1902,12 @@ the B responses ahead of it, with g the cap on a run of B gaps. A memory that re
 to both, after which it sends an overdue beat or B ahead of its random
 choice. The testbench evaluates the bound every cycle, and a request keeps
 the largest value it has seen while outstanding, so a test that raises a
-latency raises the bound of the requests that can wait for it. With the
+latency raises the bound of the requests that can wait for it. Since
+T\ :sub:`O` counts from the later of the response's readiness and the pick
+of the previous response of its ID, a response may also take T\ :sub:`O`
+after that previous response has left. With the
 testbench's default models (20-cycle reads, 10-cycle writes, every ready
-high) a read's bound in the full build is 64,835 cycles, as the ``smoke``
+high) a read's bound in the full build is 269,437 cycles, as the ``smoke``
 test of ``make test`` prints it.
 
 A request is not checked when it is outstanding during, or accepted in, a

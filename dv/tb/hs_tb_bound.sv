@@ -14,7 +14,6 @@ module hs_tb_bound
     input longint write_wait_i,
     input logic   memory_stalled_i,
     input longint response_low_i,
-    input longint burst_beats_i,
     input logic   response_stalled_i,
 
     input logic                  psel_i,
@@ -33,6 +32,7 @@ module hs_tb_bound
   longint        budget_round;
   longint        budget_giveway;
   longint        budget_mshr;
+  longint        budget_owt;
   longint        budget_writeback;
   longint        budget_data;
   longint        budget_queue;
@@ -45,14 +45,20 @@ module hs_tb_bound
 
   // The budgets of the specification's completion bound at this build's
   // sizes, with the models' own bounds: A (ready_low), L_R (read_wait),
-  // L_B (write_wait) and U (response_low). The bank queue, writeback and
-  // response budgets are not yet bounded there, so we use the interim
-  // values below until they are.
+  // L_B (write_wait) and U (response_low). The bank queue is not yet bounded
+  // there, so we use the interim value below until it is.
   function automatic void set_budgets(longint ready_low, longint read_wait, longint write_wait,
-                                      longint response_low, longint beats);
-    // Writeback: every WBB entry ahead on AW, and every older write of the
-    // line, costs an AW, two W beats and a B
-    budget_writeback = NUM_WBB * (3 * (ready_low + 1) + write_wait) + 4;
+                                      longint response_low);
+    // Data array: one operation per bank at a time, none longer than five
+    // cycles, behind both tag banks' queues and the fill and scrub queues
+    budget_data = 5 * (NUM_TAG_BANKS * DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1)
+        + 3;
+
+    // Writeback, with the victim's readout taking the data budget and a
+    // chain of every WBB entry on one line
+    budget_owt = 1 + 2 * NUM_OWT * (ready_low + 1) + write_wait;
+    budget_writeback = ((budget_owt > budget_data) ? budget_owt : budget_data) +
+        NUM_WBB * 2 * budget_owt;
 
     // MSHR round as the specification counts it, with A cycles before each
     // AR, and two waits of a target that gives way to a write of its line
@@ -61,11 +67,6 @@ module hs_tb_bound
     budget_giveway = 2 * (budget_writeback + 2 + 2 + NUM_MSHRS - 1);
     budget_mshr = MSHR_TARGETS * (budget_round + budget_giveway) + 4;
 
-    // Data array: one operation per bank at a time, none longer than five
-    // cycles, behind both tag banks' queues and the fill and scrub queues
-    budget_data = 5 * (NUM_TAG_BANKS * DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1)
-        + 3;
-
     // Bank queue: both queues' worth of MSHR and WBB frees, the writes of
     // the line, a data credit, and one same-set hold for every request and
     // replay that can issue first
@@ -73,10 +74,10 @@ module hs_tb_bound
         (ceil_div(NUM_TAG_BANKS * REQ_QUEUE_DEPTH, NUM_WBB) + 2) * budget_writeback + budget_data +
         PIPE_STAGES * (REQ_QUEUE_DEPTH + NUM_MSHRS * MSHR_TARGETS);
 
-    // Response: every beat in the RDB, or every write slot's B, ahead of
-    // this one, each after U cycles of ready low
-    budget_read_out = 5 + NUM_RDB_ROWS * beats * (response_low + 1);
-    budget_write_out = 2 + 2 * NUM_WSLOTS * (response_low + 1);
+    // Response, from the later of its own readiness and the pick of the
+    // previous response of its ID
+    budget_read_out = 3 + LINE_BYTES * NUM_RDB_ROWS * (response_low + 1);
+    budget_write_out = 1 + (NUM_WSLOTS + 1) * (response_low + 1);
   endfunction
 
   function automatic longint bound_of(hs_bound_entry entry);
@@ -153,6 +154,11 @@ module hs_tb_bound
     tracked.push_back(entry);
   endfunction
 
+  // A response also has its own budget after the previous one of its ID
+  function automatic longint limit(hs_bound_entry entry);
+    return (entry.after > entry.start + entry.bound) ? entry.after - entry.start : entry.bound;
+  endfunction
+
   function automatic string what(hs_bound_entry entry);
     return $sformatf("%s (%s)", entry.txn.describe(), entry.on_r ? "last R beat" : "B");
   endfunction
@@ -163,27 +169,33 @@ module hs_tb_bound
     $error(
         "bound: %s accepted at cycle %0d %s %0d cycles, over its bound of %0d (queue %0d, MSHR %0d, writeback %0d, read out %0d, write out %0d)",
         what(entry), entry.start, done ? "answered after" : "still unanswered after", age,
-        entry.bound, budget_queue, budget_mshr, budget_writeback, budget_read_out,
+        limit(entry), budget_queue, budget_mshr, budget_writeback, budget_read_out,
         budget_write_out);
     entry.reported = 1;
   endfunction
 
   function automatic void retire(hs_bound_entry entry, longint latency);
+    foreach (tracked[k])
+    if (tracked[k] != entry && tracked[k].on_r == entry.on_r && tracked[k].txn.id == entry.txn.id &&
+        tracked[k].start >= entry.start) begin
+      longint after = entry.start + latency + (entry.on_r ? budget_read_out : budget_write_out);
+      if (after > tracked[k].after) tracked[k].after = after;
+    end
     if (entry.exempt) begin
       exempt++;
       exempt_by[entry.reason] = exempt_by.exists(entry.reason) ? exempt_by[entry.reason] + 1 : 1;
       return;
     end
     checked++;
-    if (latency > entry.bound && !entry.reported) report(entry, latency, 1);
+    if (latency > limit(entry) && !entry.reported) report(entry, latency, 1);
     if (latency > longest) begin
       longest       = latency;
-      longest_bound = entry.bound;
+      longest_bound = limit(entry);
       longest_what  = $sformatf("%s accepted at cycle %0d", what(entry), entry.start);
     end
-    if (tightest_bound == 0 || latency * tightest_bound > tightest * entry.bound) begin
+    if (tightest_bound == 0 || latency * tightest_bound > tightest * limit(entry)) begin
       tightest       = latency;
-      tightest_bound = entry.bound;
+      tightest_bound = limit(entry);
       tightest_what  = $sformatf("%s accepted at cycle %0d", what(entry), entry.start);
     end
   endfunction
@@ -198,7 +210,7 @@ module hs_tb_bound
       automatic longint now = cycle_i - 1;
       automatic string reason = window();
 
-      set_budgets(ready_low_i, read_wait_i, write_wait_i, response_low_i, burst_beats_i);
+      set_budgets(ready_low_i, read_wait_i, write_wait_i, response_low_i);
 
       // New requests
       while (sb.started.size() > 0) begin
@@ -224,7 +236,7 @@ module hs_tb_bound
         if (done >= 0) begin
           retire(entry, done - entry.start);
           tracked.delete(k);
-        end else if (!entry.exempt && !entry.reported && now - entry.start > entry.bound)
+        end else if (!entry.exempt && !entry.reported && now - entry.start > limit(entry))
           report(entry, now - entry.start, 0);
       end
     end

@@ -320,6 +320,7 @@ package hs_tb_pkg;
     bit     on_r;
     longint start;
     longint bound;
+    longint after;
     bit     exempt;
     bit     reported;
     string  reason;

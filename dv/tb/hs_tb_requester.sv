@@ -53,11 +53,10 @@ module hs_tb_requester
   int unsigned  bready_pct = 100;
 
   // Environment bounds for the completion check: the longest run of RREADY
-  // or BREADY low while valid is high, whether either is held low for good,
-  // and the most beats of any read burst since reset
+  // or BREADY low while valid is high, and whether either is held low for
+  // good
   longint       response_low_bound;
   bit           response_stalled;
-  longint       burst_beats;
   int unsigned  rready_low_run;
   int unsigned  bready_low_run;
 
@@ -167,12 +166,10 @@ module hs_tb_requester
     if (!rst_ni) begin
       arvalid_o <= 1'b0;
       ar_current = null;
-      burst_beats = BEATS_PER_LINE;
     end else begin
       if (arvalid_o && arready_i) begin
         ar_current.t_addr = cycle;
         last_progress = cycle;
-        if (ar_current.len + 1 > burst_beats) burst_beats = ar_current.len + 1;
         sb.read_accepted(ar_current);
         arvalid_o <= 1'b0;
         ar_current = null;

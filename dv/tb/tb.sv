@@ -342,7 +342,6 @@ module tb;
       .write_wait_i      (u_mem.write_bound),
       .memory_stalled_i  (u_mem.stalled),
       .response_low_i    (u_req.response_low_bound),
-      .burst_beats_i     (u_req.burst_beats),
       .response_stalled_i(u_req.response_stalled),
       .psel_i            (psel),
       .penable_i         (penable),
