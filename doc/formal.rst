@@ -369,8 +369,8 @@ a dirty victim's writeback adds nothing to the request that evicted it.
 The slice testbench checks the composed bound on every request of every
 top-level test, at the size of the build under test and with its models' own
 bounds (``dv/tb/hs_tb_bound.sv``). The models cap every run of low ready and
-every memory wait, and the parts that are not yet bounded above take the
-interim budgets given in the specification's section "Completion bound of
+every memory wait, and the bank queue, which is not yet bounded above, takes
+the interim budget given in the specification's section "Completion bound of
 the proof build". A request that passes its bound fails the test.
 
 Properties in simulation

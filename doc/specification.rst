@@ -1861,7 +1861,7 @@ this document let go first, so the bound is far above what a test sees.
    :widths: 20 80
 
    * - Budget
-     - Interim value
+     - Value in the testbench
    * - T\ :sub:`D`
      - 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1) + 3,
        since a data bank holds no operation for more than five cycles
@@ -1890,25 +1890,27 @@ this document let go first, so the bound is far above what a test sees.
 
 The environment bounds are those of the testbench models at the time. Each
 model draws a low ready or a gap with a percentage, and forces the signal
-high after a run that the percentage reaches with a chance below 10\ :sup:`-12`
-(⌈-27.7 / ln p⌉ cycles for a chance p of low). In practice the cap changes
-no test, but it bounds every run. A is the longest such run of ARREADY, AWREADY and
-WREADY and U that of RREADY and BREADY. L\ :sub:`R` is the read latency and
-jitter, or the latest due time of a fetch in flight, plus NUM_MSHRS (2 (g +
-1) + beat gap) for the fetches ahead of it on R, with g the cap on a run of R
-gaps. L\ :sub:`B` is the write latency and jitter, or the latest due time of
-a B in flight (a deliberately slow write included), plus NUM_OWT (g + 1) for
-the B responses ahead of it, with g the cap on a run of B gaps. A memory that reorders adds 16 NUM_MSHRS cycles
-to both, after which it sends an overdue beat or B ahead of its random
-choice. The testbench evaluates the bound every cycle, and a request keeps
-the largest value it has seen while outstanding, so a test that raises a
-latency raises the bound of the requests that can wait for it. Since
-T\ :sub:`O` counts from the later of the response's readiness and the pick
-of the previous response of its ID, a response may also take T\ :sub:`O`
-after that previous response has left. With the
-testbench's default models (20-cycle reads, 10-cycle writes, every ready
-high) a read's bound in the full build is 269,437 cycles, as the ``smoke``
-test of ``make test`` prints it.
+high after a run that the percentage reaches with a chance below
+10\ :sup:`-12` (⌈-27.7 / ln p⌉ cycles for a chance p of low). In practice
+the cap changes no test, but it bounds every run. A is the longest such run
+of ARREADY, AWREADY and WREADY, and U that of RREADY and BREADY.
+L\ :sub:`R` is the read latency and jitter, or the latest due time of a
+fetch in flight, plus NUM_MSHRS (2 (g + 1) + beat gap) for the fetches ahead
+of it on R, with g the cap on a run of R gaps. L\ :sub:`B` is the write
+latency and jitter, or the latest due time of a B in flight (a deliberately
+slow write included), plus NUM_OWT (g + 1) for the B responses ahead of it,
+with g the cap on a run of B gaps. A memory that reorders adds 16 NUM_MSHRS
+cycles to both, after which it sends an overdue beat or B ahead of its
+random choice.
+
+The testbench evaluates the bound every cycle, and a request keeps the
+largest value it has seen while outstanding, so a test that raises a latency
+raises the bound of the requests that can wait for it. Since T\ :sub:`O`
+counts from the later of the response's readiness and the pick of the
+previous response of its ID, a response may also take T\ :sub:`O` after that
+previous response has left. With the testbench's default models (20-cycle
+reads, 10-cycle writes, every ready high) a read's bound in the full build
+is 269,437 cycles, as the ``smoke`` test of ``make test`` prints it.
 
 A request is not checked when it is outstanding during, or accepted in, a
 configuration drain, a re-seed or a maintenance operation, which this
