@@ -508,6 +508,14 @@ so an appended target's 88 cycles lie inside it), and last the response's
 way out. A write-around adds its writeback's B before the write's own B, and
 a dirty victim's writeback adds nothing to the request that evicted it.
 
+The slice testbench checks the composed bound on every request of every
+top-level test, at the size of the build under test and with its models' own
+bounds (``dv/tb/hs_tb_bound.sv``). The models cap every run of low ready and
+every memory wait, and the bank queue, whose stated budget is not proved and
+holds only under conditions that the tests do not keep, takes the interim
+budget given in the specification's section "Completion bound of
+the proof build". A request that passes its bound fails the test.
+
 Bank queue budget
 ~~~~~~~~~~~~~~~~~
 
@@ -574,11 +582,6 @@ that is the write itself or an older entry. A fix in the RTL would let a
 bank that loses the prediction slot issue an unpredicted request only when
 it is older than the bank's oldest eligible predicted one.
 
-The composed bound is not yet checked in the slice testbench either. The
-testbench memory model and requester drop their ready signals by a
-percentage per cycle, so they keep no bound of their own on a run of low
-ready cycles, and a composed bound would first need such a bound in both
-models and the missing parts above.
 
 Properties in simulation
 ------------------------

@@ -1886,6 +1886,106 @@ including the write's own, plus the cycle of the pick.
 Which budgets the proofs have checked, and how, is listed in the formal
 proof document.
 
+Full and 256-set builds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The same sum holds at the full and 256-set sizes, and the slice testbench
+checks it for every request of every top-level test. We take each request
+along the longest of its paths, because the testbench does not know at
+acceptance whether it will hit, miss or merge. An MSHR's lifetime T\ :sub:`M`
+contains every replay of its list, so it covers a primary miss, a merged
+target and a re-arm, and a replay then needs its commit and a data operation
+(4 + T\ :sub:`D`). The bound of each kind is then:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Bound in cycles, from the AR handshake, or from the later of the AW
+       handshake and the last W beat
+   * - Read
+     - 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`O,R`
+   * - Write, to B
+     - 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`WB` +
+       T\ :sub:`O,B`
+   * - Atomic, to its R beat and to B
+     - as a write, with T\ :sub:`O,R` for the R beat
+
+The testbench evaluates the budgets below at the build's sizes. The
+writeback and response budgets follow the table above, with a chain of
+every WBB entry on one line, and the data array's budget T\ :sub:`D` for the
+readout D. The bank queue's budget above is not proved and holds only
+under its conditions, which the tests do not keep, so the testbench uses the
+interim T\ :sub:`Q` below. Each budget counts every item that the rules of
+this document let go first, so the bound is far above what a test sees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Budget
+     - Value in the testbench
+   * - T\ :sub:`D`
+     - 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH + 1) + 3,
+       since a data bank holds no operation for more than five cycles
+   * - T\ :sub:`WB`
+     - max(T\ :sub:`OWT`, T\ :sub:`D`) + 2 NUM_WBB T\ :sub:`OWT`, with
+       T\ :sub:`OWT` = 1 + 2 NUM_OWT (A + 1) + L\ :sub:`B`
+   * - R
+     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch
+   * - G
+     - 2 (T\ :sub:`WB` + 2 + 2 + NUM_MSHRS - 1), two waits of a target that
+       gives way to a write of its line
+   * - T\ :sub:`M`
+     - MSHR_TARGETS (R + G) + 4, one round for each target that the list can
+       hold
+   * - T\ :sub:`Q`
+     - ⌈2 REQ_QUEUE_DEPTH / NUM_MSHRS⌉ T\ :sub:`M` + (⌈2 REQ_QUEUE_DEPTH /
+       NUM_WBB⌉ + 2) T\ :sub:`WB` + T\ :sub:`D` + PIPE_STAGES
+       (REQ_QUEUE_DEPTH + NUM_MSHRS MSHR_TARGETS), enough frees of MSHRs and
+       WBB entries for both queues, the writes of the line, a data credit and
+       a same-set hold for every request and replay that may issue first,
+       with the one-prediction slot shared fairly between the banks
+   * - T\ :sub:`O,R`
+     - 1 + (U + 1) (1 + 256 (NUM_RDB_ROWS + 1)), as in the table above
+   * - T\ :sub:`O,B`
+     - 1 + (NUM_WSLOTS + 1) (U + 1)
+
+The environment bounds are those of the testbench models at the time. Each
+model draws a low ready or a gap with a percentage, and forces the signal
+high after a run that the percentage reaches with a chance below
+10\ :sup:`-12` (⌈-27.7 / ln p⌉ cycles for a chance p of low). In practice
+the cap changes no test, but it bounds every run. A is the longest such run
+of ARREADY, AWREADY and WREADY, and U that of RREADY and BREADY.
+L\ :sub:`R` is the read latency and jitter, or the latest due time of a
+fetch in flight, plus NUM_MSHRS (2 (g + 1) + beat gap) for the fetches ahead
+of it on R, with g the cap on a run of R gaps. L\ :sub:`B` is the write
+latency and jitter, or the latest due time of a B in flight (a deliberately
+slow write included), plus NUM_OWT (g + 1) for the B responses ahead of it,
+with g the cap on a run of B gaps. A memory that reorders adds 16 NUM_MSHRS
+cycles to both, after which it sends an overdue beat or B ahead of its
+random choice.
+
+The testbench evaluates the bound every cycle, and a request keeps the
+largest value it has seen while outstanding, so a test that raises a latency
+raises the bound of the requests that can wait for it. Since T\ :sub:`O`
+counts from the later of the response's readiness and the pick of the
+previous response of its ID, a response may also take T\ :sub:`O` after that
+previous response has left. With the testbench's default models (20-cycle
+reads, 10-cycle writes, every ready high) a read's bound in the full build
+is 269,437 cycles, as the ``smoke`` test of ``make test`` prints it.
+
+A request is not checked when it is outstanding during, or accepted in, a
+configuration drain, a re-seed or a maintenance operation, which this
+section excludes, or while a model holds a ready low, or R or B back, for
+good, which leaves no environment bound. The testbench sees a drain from the
+write of a shadowed register until ``STATUS`` reads it done, and maintenance
+from its ``START`` write until ``MAINT_STATUS`` reads it not busy. A request
+whose R or B must wait for an unchecked one of its ID is not checked either,
+and a reset drops every request. Each test reports how many responses it
+checked and skipped and the longest latency against its bound.
+
 Performance targets
 -------------------
 
