@@ -10,11 +10,9 @@ JOBS=${JOBS:-2}
 VERILATOR=${VERILATOR:-verilator}
 VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
 
-# The generated C++ is compiled at -O1: -Os took a quarter longer to build
-# and ran no faster, and -O0 made the runs five times slower.
-VFLAGS=(--binary --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
-  --coverage-line --coverage-user +incdir+"$GEN" --top-module tb -o tb
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+# Verilator only converts here, and build() compiles the C++ itself
+VFLAGS=(--cc --exe --main --timing -j 2 -Wno-fatal --x-initial unique --x-assign unique
+  --coverage-line --coverage-user +incdir+"$GEN" --top-module tb -o tb)
 
 start=$(date +%s)
 mkdir -p "$OUT/logs"
@@ -24,18 +22,61 @@ mkdir -p "$OUT/logs"
 # It takes longest, so it compiles on every core while the units are built
 # beside it two compiles at a time.
 build() {
-  local name=$1 jobs=$2
-  shift 2
-  # The build's own make must not join the calling make's job pool, which
-  # would hold it to that pool's two jobs whatever --build-jobs says
-  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-    "$VERILATOR" "${VFLAGS[@]}" --build-jobs "$jobs" -Mdir "$OUT/obj_$name" "$@" \
-    > "$OUT/logs/build_$name.log" 2>&1; then
-    tail -20 "$OUT/logs/build_$name.log"
-    echo "coverage: build of $name failed ($OUT/logs/build_$name.log)"
+  local name=$1 jobs=$2 runtime=$3
+  shift 3
+  local dir=$OUT/obj_$name
+  local log=$OUT/logs/build_$name.log
+  if ! { "$VERILATOR" "${VFLAGS[@]}" -Mdir "$dir" "$@" && compile "$dir" "$jobs" "$runtime"; } > "$log" 2>&1; then
+    tail -20 "$log"
+    echo "coverage: build of $name failed ($log)"
     return 1
   fi
   echo "built $name"
+}
+
+# The design's code is compiled at -O1, since -O0 made the runs five times
+# slower. Where each generated file stands alone, the files that hold mostly
+# the testbench's own processes (its initial blocks and the forked test
+# dispatch) are compiled at -O0 first, which takes well under half the time
+# of -O1 on that coroutine code, and they run rarely enough that the runs
+# hardly notice.
+#
+# Every build compiles Verilator's runtime with the same options, so the unit
+# builds, which run one after another, share it: the first one leaves its
+# runtime objects in RUNTIME and the others copy them in before make, which
+# then takes them as newer than their sources.
+compile() {
+  local dir=$1 jobs=$2 runtime=$3
+  local processes=() object
+  if [ ! -e "$dir/Vtb_vm_classes_0.cpp" ]; then
+    mapfile -t processes < <(awk -f dv/coverage/process_files.awk "$dir"/Vtb___024root__[0-9]*.cpp)
+  fi
+  if [ -n "$runtime" ] && [ -d "$runtime" ]; then
+    cp "$runtime"/*.o "$dir"/ || return 1
+  fi
+  # The precompiled header holds its optimization level, so the second pass
+  # makes it again, and -o keeps the first pass's objects as they are
+  local keep=()
+  if [ ${#processes[@]} -gt 0 ]; then
+    model_make "$dir" "$jobs" OPT_FAST=-O0 "${processes[@]}" || return 1
+    rm -f "$dir"/Vtb__pch.h.fast.gch
+    for object in "${processes[@]}"; do
+      keep+=(-o "$object")
+    done
+  fi
+  model_make "$dir" "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 "${keep[@]}" || return 1
+  if [ -n "$runtime" ] && [ ! -d "$runtime" ]; then
+    mkdir -p "$runtime"
+    cp "$dir"/verilated*.o "$runtime"/
+  fi
+}
+
+# The model's own make must not join the calling make's job pool, which
+# would hold it to that pool's two jobs whatever -j says
+model_make() {
+  local dir=$1 jobs=$2
+  shift 2
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$dir" -f Vtb.mk -j "$jobs" "$@"
 }
 
 units=()
@@ -43,15 +84,40 @@ for list in dv/unit/*/files.f; do
   units+=("$(basename "$(dirname "$list")")")
 done
 
+# The top level takes the tests of its two lists only. Verilator inlines each
+# test into the dispatch that calls it, so every other test would only make
+# the build longer. We build from a copy of dv/tests without the other tests'
+# dispatch lines, whose include folder comes first. A listed test that the
+# copy lacks fails its run as an unknown test.
+select_tests() {
+  local copy=$OUT/selected/dv/tests
+  rm -rf "$OUT/selected"
+  mkdir -p "$copy"
+  awk '!/^#/ && NF { print $1 }' dv/tests_pnr.list dv/regress_pnr.list | sort -u > "$OUT/selected/names"
+  for file in dv/tests/*.svh; do
+    awk -v names="$OUT/selected/names" '
+      BEGIN { while ((getline name < names) > 0) keep[name] = 1 }
+      /^ *"[a-z0-9_]+": / {
+        name = $0
+        sub(/^ *"/, "", name)
+        sub(/".*/, "", name)
+        if (!(name in keep)) next
+      }
+      { print }' "$file" > "$copy/$(basename "$file")" || return 1
+  done
+  echo "+incdir+$copy"
+}
+
 if [ "$STEPS" != runs ]; then
-  rm -rf "$OUT"/logs/build_*.log
+  rm -rf "$OUT"/logs/build_*.log "$OUT/runtime"
+  selected=$(select_tests) || exit 1
   # Each generated file of the top level compiles on its own. Grouped, the
   # evaluation code of the RTL filled one file that took 20 minutes on one core.
-  build top "$JOBS" --output-groups 0 +define+HS_CFG_PNR dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+  build top "$JOBS" "" --output-groups 0 "$selected" +define+HS_CFG_PNR dv/coverage/testbench.vlt -f dv/coverage/cover.f &
   top_build=$!
   status=0
   for unit in "${units[@]}"; do
-    build "unit_$unit" 2 -f "dv/unit/$unit/files.f" || status=1
+    build "unit_$unit" 2 "$OUT/runtime" --output-groups 2 -f "dv/unit/$unit/files.f" || status=1
   done
   wait $top_build || status=1
   [ $status -eq 0 ] || exit 1
