@@ -35,16 +35,14 @@ build() {
 }
 
 # The design's code is compiled at -O1, since -O0 made the runs five times
-# slower. Where each generated file stands alone, the files that hold mostly
-# the testbench's own processes (its initial blocks and the forked test
-# dispatch) are compiled at -O0 first, which takes well under half the time
-# of -O1 on that coroutine code, and they run rarely enough that the runs
-# hardly notice.
+# slower. Where each generated file stands alone, the files that are mostly
+# the testbench's processes (its initial blocks and the forked test dispatch)
+# are compiled at -O0 first. -O1 took three to four times as long on that
+# coroutine code, which runs far less often than the design's.
 #
-# Every build compiles Verilator's runtime with the same options, so the unit
-# builds, which run one after another, share it: the first one leaves its
-# runtime objects in RUNTIME and the others copy them in before make, which
-# then takes them as newer than their sources.
+# The unit builds share one copy of Verilator's runtime. The first one leaves
+# its objects in RUNTIME, and the later ones copy them in before make, which
+# takes them as newer than their sources.
 compile() {
   local dir=$1 jobs=$2 runtime=$3
   local processes=() object

@@ -192,46 +192,78 @@ versions are in `tools/README.rst`.
 
 CI allows 120 minutes for one `.ci/run` and should finish on a two-core
 machine with a wide margin, so we budget processor time rather than wall
-time. One `.ci/run` on a clean clone of the merged tree passed on an 8-core
-machine in 37 minutes of wall time, using 151.5 minutes of user and 6.1 of
-system processor time, against 40 to 44 minutes and 243 core-minutes before.
-For part of that run a layout job held six of the cores. The table gives the processor time (user plus system) of each stage,
-measured on a shared 8-core machine while other work loaded it, with our runs
-held to two cores (`taskset -c 0,1`, `JOBS=2`). Wall time on that machine
-said little, because the load of others ran from 30 to 60.
+time, about 90 core-minutes for the whole of `make ci`. One `.ci/run` on a
+clean clone of the tree before the coverage build's rework passed on an
+8-core machine in 37 minutes of wall time, using 151.5 minutes of user and
+6.1 of system processor time, against 40 to 44 minutes and 243
+core-minutes before the rework of the test lists. For part of that run a
+layout job held six of the cores.
 
-| Stage | Make target | Before, core-minutes | Now, core-minutes | Budget |
+The table gives the processor time (user plus system) of each stage in
+core-minutes, measured on a shared 8-core machine while other work loaded
+it, with our runs held to two cores (`taskset -c 0,1`, `JOBS=2`). Wall time
+on that machine said little, because the load of others ran from 25 to 60,
+and a loaded machine also raises the processor time of a job. The same unit
+build took 1.7 times the processor time at a load of 30 as at 12. "Before" is the tree
+before the coverage build's rework, "Now" the tree after it.
+
+| Stage | Make target | Before | Now | Budget |
 | --- | --- | --- | --- | --- |
-| Lint, three builds | `make lint` | 1.2 | 1.2 | 5 with elab |
-| Elaboration | `make elab` | under 0.1 | under 0.1 | |
-| Unit testbenches, 28 runs | `make test` | 2.2 | 2.2 | 25 |
-| Full build, top-level list | `make test` | 60 (192 runs) | 27.1 (102 runs) | |
-| 256-set build, top-level list | `make test` | 23.5 (88 runs) | 2.7 (8 runs) | |
-| Mutants | `make mutants` | 10.6 (49 rows) | 14.2 (59 rows, two of them since gone with their lines) | 15 |
-| Coverage, top-level conversion | `make coverage-build` | about 10 (full build) | 14 (256-set build) | 25 |
-| Coverage, top-level compile | `make coverage-build` | not measured | 14 for the first 25 of 104 MB, unfinished | |
-| Coverage, unit builds | `make coverage-build` | 14.1 for six of eight units | same | |
-| Coverage build, whole | `make coverage-build` | not measured | 41 minutes of wall time beside other work, processor time not measured | |
-| Coverage runs | `make coverage-runs` | not measured | 100 s of wall time, 4 jobs | |
-| Proofs | `make formal` | 17.4 for ten of eleven tasks, all but `tag.bmc` | 21.5 (13 tasks) | 20 |
+| Lint, three builds | `make lint` | 1.2 | unchanged, not run again | 5 with elab |
+| Elaboration | `make elab` | under 0.1 | unchanged, not run again | |
+| Unit testbenches, 28 runs | `make test` | 2.2 | unchanged, not run again | 25 |
+| Full build, top-level list | `make test` | 27.1 (102 runs) | unchanged, not run again | |
+| 256-set build, top-level list | `make test` | 2.7 (8 runs) | unchanged, not run again | |
+| Mutants | `make mutants` | 14.2 (59 rows, two of them since gone with their lines) | unchanged, not run again | 15 |
+| Coverage, top-level conversion | `make coverage-build` | 14, and 20.2 in a side run at a load of 25 to 30 (111 tests, 115.5 MB of C++) | 11.6 (74 tests, 101.2 MB) | 25 |
+| Coverage, top-level compile | `make coverage-build` | 14 for the first 25 of 104 MB, unfinished | 12.3 | |
+| Coverage, unit builds | `make coverage-build` | 14.1 for six of eight units | 22.7 for all eight, at a load of 30 to 40 | |
+| Coverage build, whole | `make coverage-build` | not measured | 46.5 | |
+| Coverage runs | `make coverage-runs` | 100 s of wall time, 4 jobs | 7.7 (102 runs, 5.2 minutes of wall time) | |
+| Proofs | `make formal` | 21.5 (13 tasks) | unchanged, not run again | 20 |
 
-The "Before" column and the test, lint and coverage-conversion figures of
-the "Now" column were measured with our runs held to two cores
-(`taskset -c 0,1`, `JOBS=2`) while other work loaded the machine. The
-mutant and proof figures of the "Now" column are from runs of the merged
-tree with `JOBS=3` on the same machine. The test figures are the sums of the
-processor time of each simulator run, and a few runs that were not timed are
-estimated from the same test on another seed or build. The further seeds and
-repeats now in `make regress` account for about 53 core-minutes.
-`make regress` has not been run as a whole.
+The lint, test and coverage-conversion figures of the "Before" column were
+measured with our runs held to two cores. The mutant and proof figures are
+from runs of the merged tree with `JOBS=3` on the same machine. The test
+figures are the sums of the processor time of each simulator run, and a few
+runs that were not timed are estimated from the same test on another seed
+or build. The further seeds and repeats now in `make regress` account for
+about 53 core-minutes. `make regress` has not been run as a whole.
+
+The "Now" coverage figures are from one `make JOBS=2 coverage-build` and
+one `make JOBS=2 coverage-runs` under `taskset -c 0,1`. The top level's
+conversion was moved to a third core of ours after 13 minutes, and its
+compile ran on three cores with two jobs, which changes its wall time but
+not its processor time. We split the top level's figure into conversion and
+compile by the processor time that Verilator reported for its conversion.
+With the other stages at their last figures, `make ci` now comes to about
+123 core-minutes, against about 160 before, which is still over the budget.
 
 The mutant run takes its baselines from the pass that `make test` left for
 the same tree. Each mutant run and each proof is limited by the processor
 time of its processes (`MUTANT_TIMEOUT`, and each task's own limit in the
 Makefile), so the limits hold on a loaded machine, with a wall-clock limit
-that only catches a hang. The coverage build is the largest cost left. The
-top level's generated C++ is about 104 MB in 106 files, over a third of it
-in the testbench's forked test dispatch.
+that only catches a hang.
+
+The coverage build was the largest cost. Before this change the top level's
+generated C++ was 115.5 MB in 116 files, and 46 MB of it, in 22 files, was
+the testbench's own processes, mostly the forked test dispatch, which held
+all 111 tests. The build now takes only the 74 tests that the coverage runs
+use, compiles the testbench's processes at `-O0` and the design at `-O1`,
+and compiles Verilator's runtime once for all unit builds
+(`dv/coverage/README.rst`). On two of those files (5.1 MB), compiled side by
+side, `-O0` took 32.7 s against 118.7 s at `-O1`. The top level now builds
+in 23.9 core-minutes, where the compile alone was estimated at about 55
+from its first 25 MB. The coverage runs passed and reached the same
+figures as before, every cover point included.
+
+In the simulator a top-level run spends little of its time compiling. Three
+runs of `smoke` took 8.2 s in all, each compiled on its own, so sharing one
+compile between the runs of the full build's list would save at most a few
+core-minutes. The simulator's batch mode, which shares the compile, refuses
+the random two-state start that every top-level test uses, so the list
+still compiles once a run. The mutants and the full build's list were not
+changed.
 
 | Folder | Contents |
 | --- | --- |
@@ -246,11 +278,12 @@ in the testbench's forked test dispatch.
 
 ## Known issues
 
-* `make ci` is over its processor budget of about 90 core-minutes. One
-  `.ci/run` of the merged tree used 158 core-minutes, so a two-core machine
-  would take well over an hour (see CI time). The top-level coverage build
-  is the largest part of it. A whole `make ci` on two cores has not been
-  run.
+* `make ci` is over its processor budget of about 90 core-minutes. The sum
+  of its stages' last figures is about 123 core-minutes (see CI time), so a
+  two-core machine needs about an hour at best. The largest parts are the
+  full build's top-level list (27.1), the unit coverage builds (22.7), the
+  top-level coverage build (23.9) and the proofs (21.5). A whole `make ci`
+  on two cores has not been run.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
   slice (526,797 cells, 93,359 registers, seed 0) gives a worst slack of
   -274 ps and a total negative slack of -63.8 ns at 2,604 ps, down from
