@@ -264,7 +264,9 @@ Replay port review
      - built
      - ``dv/unit/mshr`` (give-way phase, and every replay held by a write
        reported waiting in the random phases); ``replay_giveway``,
-       ``merge_around``
+       ``merge_around``, ``giveway_b_cycle`` (the model's case at the top
+       level, which does not reach the collision itself, see the
+       models document)
    * - P2
      - After a failed fill with a way, a target appended after the first
        beat is sent ahead of the invalidate and hits the half-written way.
@@ -332,7 +334,8 @@ Replay port review
        no run reaches.
      - done
      - pipeline model (``model/hs_line_pipe.m``, ``make model``);
-       ``dv/unit/mshr``
+       ``dv/unit/mshr``; ``replay_pick_slot`` and ``giveway_b_cycle`` for
+       the model's two cases
 
 Later changes
 -------------

@@ -497,8 +497,8 @@ next two ``seq_wb_aw`` and ``seq_wb_w``. The two merging cases are
 ``merge_free_race`` (with ``merge_rearm_race`` and ``merge_free_write``
 sweeping the same free for re-arms, partial writes and atomics) and
 ``merge_bypass``, whose later rounds append a write and then a read behind a
-bypassed read. The last two cases, from the replay port, have no top-level
-test of their own yet.
+bypassed read. The last two cases, from the replay port, are
+``replay_pick_slot`` and ``giveway_b_cycle`` (below the table).
 
 .. list-table::
    :header-rows: 1
@@ -570,3 +570,28 @@ test of their own yet.
        L0, so C's MSHR waits for ever. This is the design review's case P1.
        With the registered offer, the AW of L0 takes entry 0, entry 1's
        valid bit falls, and its retirement releases C's MSHR in 22.
+
+``replay_pick_slot`` runs the slot case with C arriving at 27 cycles around
+A's fill. Its append lands before B's pick, after B's issue, and once in each
+of the three cycles that B spends in the port (0, 1 and 2 cycles after the
+pick). In every case B and then C replay into the filled way, the line is
+fetched once and both return the fill.
+
+``giveway_b_cycle`` runs the OWT case with way 0 as the partition's only way.
+In the RTL, L0's write takes its OWT entry when it enters the manager port's
+AW queue, which holds two writes. That happens about 7 cycles after C's
+commit, while C's primary replay gives way about 12 cycles after it. A B of
+L1 in the cycle of L0's allocation therefore comes before C waits, and
+holding AWREADY moves only L0's handshake, not its allocation. The test
+runs two sweeps, and the exact collision of case P1 (a waiting MSHR and an
+allocation in the cycle of the B) is reached by neither:
+
+* Memory holds L1's AW until C has given way, then holds L1's B. L1's B is
+  released from 4 cycles before L0's AW handshake to 4 after it.
+* With no AW held, the B latency of L1 alone puts its B from 6 cycles before
+  L0's allocation to 9 after it. C gives way in 5 of the 16 cases.
+
+In every case C completes OKAY after L1's B, and the cache and then memory
+hold C's bytes over A's. L0's write took the other OWT entry in every case,
+so the two-cycle offer rule is not exercised at the top level, and the MSHR
+unit test's give-way phase stays its direct check.
