@@ -157,14 +157,35 @@ module hs_atomic_alu
   end
 
   // Stage B: one add, one signed and one unsigned compare
+
+  // Unsigned a < b from byte compares joined in a tree. Synthesis makes a
+  // plain compare of the word into one long chain, which with the select
+  // behind it misses the period.
+  function automatic logic word_less(word_t a, word_t b);
+    logic [WORD_BYTES-1:0] less;
+    logic [WORD_BYTES-1:0] same;
+    for (int unsigned c = 0; c < WORD_BYTES; c++) begin
+      less[c] = a[8*c+:8] < b[8*c+:8];
+      same[c] = a[8*c+:8] == b[8*c+:8];
+    end
+    for (int unsigned span = 1; span < WORD_BYTES; span = span * 2) begin
+      for (int unsigned c = 0; c + span < WORD_BYTES; c = c + 2 * span) begin
+        less[c] = less[c+span] || (same[c+span] && less[c]);
+        same[c] = same[c+span] && same[c];
+      end
+    end
+    return less[0];
+  endfunction
+
   word_t value_sum;
   logic  signed_less;
   logic  unsigned_less;
   word_t value_new;
 
   assign value_sum = a_old_q + a_operand_q;
-  assign signed_less = $signed(a_old_q) < $signed(a_operand_q);
-  assign unsigned_less = a_old_q < a_operand_q;
+  assign unsigned_less = word_less(a_old_q, a_operand_q);
+  assign signed_less = (a_old_q[WORD_W-1] != a_operand_q[WORD_W-1]) ? a_old_q[WORD_W-1]
+                                                                     : unsigned_less;
 
   always_comb begin
     unique case (atomic_q.fn)
