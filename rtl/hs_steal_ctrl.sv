@@ -95,24 +95,40 @@ module hs_steal_ctrl
     return negative;
   endfunction
 
+  localparam int unsigned SCORE_HIGH_W = SCORE_W - SCORE_LOW_W;
+
+  typedef logic [SCORE_HIGH_W-1:0] score_high_t;
+
+  // AND of each bit with all bits below it, as a log-depth prefix tree.
+  // Written bit by bit, synthesis shares each bit's AND with the one below
+  // and builds a chain as long as the word.
+  function automatic score_high_t prefix_and(score_high_t bits);
+    score_high_t result;
+    result = bits;
+    for (int unsigned span = 1; span < SCORE_HIGH_W; span = span * 2) begin
+      for (int i = SCORE_HIGH_W - 1; i >= int'(span); i--) begin
+        result[i] = result[i] & result[i-span];
+      end
+    end
+    return result;
+  endfunction
+
   // Saturating score + delta. The delta is short, so the bits above the
   // low part only step by one: they are formed kept, incremented and
   // decremented beside the low part's add and picked by that add's carry.
   // Overflow can only come from a step at the limit, which is known early.
-  // The steps are written bit by bit from prefix ANDs and ORs, so that
-  // synthesis keeps them apart from the low part's carry.
   function automatic score_t add_saturate(score_t score, delta_t delta);
-    localparam int unsigned HighW = SCORE_W - SCORE_LOW_W;
-    logic [SCORE_LOW_W:0] low;
-    logic [    HighW-1:0] high;
-    logic [    HighW-1:0] high_up;
-    logic [    HighW-1:0] high_down;
-    logic [    HighW-1:0] high_max;
-    logic [    HighW-1:0] high_min;
-    logic [    HighW-1:0] below;
-    logic                 delta_negative;
-    logic                 step_up;
-    logic                 step_down;
+    logic        [SCORE_LOW_W:0] low;
+    score_high_t                 high;
+    score_high_t                 high_up;
+    score_high_t                 high_down;
+    score_high_t                 high_max;
+    score_high_t                 high_min;
+    score_high_t                 ones;
+    score_high_t                 zeros;
+    logic                        delta_negative;
+    logic                        step_up;
+    logic                        step_down;
     delta_negative = delta[DELTA_W-1];
     low            = {1'b0, score[SCORE_LOW_W-1:0]} + {1'b0, SCORE_LOW_W'(delta)};
     step_up        = !delta_negative && low[SCORE_LOW_W];
@@ -120,12 +136,13 @@ module hs_steal_ctrl
     high           = score[SCORE_W-1:SCORE_LOW_W];
     high_max       = SCORE_MAX[SCORE_W-1:SCORE_LOW_W];
     high_min       = SCORE_MIN[SCORE_W-1:SCORE_LOW_W];
+    ones           = prefix_and(high);
+    zeros          = prefix_and(~high);
     high_up[0]     = !high[0];
     high_down[0]   = !high[0];
-    for (int unsigned i = 1; i < HighW; i++) begin
-      below        = HighW'((64'(1) << i) - 64'(1));
-      high_up[i]   = high[i] ^ (&(high | ~below));
-      high_down[i] = high[i] ^ !(|(high & below));
+    for (int unsigned i = 1; i < SCORE_HIGH_W; i++) begin
+      high_up[i]   = high[i] ^ ones[i-1];
+      high_down[i] = high[i] ^ zeros[i-1];
     end
     if (step_up) begin
       high = high_up;
