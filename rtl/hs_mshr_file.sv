@@ -355,28 +355,32 @@ module hs_mshr_file
   end
 
   // Entry updates. Every point at which an entry finishes a step marks it in
-  // step, and the last loop moves it on from its updated state.
-  logic [NUM_MSHRS-1:0] step;
-  logic [NUM_MSHRS-1:0] free;
+  // step, and the next step is taken below from its updated state.
+  logic           [NUM_MSHRS-1:0] step;
+  logic           [NUM_MSHRS-1:0] free;
+  logic           [NUM_MSHRS-1:0] valid_early;
+  hs_mshr_state_e [NUM_MSHRS-1:0] state_early;
+  count_t         [NUM_MSHRS-1:0] serve_early;
+  count_t         [NUM_MSHRS-1:0] err_left_early;
+  logic           [NUM_MSHRS-1:0] err_early;
 
   always_comb begin
-    valid_d        = valid_q;
+    valid_early    = valid_q;
     reserved_d     = reserved_q;
     alloc_d        = alloc_q;
     fwd_d          = fwd_q;
-    err_d          = err_q;
+    err_early      = err_q;
     fetch_pend_d   = fetch_pend_q;
-    state_d        = state_q;
+    state_early    = state_q;
     fill_targets_d = fill_targets_q;
-    serve_d        = serve_q;
-    err_left_d     = err_left_q;
+    serve_early    = serve_q;
+    err_left_early = err_left_q;
     line_d         = line_q;
     way_d          = way_q;
     fwd_idx_d      = fwd_idx_q;
     around_idx_d   = around_idx_q;
     primary_d      = primary_q;
     step           = '0;
-    free           = '0;
 
     // Reservations and new misses
     for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
@@ -388,15 +392,15 @@ module hs_mshr_file
       end
       if (alloc_valid_i[b] && !alloc_i[b].rearm) begin
         reserved_d[alloc_i[b].idx]     = 1'b0;
-        valid_d[alloc_i[b].idx]        = 1'b1;
+        valid_early[alloc_i[b].idx]    = 1'b1;
         alloc_d[alloc_i[b].idx]        = alloc_i[b].alloc;
         fwd_d[alloc_i[b].idx]          = alloc_i[b].fwd;
-        err_d[alloc_i[b].idx]          = 1'b0;
+        err_early[alloc_i[b].idx]      = 1'b0;
         fetch_pend_d[alloc_i[b].idx]   = 1'b1;
-        state_d[alloc_i[b].idx]        = ST_FILL;
+        state_early[alloc_i[b].idx]    = ST_FILL;
         fill_targets_d[alloc_i[b].idx] = '0;
-        serve_d[alloc_i[b].idx]        = '0;
-        err_left_d[alloc_i[b].idx]     = '0;
+        serve_early[alloc_i[b].idx]    = '0;
+        err_left_early[alloc_i[b].idx] = '0;
         line_d[alloc_i[b].idx]         = alloc_i[b].line;
         way_d[alloc_i[b].idx]          = alloc_i[b].way;
         fwd_idx_d[alloc_i[b].idx]      = alloc_i[b].fwd_idx;
@@ -412,38 +416,18 @@ module hs_mshr_file
     // Targets of the fill, counted at its first beat
     if (fill_count) begin
       fill_targets_d[fill_idx] = list_count[fill_idx];
-      serve_d[fill_idx]        = fill_serve_count;
-    end
-    if (fill_fail) begin
-      err_d[fill_idx]   = 1'b1;
-      serve_d[fill_idx] = '0;
     end
 
     // Fill done, both beats queued to the data array
     if (fill_done) begin
       if (alloc_q[fill_done_mshr] && !err_q[fill_done_mshr]
           && (primary_q[fill_done_mshr].op != OP_READ)) begin
-        state_d[fill_done_mshr] = ST_PRIMARY;
+        state_early[fill_done_mshr] = ST_PRIMARY;
       end else begin
         if (err_q[fill_done_mshr]) begin
-          err_left_d[fill_done_mshr] = fill_targets_q[fill_done_mshr] - serve_q[fill_done_mshr];
+          err_left_early[fill_done_mshr] = fill_targets_q[fill_done_mshr] - serve_q[fill_done_mshr];
         end
         step[fill_done_mshr] = 1'b1;
-      end
-    end
-
-    // Targets issued. Nothing of an entry changes at a pick, so a target
-    // dropped by a waiting report is still where it was.
-    if (replay_fire) begin
-      unique case (fire_kind)
-        KIND_SERVED: serve_d[fire_mshr] = serve_q[fire_mshr] - 1'b1;
-        KIND_ERROR: err_left_d[fire_mshr] = err_left_q[fire_mshr] - 1'b1;
-        KIND_INVAL: state_d[fire_mshr] = ST_INVAL_WAIT;
-        KIND_REARM: state_d[fire_mshr] = ST_REARM_WAIT;
-        default: ;
-      endcase
-      if ((fire_kind != KIND_INVAL) && (fire_kind != KIND_REARM)) begin
-        step[fire_mshr] = 1'b1;
       end
     end
 
@@ -462,42 +446,139 @@ module hs_mshr_file
           if (alloc_valid_i[b] && alloc_i[b].rearm && rearm_fetch[b]) begin
             alloc_d[alloc_i[b].idx]      = alloc_i[b].alloc;
             fwd_d[alloc_i[b].idx]        = alloc_i[b].fwd;
-            err_d[alloc_i[b].idx]        = 1'b0;
+            err_early[alloc_i[b].idx]    = 1'b0;
             way_d[alloc_i[b].idx]        = alloc_i[b].way;
             fwd_idx_d[alloc_i[b].idx]    = alloc_i[b].fwd_idx;
             around_idx_d[alloc_i[b].idx] = alloc_i[b].wbb;
             primary_d[alloc_i[b].idx]    = alloc_i[b].primary;
             fetch_pend_d[alloc_i[b].idx] = 1'b1;
-            state_d[alloc_i[b].idx]      = ST_FILL;
+            state_early[alloc_i[b].idx]  = ST_FILL;
           end else if (alloc_valid_i[b] && alloc_i[b].rearm && rearm_fills_way[b]) begin
             // A full-line write has written its way at commit and needs no fill
             alloc_d[alloc_i[b].idx]   = 1'b1;
-            err_d[alloc_i[b].idx]     = 1'b0;
+            err_early[alloc_i[b].idx] = 1'b0;
             way_d[alloc_i[b].idx]     = alloc_i[b].way;
             primary_d[alloc_i[b].idx] = alloc_i[b].primary;
             step[alloc_i[b].idx]      = 1'b1;
           end else begin
             alloc_d[commit_i[b].mshr] = 1'b0;
-            err_d[commit_i[b].mshr] = 1'b0;
+            err_early[commit_i[b].mshr] = 1'b0;
             step[commit_i[b].mshr] = 1'b1;
           end
         end
       end
     end
+  end
 
-    // Next step, or free once no target is left and none arrives
+  // Targets issued, and the next step. The replay port's ready and the
+  // appends come late from the tag pipeline's grant, so each entry works out
+  // its next state both with and without an issue of its own replay, and
+  // the late signals only pick at the end. Nothing of an entry changes at a
+  // pick, so a target dropped by a waiting report is still where it was.
+  // The count and error of a fill beat are late as well, and they only
+  // reach an entry that is waiting for its fill, so the next step leaves
+  // them out.
+  logic [NUM_MSHRS-1:0] offered;
+  logic [NUM_MSHRS-1:0] fired;
+  logic [NUM_MSHRS-1:0] appended;
+  logic [NUM_MSHRS-1:0] beat_count;
+  logic [NUM_MSHRS-1:0] beat_fail;
+
+  always_comb begin
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-      if (step[m]) begin
-        if ((serve_d[m] != '0) || (err_left_d[m] != '0)) begin
-          state_d[m] = ST_LIST;
-        end else if (alloc_d[m] && err_d[m]) begin
-          state_d[m] = ST_INVAL;
-        end else if (list_next[m] == '0) begin
-          free[m]    = 1'b1;
-          valid_d[m] = 1'b0;
-        end else begin
-          state_d[m] = ST_LIST;
-        end
+      offered[m]    = replay_valid_o && (fire_mshr == hs_mshr_idx_t'(m));
+      fired[m]      = offered[m] && replay_ready_i;
+      beat_count[m] = fill_count && (fill_idx == hs_mshr_idx_t'(m));
+      beat_fail[m]  = fill_fail && (fill_idx == hs_mshr_idx_t'(m));
+      appended[m]   = 1'b0;
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        appended[m] |= append_valid_i[b] && (append_i[b].mshr == hs_mshr_idx_t'(m));
+      end
+    end
+  end
+
+  hs_mshr_state_e [NUM_MSHRS-1:0] state_fire;
+  hs_mshr_state_e [NUM_MSHRS-1:0] state_busy_quiet;
+  hs_mshr_state_e [NUM_MSHRS-1:0] state_busy_fire;
+  logic           [NUM_MSHRS-1:0] may_free_quiet;
+  logic           [NUM_MSHRS-1:0] may_free_fire;
+  logic           [NUM_MSHRS-1:0] empty_quiet;
+  logic           [NUM_MSHRS-1:0] empty_fire;
+  count_t         [NUM_MSHRS-1:0] serve_fire;
+  count_t         [NUM_MSHRS-1:0] err_left_fire;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      logic step_fire;
+      logic pops;
+
+      // Issue of this entry's replay
+      state_fire[m]    = state_early[m];
+      serve_fire[m]    = serve_early[m];
+      err_left_fire[m] = err_left_early[m];
+      unique case (fire_kind)
+        KIND_SERVED: serve_fire[m] = serve_q[m] - 1'b1;
+        KIND_ERROR: err_left_fire[m] = err_left_q[m] - 1'b1;
+        KIND_INVAL: state_fire[m] = ST_INVAL_WAIT;
+        KIND_REARM: state_fire[m] = ST_REARM_WAIT;
+        default: ;
+      endcase
+      step_fire = step[m] || ((fire_kind != KIND_INVAL) && (fire_kind != KIND_REARM));
+      pops = (fire_kind != KIND_PRIMARY) && (fire_kind != KIND_INVAL);
+
+      // Next step without the issue
+      may_free_quiet[m] = step[m] && (serve_early[m] == '0) && (err_left_early[m] == '0)
+          && !(alloc_d[m] && err_early[m]);
+      if (!step[m]) begin
+        state_busy_quiet[m] = state_early[m];
+      end else if ((serve_early[m] != '0) || (err_left_early[m] != '0)) begin
+        state_busy_quiet[m] = ST_LIST;
+      end else begin
+        state_busy_quiet[m] = ST_INVAL;
+      end
+
+      // Next step with it
+      may_free_fire[m] = step_fire && (serve_fire[m] == '0) && (err_left_fire[m] == '0)
+          && !(alloc_d[m] && err_early[m]);
+      if (!step_fire) begin
+        state_busy_fire[m] = state_fire[m];
+      end else if ((serve_fire[m] != '0) || (err_left_fire[m] != '0)) begin
+        state_busy_fire[m] = ST_LIST;
+      end else begin
+        state_busy_fire[m] = ST_INVAL;
+      end
+
+      empty_quiet[m] = list_count[m] == '0;
+      empty_fire[m]  = list_count[m] == count_t'(pops);
+    end
+  end
+
+  // Late picks. An entry with nothing left frees unless a target is
+  // appended to it in this cycle.
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      logic may_free;
+      logic empty;
+
+      may_free = fired[m] ? may_free_fire[m] : may_free_quiet[m];
+      empty    = !appended[m] && (fired[m] ? empty_fire[m] : empty_quiet[m]);
+      free[m]  = may_free && empty;
+      if (may_free) begin
+        state_d[m] = empty ? (fired[m] ? state_fire[m] : state_early[m]) : ST_LIST;
+      end else begin
+        state_d[m] = fired[m] ? state_busy_fire[m] : state_busy_quiet[m];
+      end
+      valid_d[m]    = valid_early[m] && !free[m];
+      err_d[m]      = err_early[m] || beat_fail[m];
+      err_left_d[m] = fired[m] ? err_left_fire[m] : err_left_early[m];
+      if (fired[m]) begin
+        serve_d[m] = serve_fire[m];
+      end else if (beat_fail[m]) begin
+        serve_d[m] = '0;
+      end else if (beat_count[m]) begin
+        serve_d[m] = fill_serve_count;
+      end else begin
+        serve_d[m] = serve_early[m];
       end
     end
   end
@@ -652,6 +733,10 @@ module hs_mshr_file
   logic unused_commit;
   assign unused_commit = ^{commit_i, free};
 
+  // The next list counts are only checked against the frees
+  logic unused_list_next;
+  assign unused_list_next = ^list_next;
+
   // The walk and the port never read a RAM in one cycle
   `HS_ASSERT(walk_or_port, !(walk_read && port_read))
 
@@ -706,6 +791,13 @@ module hs_mshr_file
         in_flight_listed,
         ((ahead_q[m] != '0) && (state_q[m] == ST_LIST)) |-> (32'(ahead_q[m]) <= 32'(list_count[m])))
     `HS_ASSERT(free_none_in_flight, free[m] |-> (ahead_d[m] == '0))
+    `HS_ASSERT(
+        beat_alone,
+        (beat_count[m] || beat_fail[m]) |-> (!step[m] && !fired[m] && (err_early[m] == err_q[m])))
+    `HS_ASSERT(fire_alone,
+               fired[m] |-> (!step[m] && (state_early[m] == state_q[m])
+                             && (serve_early[m] == serve_q[m])
+                             && (err_left_early[m] == err_left_q[m])))
     `HS_ASSERT(alloc_not_waiting,
                (valid_d[m] && !valid_q[m]) |-> ((ahead_q[m] == '0) && !waiting_q[m]))
   end

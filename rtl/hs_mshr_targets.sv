@@ -84,15 +84,13 @@ module hs_mshr_targets
 
   always_comb begin
     head_d    = head_q;
-    count_d   = count_q;
     tail_d    = tail_q;
     is_read_d = is_read_q;
 
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
         if (append_valid_i[b] && (append_i[b].mshr == hs_mshr_idx_t'(m))) begin
-          count_d[m] = count_d[m] + 1'b1;
-          tail_d[m]  = slot_at(tail_q[m], count_t'(1));
+          tail_d[m] = slot_at(tail_q[m], count_t'(1));
           for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
             if (tail_q[m] == slot_t'(t)) begin
               is_read_d[m][t] = (append_i[b].target.op == OP_READ);
@@ -103,8 +101,36 @@ module hs_mshr_targets
     end
 
     if (pop_valid_i) begin
-      head_d[pop_mshr_i]  = slot_at(head_q[pop_mshr_i], count_t'(1));
-      count_d[pop_mshr_i] = count_d[pop_mshr_i] - 1'b1;
+      head_d[pop_mshr_i] = slot_at(head_q[pop_mshr_i], count_t'(1));
+    end
+  end
+
+  // Counts and full flags. Appends and pops come late, so each count is
+  // formed stepped up, stepped down and kept from the registered count, and
+  // they only pick at the end.
+  logic [NUM_MSHRS-1:0] full_d;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      logic appended;
+      logic popped;
+
+      appended = 1'b0;
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        appended |= append_valid_i[b] && (append_i[b].mshr == hs_mshr_idx_t'(m));
+      end
+      popped = pop_valid_i && (pop_mshr_i == hs_mshr_idx_t'(m));
+
+      if (appended && !popped) begin
+        count_d[m] = count_q[m] + 1'b1;
+        full_d[m]  = (32'(count_q[m]) + 1) >= LIST_MAX;
+      end else if (popped && !appended) begin
+        count_d[m] = count_q[m] - 1'b1;
+        full_d[m]  = 32'(count_q[m]) >= (LIST_MAX + 1);
+      end else begin
+        count_d[m] = count_q[m];
+        full_d[m]  = 32'(count_q[m]) >= LIST_MAX;
+      end
     end
   end
 
@@ -120,9 +146,7 @@ module hs_mshr_targets
       count_q   <= count_d;
       tail_q    <= tail_d;
       is_read_q <= is_read_d;
-      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
-        full_q[m] <= (32'(count_d[m]) >= LIST_MAX);
-      end
+      full_q    <= full_d;
     end
   end
 
