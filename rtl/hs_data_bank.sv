@@ -179,32 +179,68 @@ module hs_data_bank
 
   assign atom_ready = atom_pend_q && (alu_wait_q == '0);
 
+  // Sources of the candidate: the waiting atomic write, a scrub, the queue
+  // head. Each source's ports and hazards are formed beside the others and
+  // the pick only selects among them, because picking the candidate first
+  // would put the pick's fan-out to every field in front of the port arbiter.
+  localparam int unsigned SOURCES = 3;
+
+  typedef enum logic [1:0] {
+    SOURCE_ATOM  = 2'd0,
+    SOURCE_SCRUB = 2'd1,
+    SOURCE_HEAD  = 2'd2
+  } source_e;
+
+  hs_data_uop_t   [SOURCES-1:0] source;
+  hs_data_ports_t [SOURCES-1:0] source_need;
+  logic           [SOURCES-1:0] source_reads;
+  logic           [SOURCES-1:0] source_row_busy;
+  logic           [SOURCES-1:0] source_on_atom_row;
+  source_e                      pick;
+
   always_comb begin
-    cand = head;
-    if (atom_ready) begin
-      cand = atom_uop_q;
-    end else if (!scrub_empty) begin
-      cand      = '0;
-      cand.kind = UOP_SCRUB;
-      cand.row  = scrub_row.row;
-      cand.tag  = scrub_row.tag;
+    source[SOURCE_ATOM]       = atom_uop_q;
+    source[SOURCE_SCRUB]      = '0;
+    source[SOURCE_SCRUB].kind = UOP_SCRUB;
+    source[SOURCE_SCRUB].row  = scrub_row.row;
+    source[SOURCE_SCRUB].tag  = scrub_row.tag;
+    source[SOURCE_HEAD]       = head;
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < SOURCES; i++) begin
+      hs_uop_kind_e kind;
+      kind = source[i].kind;
+      source_need[i] = '0;
+      source_need[i][PORT_RDB] = (kind inside {UOP_READ, UOP_ERROR}) ||
+          ((kind inside {UOP_FILL, UOP_ATOM_FILL}) && source[i].fill_rdb) ||
+          ((kind == UOP_ATOM_READ) && atomic_returns(source[i].atomic.kind));
+      source_need[i][PORT_WBB] = (kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
+          ((kind == UOP_FILL) && source[i].fill_wbb);
+      source_need[i][PORT_WDB] = kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
+      source_need[i][PORT_BRESP] = ((kind inside {UOP_WRITE, UOP_AROUND}) && source[i].last) ||
+          (kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
+      source_reads[i] = uop_reads(kind);
+      source_row_busy[i] = (s0_writes && (s0_uop_q.row == source[i].row))
+          || (s1_writes && (s1_uop_q.row == source[i].row));
+      source_on_atom_row[i] = source[i].row == atom_uop_q.row;
     end
   end
 
-  assign cand_valid = atom_ready || !scrub_empty || head_valid;
-  assign cand_reads = uop_reads(cand.kind);
-
   always_comb begin
-    need_o = '0;
-    need_o[PORT_RDB]   = (cand.kind inside {UOP_READ, UOP_ERROR}) ||
-                         ((cand.kind inside {UOP_FILL, UOP_ATOM_FILL}) && cand.fill_rdb) ||
-                         ((cand.kind == UOP_ATOM_READ) && atomic_returns(cand.atomic.kind));
-    need_o[PORT_WBB] = (cand.kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
-                       ((cand.kind == UOP_FILL) && cand.fill_wbb);
-    need_o[PORT_WDB] = cand.kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
-    need_o[PORT_BRESP] = ((cand.kind inside {UOP_WRITE, UOP_AROUND}) && cand.last) ||
-                         (cand.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
+    if (atom_ready) begin
+      pick = SOURCE_ATOM;
+    end else if (!scrub_empty) begin
+      pick = SOURCE_SCRUB;
+    end else begin
+      pick = SOURCE_HEAD;
+    end
   end
+
+  assign cand       = source[pick];
+  assign cand_valid = atom_ready || !scrub_empty || head_valid;
+  assign cand_reads = source_reads[pick];
+  assign need_o     = source_need[pick];
 
   // Hazards. A read also waits while S0 or S1 holds a write to its row, which
   // would otherwise reach the SRAM after the read and leave it the old
@@ -219,8 +255,7 @@ module hs_data_bank
   assign s1_writes = s1_valid_q && uop_writes(s1_uop_q.kind, s1_uop_q.fill_write);
   assign s2_reads = s2_valid_q && s2_reads_q;
   assign port_busy = s2_valid_q && s2_write_q;
-  assign row_busy  = (s0_writes && (s0_uop_q.row == cand.row))
-                  || (s1_writes && (s1_uop_q.row == cand.row));
+  assign row_busy = source_row_busy[pick];
 
   // Every read may log one error and queue one scrub, so a read goes only
   // while both queues have room for it and for the reads still in flight.
@@ -237,7 +272,7 @@ module hs_data_bank
 
   assign atom_read = cand.kind inside {UOP_ATOM_READ, UOP_ATOM_FILL};
   assign atom_row_hold = atom_pend_q && !atom_ready && (atom_uop_q.kind == UOP_ATOM_WRITE) &&
-      (cand.row == atom_uop_q.row);
+      source_on_atom_row[pick];
   assign atom_alu_hold = atom_pend_q && !atom_ready && atom_read;
 
   assign req_o = cand_valid && !(cand_reads && (port_busy || row_busy || !err_room || !scrub_room))
@@ -357,7 +392,10 @@ module hs_data_bank
     end else begin
       alu_wait_q  <= alu_wait_d;
       atom_pend_q <= atom_pend_d;
-      if (issue && atom_read) begin
+      // Loaded from every atomic read offered while none waits, so the
+      // port grant does not reach the enable. Only the one that issues
+      // raises atom_pend_q, and nothing reads atom_uop_q without it.
+      if (!atom_pend_q && atom_read) begin
         atom_uop_q      <= cand;
         atom_uop_q.kind <= (cand.kind == UOP_ATOM_READ) ? UOP_ATOM_WRITE : UOP_ATOM_AROUND;
         atom_uop_q.last <= 1'b1;
