@@ -426,7 +426,6 @@ module hs_regs
   half_t          [ NUM_COUNTERS-1:0]                   count_hi_q;
   logic           [ NUM_COUNTERS-1:0]                   carry_q;
   half_t                                                cnt_hold_q;
-  logic                                                 cnt_hold_carry_q;
   logic                                                 cnt_clear;
 
   logic           [        IRQ_W-1:0]                   irq_status_q;
@@ -475,17 +474,6 @@ module hs_regs
     for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
       if (32'(index) == n) begin
         value = count_hi_q[n];
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic logic carry_read(logic [CNT_INDEX_W-1:0] index);
-    logic value;
-    value = 1'b0;
-    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
-      if (32'(index) == n) begin
-        value = carry_q[n];
       end
     end
     return value;
@@ -571,11 +559,24 @@ module hs_regs
     end
   end
 
-  // Write decode
+  // Write decode. A write keeps the bytes its strobes leave out, and their
+  // old value is taken from the read mux in the setup phase, so the address
+  // port does not pass through the read mux into the write. Only APB writes
+  // change the registers that merge, and none lands between the setup and
+  // access phases of one transfer.
+  logic [31:0] old_value_q;
   logic [31:0] merged;
   logic [IRQ_W-1:0] clear_bits;
 
-  assign merged     = (read_value & ~byte_mask) | (pwdata_i & byte_mask);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_value_q <= '0;
+    end else if (setup) begin
+      old_value_q <= read_value;
+    end
+  end
+
+  assign merged     = (old_value_q & ~byte_mask) | (pwdata_i & byte_mask);
   // The clear registers are all mapped, so their decode skips the map check
   assign clear_bits = write ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
   assign cnt_clear  = write && (paddr_i == ADDR_CNT_CLEAR) && clear_bits[0];
@@ -744,22 +745,32 @@ module hs_regs
     end
   end
 
-  // A read of a low word keeps the high word for the following read. A carry
-  // still in flight is taken along and added in the access phase, before the
-  // next read can start.
+  // A read of a low word keeps the high word for the following read. The
+  // counter's index is registered in the setup phase and its high word taken
+  // in the access phase, so the address port does not reach the counter mux.
+  // A carry in flight at setup has reached the high word by then, and later
+  // carries belong to later low words. The access phase of a read never
+  // clears the counters, and the next read's setup comes a cycle after it.
+  logic                   hold_load_q;
+  logic [CNT_INDEX_W-1:0] hold_index_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cnt_hold_q       <= '0;
-      cnt_hold_carry_q <= 1'b0;
-    end else if (setup && !pwrite_i && aligned && in_cnt && !cnt_hi) begin
-      cnt_hold_q       <= count_hi_read(cnt_index);
-      cnt_hold_carry_q <= carry_read(cnt_index);
+      hold_load_q  <= 1'b0;
+      hold_index_q <= '0;
     end else begin
-      cnt_hold_q       <= cnt_hold_q + HALF_W'(cnt_hold_carry_q);
-      cnt_hold_carry_q <= 1'b0;
+      hold_load_q  <= setup && !pwrite_i && aligned && in_cnt && !cnt_hi;
+      hold_index_q <= cnt_index;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_hold_q <= '0;
+    end else if (hold_load_q) begin
+      cnt_hold_q <= count_hi_read(hold_index_q);
+    end
+  end
 
   // Maintenance. A START while busy is refused in the setup phase, and the
   // access phase then leaves the whole write out.
