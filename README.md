@@ -97,7 +97,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -274 ps worst, -63.8 ns total (526,797 cells, 93,359 registers) | `make synth` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -124 ps worst and -0.19 ns total over three endpoints at seed 0 (535,719 cells, 93,398 registers), +9.8 ps at seed 1 (530,107 cells) | `make synth` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 54 killed, 1 proved equivalent, 2 waived (57 rows) | `make mutants` |
@@ -252,18 +252,23 @@ in the testbench's forked test dispatch.
   is the largest part of it. A whole `make ci` on two cores has not been
   run.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice (526,797 cells, 93,359 registers, seed 0) gives a worst slack of
-  -274 ps and a total negative slack of -63.8 ns at 2,604 ps, down from
-  -948 ps and -622 ns before the replay port was registered, the decide
-  stage split and the issue checks restructured. The worst endpoints are the
-  MSHR file's entry state registers (-274 ps), reached from the MSHR valid
-  bits through the tag pipeline's issue grant, appends and replay issues;
-  then the update of the stealing scores (-143 ps) and a stage register of
-  data bank 0's atomic ALU (-81 ps). Every other
-  unit meets. A second synthesis seed moves the paths through the issue
-  checks by up to about 300 ps (`tools/README.rst`), and the merged tree was
-  run at seed 0 only. The MSHR file alone meets with +253 ps
-  (`make synth-unit UNIT=hs_mshr_file`).
+  slice (535,719 cells, 93,398 registers, seed 0) gives a worst slack of
+  -124 ps and a total negative slack of -0.19 ns at 2,604 ps, over three
+  endpoints, down from -274 ps and -63.8 ns. The three are a read register
+  of the stealing controller's ownership map (-124 ps), reached from the tag
+  pipeline's lookup row, the maintenance engine's error flag (-47 ps),
+  reached from the WBB valid bits, and one entry state register of the MSHR
+  file (-16 ps), reached from the OWT valid bits through the issue grant.
+  The stealing scores, the atomic ALUs' stage B (+163 ps), the data banks'
+  port arbitration and the register file's writes, which failed before, now
+  meet, and of the MSHR file's entry state registers only that one fails.
+  Each edit of the text draws the gates anew, and on the runs between these
+  changes the worst endpoint moved among the tag pipeline's decide stage
+  (+31 to -124 ps), the ingress request skid buffers (+108 to -190 ps), the
+  maintenance engine and the ownership map reads, so a path near zero can
+  fail on the next draw. The same text at the second seed
+  (`make synth SYNTH_SEED=1`, 530,107 cells) meets, with a worst slack of
+  +9.8 ps at the maintenance engine's error flag.
 * The layout of the 256-set build (`make pnr`) misses. Its best run so
   far, from the first run's placement of the older netlist, met setup and
   hold after the clock tree (+97 ps and +3.3 ps) and after global routing
