@@ -22,11 +22,11 @@ mkdir -p "$OUT/logs"
 # It takes longest, so it compiles on every core while the units are built
 # beside it two compiles at a time.
 build() {
-  local name=$1 jobs=$2 runtime=$3
-  shift 3
+  local name=$1 jobs=$2 runtime=$3 level=$4
+  shift 4
   local dir=$OUT/obj_$name
   local log=$OUT/logs/build_$name.log
-  if ! { "$VERILATOR" "${VFLAGS[@]}" -Mdir "$dir" "$@" && compile "$dir" "$jobs" "$runtime"; } > "$log" 2>&1; then
+  if ! { "$VERILATOR" "${VFLAGS[@]}" -Mdir "$dir" "$@" && compile "$dir" "$jobs" "$runtime" "$level"; } > "$log" 2>&1; then
     tail -20 "$log"
     echo "coverage: build of $name failed ($log)"
     return 1
@@ -34,19 +34,23 @@ build() {
   echo "built $name"
 }
 
-# The design's code is compiled at -O1, since -O0 made the runs five times
-# slower. Where each generated file stands alone, the files that are mostly
-# the testbench's processes (its initial blocks and the forked test dispatch)
-# are compiled at -O0 first. -O1 took three to four times as long on that
-# coroutine code, which runs far less often than the design's.
+# The top level's design code is compiled at -O1, since -O0 made its runs
+# five times slower. Where each generated file stands alone, the files that
+# are mostly the testbench's processes (its initial blocks and the forked
+# test dispatch) are compiled at -O0 first. -O1 took three to four times as
+# long on that coroutine code, which runs far less often than the design's.
+#
+# A unit that runs on one seed is compiled at -O0 and one with a seeds file
+# at -Og. -Og compiled nearly as fast as -O0 and ran nearly as fast as -O1,
+# and at -O0 the tag pipeline's 16 runs took longer than its compile saved.
 #
 # The unit builds share one copy of Verilator's runtime. The first one leaves
 # its objects in RUNTIME, and the later ones copy them in before make, which
 # takes them as newer than their sources.
 compile() {
-  local dir=$1 jobs=$2 runtime=$3
+  local dir=$1 jobs=$2 runtime=$3 level=$4
   local processes=() object
-  if [ ! -e "$dir/Vtb_vm_classes_0.cpp" ]; then
+  if [ "$level" != -O0 ] && [ ! -e "$dir/Vtb_vm_classes_0.cpp" ]; then
     mapfile -t processes < <(awk -f dv/coverage/process_files.awk "$dir"/Vtb___024root__[0-9]*.cpp)
   fi
   if [ -n "$runtime" ] && [ -d "$runtime" ]; then
@@ -62,7 +66,7 @@ compile() {
       keep+=(-o "$object")
     done
   fi
-  model_make "$dir" "$jobs" OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 "${keep[@]}" || return 1
+  model_make "$dir" "$jobs" OPT_FAST="$level" OPT_SLOW=-O0 OPT_GLOBAL=-O1 "${keep[@]}" || return 1
   if [ -n "$runtime" ] && [ ! -d "$runtime" ]; then
     mkdir -p "$runtime"
     cp "$dir"/verilated*.o "$runtime"/
@@ -111,11 +115,13 @@ if [ "$STEPS" != runs ]; then
   selected=$(select_tests) || exit 1
   # Each generated file of the top level compiles on its own. Grouped, the
   # evaluation code of the RTL filled one file that took 20 minutes on one core.
-  build top "$JOBS" "" --output-groups 0 "$selected" +define+HS_CFG_PNR dv/coverage/testbench.vlt -f dv/coverage/cover.f &
+  build top "$JOBS" "" -O1 --output-groups 0 "$selected" +define+HS_CFG_PNR dv/coverage/testbench.vlt -f dv/coverage/cover.f &
   top_build=$!
   status=0
   for unit in "${units[@]}"; do
-    build "unit_$unit" 2 "$OUT/runtime" --output-groups 2 -f "dv/unit/$unit/files.f" || status=1
+    level=-O0
+    [ -e "dv/unit/$unit/seeds" ] && level=-Og
+    build "unit_$unit" 2 "$OUT/runtime" "$level" --output-groups 2 -f "dv/unit/$unit/files.f" || status=1
   done
   wait $top_build || status=1
   [ $status -eq 0 ] || exit 1
