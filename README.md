@@ -205,7 +205,7 @@ it, with our runs held to two cores (`taskset -c 0,1`, `JOBS=2`). Wall time
 on that machine said little, because the load of others ran from 25 to 60,
 and a loaded machine also raises the processor time of a job. The same unit
 build took 1.7 times the processor time at a load of 30 as at 12. "Before" is the tree
-before the coverage build's rework, "Now" the tree after it.
+before the last change to that stage, "Now" the tree after it.
 
 | Stage | Make target | Before | Now | Budget |
 | --- | --- | --- | --- | --- |
@@ -217,9 +217,9 @@ before the coverage build's rework, "Now" the tree after it.
 | Mutants | `make mutants` | 14.2 (59 rows, two of them since gone with their lines) | unchanged, not run again | 15 |
 | Coverage, top-level conversion | `make coverage-build` | 14, and 20.2 in a side run at a load of 25 to 30 (111 tests, 115.5 MB of C++) | 11.6 (74 tests, 101.2 MB) | 25 |
 | Coverage, top-level compile | `make coverage-build` | 14 for the first 25 of 104 MB, unfinished | 12.3 | |
-| Coverage, unit builds | `make coverage-build` | 14.1 for six of eight units | 22.7 for all eight, at a load of 30 to 40 | |
-| Coverage build, whole | `make coverage-build` | not measured | 46.5 | |
-| Coverage runs | `make coverage-runs` | 100 s of wall time, 4 jobs | 7.7 (102 runs, 5.2 minutes of wall time) | |
+| Coverage, unit builds | `make coverage-build` | 22.8 at `-O1` | 13.5 at `-O0` and `-Og` | |
+| Coverage build, whole | `make coverage-build` | 46.5 | not measured again | |
+| Coverage runs | `make coverage-runs` | 7.7 (102 runs, 5.2 minutes of wall time), 2.3 of it unit runs | unit runs 3.6, the rest unchanged | |
 | Proofs | `make formal` | 21.5 (13 tasks) | unchanged, not run again | 20 |
 
 The lint, test and coverage-conversion figures of the "Before" column were
@@ -236,8 +236,10 @@ conversion was moved to a third core of ours after 13 minutes, and its
 compile ran on three cores with two jobs, which changes its wall time but
 not its processor time. We split the top level's figure into conversion and
 compile by the processor time that Verilator reported for its conversion.
-With the other stages at their last figures, `make ci` now comes to about
-123 core-minutes, against about 160 before, which is still over the budget.
+The unit builds and runs were later measured alone, each optimization
+level on a core of its own, side by side at a load of 5 to 15. Their sum
+fell from 25.1 to 17.1 core-minutes, so `make ci` now comes to about 115
+core-minutes, against about 160 before the rework, still over the budget.
 
 The mutant run takes its baselines from the pass that `make test` left for
 the same tree. Each mutant run and each proof is limited by the processor
@@ -245,17 +247,13 @@ time of its processes (`MUTANT_TIMEOUT`, and each task's own limit in the
 Makefile), so the limits hold on a loaded machine, with a wall-clock limit
 that only catches a hang.
 
-The coverage build was the largest cost. Before this change the top level's
-generated C++ was 115.5 MB in 116 files, and 46 MB of it, in 22 files, was
-the testbench's own processes, mostly the forked test dispatch, which held
-all 111 tests. The build now takes only the 74 tests that the coverage runs
-use, compiles the testbench's processes at `-O0` and the design at `-O1`,
-and compiles Verilator's runtime once for all unit builds
-(`dv/coverage/README.rst`). On two of those files (5.1 MB), compiled side by
-side, `-O0` took 32.7 s against 118.7 s at `-O1`. The top level now builds
-in 23.9 core-minutes, where the compile alone was estimated at about 55
-from its first 25 MB. The coverage runs passed and reached the same
-figures as before, every cover point included.
+The coverage build was the largest cost. The top level's generated C++
+held all 111 tests in 115.5 MB, 46 MB of it the testbench's own processes.
+It now takes only the 74 tests that the coverage runs use, compiles those
+processes at `-O0`, and builds in 23.9 core-minutes, where its compile alone
+was estimated at about 55. The unit builds share one compiled runtime and
+are compiled at `-O0` or `-Og` (`dv/coverage/README.rst`). The coverage
+runs reached the same figures as before, every cover point included.
 
 In the simulator a top-level run spends little of its time compiling. Three
 runs of `smoke` took 8.2 s in all, each compiled on its own, so sharing one
@@ -279,10 +277,10 @@ changed.
 ## Known issues
 
 * `make ci` is over its processor budget of about 90 core-minutes. The sum
-  of its stages' last figures is about 123 core-minutes (see CI time), so a
+  of its stages' last figures is about 115 core-minutes (see CI time), so a
   two-core machine needs about an hour at best. The largest parts are the
-  full build's top-level list (27.1), the unit coverage builds (22.7), the
-  top-level coverage build (23.9) and the proofs (21.5). A whole `make ci`
+  full build's top-level list (27.1), the top-level coverage build (23.9),
+  the proofs (21.5) and the unit coverage builds (13.5). A whole `make ci`
   on two cores has not been run.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
   slice (526,797 cells, 93,359 registers, seed 0) gives a worst slack of
