@@ -59,8 +59,9 @@ module hs_tag_queue
     input logic [BANK_DQ-1:0] data_credit_i,
     input logic               pred_credit_i,
 
-    // Oldest eligible entry, and oldest eligible entry that is not predicted.
-    // An append goes to the MSHR given beside it.
+    // Oldest eligible entry, and the unpredicted entry for a cycle in which
+    // the other bank takes the prediction slot. An append goes to the MSHR
+    // given beside it.
     output logic         any_valid_o,
     output logic         any_pred_o,
     output logic         any_mshr_take_o,
@@ -70,6 +71,7 @@ module hs_tag_queue
     output hs_wbb_idx_t  any_pin_o,
     output logic         any_append_o,
     output logic         np_valid_o,
+    output logic         np_found_o,
     output logic         np_mshr_take_o,
     output logic         np_dq_o,
     output hs_req_t      np_req_o,
@@ -234,14 +236,19 @@ module hs_tag_queue
   // one waiting for its MSHR to free. An append needs no lookup slot, so it
   // can take a cycle whose slot is kept empty for a tag write. The best
   // candidate prefers a lookup to an append, because only a lookup can use
-  // the prediction slot, and the unpredicted candidate takes them by age. An
-  // append passed over this way waits at most until its MSHR frees, when it
-  // becomes a lookup itself.
+  // the prediction slot. An append passed over this way waits at most until
+  // its MSHR frees, when it becomes a lookup itself.
+  //
+  // The unpredicted candidate never lets a lookup pass an older eligible
+  // predicted entry. Otherwise a read that loses the prediction slot in every
+  // other cycle can be kept out for good by younger writes, which hold its
+  // set or close the lookup slot into its next turn. Appends may still pass,
+  // since they hold neither.
   slot_mask_t base_ready;
   slot_mask_t lookup_ready;
   slot_mask_t lookup_np_ready;
   slot_mask_t append_ready;
-  slot_mask_t np_ready;
+  slot_mask_t first_ready;
   slot_mask_t any_sel;
   slot_mask_t np_sel;
 
@@ -250,39 +257,43 @@ module hs_tag_queue
       credit_ok;
   assign lookup_np_ready = lookup_ready & ~predicted;
   assign append_ready = base_ready & append_ok;
+  assign first_ready = lookup_ready | append_ready;
 
   // The oldest entry of each kind is found beside the others, and the
   // engine's ready, which arrives late, only picks among them.
   slot_mask_t lookup_sel;
   slot_mask_t lookup_np_sel;
   slot_mask_t append_sel;
+  slot_mask_t first_np_sel;
   logic       lookup_any;
   logic       lookup_np_any;
   logic       append_any;
+  logic       first_np_any;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       lookup_sel[i]    = lookup_ready[i] && ((lookup_ready & older_q[i]) == '0);
       lookup_np_sel[i] = lookup_np_ready[i] && ((lookup_np_ready & older_q[i]) == '0);
       append_sel[i]    = append_ready[i] && ((append_ready & older_q[i]) == '0);
+      first_np_sel[i]  = lookup_np_ready[i] && ((first_ready & older_q[i]) == '0);
     end
   end
 
   assign lookup_any    = lookup_ready != '0;
   assign lookup_np_any = lookup_np_ready != '0;
   assign append_any    = append_ready != '0;
+  assign first_np_any  = first_np_sel != '0;
 
-  assign np_ready      = lookup_np_ready | append_ready;
-
+  // An unpredicted lookup goes only as the oldest eligible entry of all.
+  // Failing that, every eligible unpredicted lookup is younger than the
+  // oldest eligible entry, so the oldest append is the right choice.
   always_comb begin
     if (pred_credit_i) begin
       any_sel = lookup_any ? lookup_sel : append_sel;
     end else begin
       any_sel = lookup_np_any ? lookup_np_sel : append_sel;
     end
-    for (int i = 0; i < DEPTH; i++) begin
-      np_sel[i] = np_ready[i] && ((np_ready & older_q[i]) == '0);
-    end
+    np_sel = first_np_any ? first_np_sel : append_sel;
   end
 
   // What the issue of each candidate takes, formed without its request
@@ -305,27 +316,37 @@ module hs_tag_queue
   assign any_pred_o      = pred_credit_i && lookup_any && ((lookup_sel & predicted) != '0);
   assign any_mshr_take_o = any_lookup && any_lookup_mshr;
   assign any_dq_o        = any_lookup_dq;
-  assign np_mshr_take_o  = (np_sel & takes_mshr & ~mshr_live) != '0;
-  assign np_dq_o         = (np_sel & entry_dq) != '0;
+  assign np_mshr_take_o  = (first_np_sel & takes_mshr) != '0;
+  assign np_dq_o         = (first_np_sel & entry_dq) != '0;
 
-  logic [NUM_WBB-1:0] any_pin_vec;
-  logic [NUM_WBB-1:0] np_pin_vec;
+  // The unpredicted request is read out for both of its kinds, and the
+  // late choice between them comes last. An append has no pin, so the pin
+  // needs only the lookup.
+  logic    [NUM_WBB-1:0] any_pin_vec;
+  logic    [NUM_WBB-1:0] np_pin_vec;
+  hs_req_t               first_np_req;
+  hs_req_t               append_req;
 
   always_comb begin
-    any_req_o   = '0;
-    np_req_o    = '0;
-    any_pin_vec = '0;
-    np_pin_vec  = '0;
+    any_req_o    = '0;
+    first_np_req = '0;
+    append_req   = '0;
+    any_pin_vec  = '0;
+    np_pin_vec   = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (any_sel[i]) begin
         any_req_o |= req_q[i];
         any_pin_vec |= pin_vec[i];
       end
-      if (np_sel[i]) begin
-        np_req_o |= req_q[i];
+      if (first_np_sel[i]) begin
+        first_np_req |= req_q[i];
         np_pin_vec |= pin_vec[i];
       end
+      if (append_sel[i]) begin
+        append_req |= req_q[i];
+      end
     end
+    np_req_o = first_np_any ? first_np_req : append_req;
     // A candidate that appends is the oldest eligible append, whichever of
     // the two it is, so its MSHR does not wait for the grant
     append_mshr_o = '0;
@@ -347,11 +368,15 @@ module hs_tag_queue
   end
 
   assign any_valid_o     = append_any || (pred_credit_i ? lookup_any : lookup_np_any);
-  assign np_valid_o      = np_ready != '0;
+  // The valid offered to the cross-bank grant leaves out the age rule, which
+  // would put the age compare in front of the grant. A grant that finds no
+  // candidate under the rule issues nothing.
+  assign np_valid_o      = lookup_np_any || append_any;
+  assign np_found_o      = first_np_any || append_any;
   assign any_pin_valid_o = any_pin_vec != '0;
   assign np_pin_valid_o  = np_pin_vec != '0;
   assign any_append_o    = append_any && !any_lookup;
-  assign np_append_o     = (np_sel & mshr_live) != '0;
+  assign np_append_o     = !first_np_any && append_any;
 
   // Next state
   slot_mask_t pop_vec;
@@ -365,7 +390,7 @@ module hs_tag_queue
   // Both candidates are matched before the grant picks one, which keeps the
   // grant at the end.
   assign any_enter = any_sel & ~mshr_live;
-  assign np_enter = np_sel & ~mshr_live;
+  assign np_enter = first_np_sel;
 
   assign push_issue_held = (pop_any_i && ((any_enter & push_same_set) != '0)) ||
       (pop_np_i && ((np_enter & push_same_set) != '0)) ||
@@ -504,7 +529,8 @@ module hs_tag_queue
   `HS_ASSERT(push_aw_no_owt, push_valid_i && push_aw |-> (push_owt == '0))
   `HS_ASSERT(pop_one_kind, !(pop_any_i && pop_np_i))
   `HS_ASSERT(pop_any_ready, pop_any_i |-> any_valid_o)
-  `HS_ASSERT(pop_np_ready, pop_np_i |-> np_valid_o)
+  `HS_ASSERT(pop_np_ready, pop_np_i |-> np_found_o)
+  `HS_ASSERT(np_found_valid, np_found_o |-> np_valid_o)
   `HS_ASSERT(one_pin_any, $onehot0(any_pin_vec))
   `HS_ASSERT(one_pin_np, $onehot0(np_pin_vec))
   `HS_ASSERT_KNOWN(valid_known, valid_q)
@@ -520,7 +546,20 @@ module hs_tag_queue
   `HS_ASSERT(any_take_exact, any_valid_o |-> (any_mshr_take_o == (!any_append_o && needs_mshr(
                              any_req_o.op, any_req_o.replay, any_req_o.full_line))))
 
+  `HS_ASSERT(np_one, $onehot0(np_sel))
+
 `ifndef HS_NO_ASSERT
+  // An unpredicted lookup never passes an older eligible predicted entry
+  slot_mask_t np_passes;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      np_passes[i] = np_sel[i] && !mshr_live[i] && ((lookup_ready & predicted & older_q[i]) != '0);
+    end
+  end
+
+  `HS_ASSERT(np_no_pass, pop_np_i |-> (np_passes == '0))
+
   // The registered flags give what a full search in the issue cycle would
   for (genvar i = 0; i < DEPTH; i++) begin : g_exact
     logic [  NUM_OWT-1:0] owt_match;

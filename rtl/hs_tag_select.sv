@@ -1,11 +1,12 @@
 // Issue stage of one tag bank: replay, maintenance or queued request
 //
 // An MSHR replay goes first, maintenance takes turns with the queue, and the
-// queue offers its best entry (a lookup before an append) and its oldest
-// unpredicted one for the cross-bank grant. A queued request whose line has a live MSHR is
-// appended to that MSHR's target list in the issue slot and never enters
-// lookup. Everything an operation takes at issue is recorded in its pipeline
-// entry, so the commit can return what it does not use.
+// queue offers its best entry (a lookup before an append) and an unpredicted
+// one for cycles in which the other bank holds the prediction slot. A queued
+// request whose line has a live MSHR is appended to that MSHR's target list
+// in the issue slot and never enters lookup. Everything an operation takes at
+// issue is recorded in its pipeline entry, so the commit can return what it
+// does not use.
 
 module hs_tag_select
   import hs_pkg::*;
@@ -112,6 +113,7 @@ module hs_tag_select
   hs_wbb_idx_t  q_any_pin;
   logic         q_any_append;
   logic         q_np_valid;
+  logic         q_np_found;
   logic         q_np_mshr_take;
   logic         q_np_dq;
   hs_req_t      q_np_req;
@@ -165,6 +167,7 @@ module hs_tag_select
       .any_pin_o         (q_any_pin),
       .any_append_o      (q_any_append),
       .np_valid_o        (q_np_valid),
+      .np_found_o        (q_np_found),
       .np_mshr_take_o    (q_np_mshr_take),
       .np_dq_o           (q_np_dq),
       .np_req_o          (q_np_req),
@@ -328,7 +331,12 @@ module hs_tag_select
   logic        grant_pinned;
   hs_wbb_idx_t grant_pin;
 
-  assign grant       = grant_any_i || grant_np_i;
+  // An unpredicted grant may find no queued request that the age rule lets
+  // pass, and then issues nothing
+  logic        np_found;
+
+  assign np_found    = replay_np || maint_np || q_np_found;
+  assign grant       = grant_any_i || (grant_np_i && np_found);
   assign from_replay = grant_any_i ? replay_any : replay_np;
   assign from_maint  = grant_any_i ? maint_any : maint_np;
   assign from_append = !from_replay && !from_maint && (grant_any_i ? q_any_append : q_np_append);
@@ -367,7 +375,7 @@ module hs_tag_select
   assign grant_pin      = grant_any_i ? any_cand_pin : np_cand_pin;
 
   assign pop_any        = grant_any_i && !replay_any && !maint_any;
-  assign pop_np         = grant_np_i && !replay_np && !maint_np;
+  assign pop_np         = grant_np_i && !replay_np && !maint_np && q_np_found;
   assign replay_issue_o = grant && from_replay;
   assign maint_issue_o  = grant && from_maint;
 
@@ -381,7 +389,7 @@ module hs_tag_select
       q_np_valid_q  <= 1'b0;
     end else begin
       q_any_valid_q <= q_any_valid;
-      q_np_valid_q  <= q_np_valid;
+      q_np_valid_q  <= q_np_found;
     end
   end
 
