@@ -356,11 +356,12 @@ Not proved
   a run with only ``queue_wait_gap`` was stopped without one after eight
   minutes of wall time on the loaded machine. The engine kept widening its
   abstraction of the two queues, which hold 16 entries each at the proof
-  build. The harness does reach long waits, because without the last
-  condition a bounded run fails ``queue_wait_gap`` in step 14 (see `Bank
-  queue budget`_). Helper invariants over the queue (age order, same-line
-  and same-set matrices, hazard flags) would be the next step. The
-  simulation binds check the bound on every queue entry.
+  build. The harness does reach long waits, because before the issue fix a
+  bounded run without the push condition failed ``queue_wait_gap`` in step
+  14 (see `Bank queue budget`_). These runs were made before the fix, and
+  the full proof has not been run since. Helper invariants over the queue
+  (age order, same-line and same-set matrices, hazard flags) would be the
+  next step. The simulation binds check the bound on every queue entry.
 * The whole slice is not run through a proof. The data array, prediction
   engine and register file have no formal harness, and the ingress has
   harnesses of its B and R channels only, not of the way in.
@@ -539,19 +540,19 @@ The budget is conditional. While the request waits:
   waits for T\ :sub:`M`, or waits for T\ :sub:`WB`;
 * its bank holds an MSHR and a WBB reservation and both data queue credits,
   and the prediction engine is ready. These come back within T\ :sub:`M`,
-  T\ :sub:`WB`, the data array's queue and the engine's tracking FIFO;
-* for a read or an atomic, no request joins its bank queue.
+  T\ :sub:`WB`, the data array's queue and the engine's tracking FIFO.
 
-The last condition covers a real unbounded wait. A predicted request
-(read or atomic) can lose the prediction slot to the other bank in every
-cycle that bank has priority, and its own bank then issues the oldest
-unpredicted request instead, which may be a younger write. A younger write
-to the read's set holds the set for 4 cycles, and one to another set that
-rewrites its tag row closes the lookup slot 3 cycles later. Either can end
-in a cycle in which the other bank has priority again, so a stream of such
-writes keeps the read waiting for as long as it lasts. We ran the ``queue``
-task without the last condition (``HS_FV_QUEUE_OPEN``) as a bounded run of
-16 cycles:
+Later pushes to the bank are free. An earlier version of the budget also
+needed that no request join the bank queue of a waiting read or atomic,
+because the harness had found a real unbounded wait. A predicted request
+could lose the prediction slot to the other bank in every cycle in which
+that bank had priority, and its own bank then issued its oldest unpredicted
+request instead, which could be a younger write. A younger write to the
+read's set held the set for 4 cycles, and one to another set that rewrote
+its tag row closed the lookup slot 3 cycles later. Either could end in a
+cycle in which the other bank had priority again, so a stream of such
+writes kept the read waiting for as long as it lasted. A bounded run of 16
+cycles without that condition showed it:
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +560,7 @@ task without the last condition (``HS_FV_QUEUE_OPEN``) as a bounded run of
 
    * - Stimulus
      - Expected
-     - Seen
+     - Seen before the fix
    * - Bank 1 offers a read in every cycle. Bank 0 holds read X, and
        writes to bank 0 arrive after it.
      - X issues within 9 cycles of the last older entry leaving
@@ -568,11 +569,27 @@ task without the last condition (``HS_FV_QUEUE_OPEN``) as a bounded run of
        8, with X eligible, bank 1 takes the prediction slot and bank 0
        issues a younger write to X's set, which holds the set again.
 
-A write cannot be passed this way, because its bank issues an
-unpredicted request whenever it does not take the prediction slot, and
-that is the write itself or an older entry. A fix in the RTL would let a
-bank that loses the prediction slot issue an unpredicted request only when
-it is older than the bank's oldest eligible predicted one.
+We fixed it in the bank issue select (``hs_tag_queue`` and
+``hs_tag_select``). In a cycle in which the other bank takes the prediction
+slot, a bank issues an unpredicted lookup only when it is the oldest
+eligible entry of its queue, and otherwise its oldest eligible append.
+Appends may still pass a read, because they hold neither the set nor the
+lookup slot. With this rule no lookup issues ahead of an older eligible
+lookup while the engine is ready, so a younger request can delay the
+followed one only by issuing while the followed one is held for another
+reason, and those holds end. A write was never passed this way, because
+its bank issues an unpredicted request whenever it does not take the
+prediction slot, and that was the write itself or an older entry.
+
+To keep the age compare off the cross-bank grant, a bank offers the grant
+its unpredicted valid without the rule. A grant that then finds no entry
+under the rule issues nothing in that bank, which costs nothing, because
+under the rule that bank has nothing to issue in that cycle.
+
+The condition is gone from the harness and from the simulation bind. A
+bounded run of the ``queue`` task to 16 cycles (abc bmc3, about 2 minutes)
+now passes, and the same harness run against the RTL before the fix fails
+``queue_wait_gap`` in step 14 as before.
 
 The composed bound is not yet checked in the slice testbench either. The
 testbench memory model and requester drop their ready signals by a
@@ -614,13 +631,21 @@ assertions already give in any build with assertions on.
 The queue budget is checked on every entry of both bank queues. An entry
 counts its age from its push and stays under the check while every
 condition of the budget has held since then, so an entry that once saw a
-hazard, a missing credit, a replay offer or, for a read or an atomic, a
-later push is no longer checked. With the queue bind added, the full build
-passed ``smoke``, ``random``, ``same_line``, ``fig_stream``,
-``fig_stream32``, ``fig_hit_rate``, ``random_pressure``, ``random_state``
-and ``reset_traffic``, and the 256-set build passed ``smoke`` (seed 1
-each). A copy of the bind with the bound set to 2 failed ``random`` on an
-entry of bank 0, which shows that the check reaches the queues.
+hazard, a missing credit or a replay offer is no longer checked. Until the
+issue fix a read or an atomic also left the check at a later push. With the
+queue bind added, the full build passed ``smoke``, ``random``,
+``same_line``, ``fig_stream``, ``fig_stream32``, ``fig_hit_rate``,
+``random_pressure``, ``random_state`` and ``reset_traffic``, and the
+256-set build passed ``smoke`` (seed 1 each). A copy of the bind with the
+bound set to 2 failed ``random`` on an entry of bank 0, which shows that
+the check reaches the queues.
+
+With the issue fix and the push condition gone from the bind, the full
+build passed ``fig_hit_rate``, ``fig_stream``, ``fig_stream32`` (still
+91.4%), ``fig_stream_dirty``, ``fig_hit_latency``, ``random``,
+``random_pressure``, ``same_line``, ``merge_random`` and ``maint_random``,
+the 256-set build passed ``smoke``, and the tag pipeline's unit test passed
+(seed 1 each).
 
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and, after the check stage's

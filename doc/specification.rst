@@ -252,12 +252,16 @@ slot, leaves the lookup slot empty and does not hold its set.
 
 Only a lookup can use the prediction slot, so a bank offers its oldest
 eligible lookup as its best candidate and an append only when no lookup is
-eligible. Its unpredicted candidate is the oldest eligible unpredicted
-lookup or append. A bank that loses the prediction slot to the other bank
-therefore appends. An append that is passed over waits at most until its
-MSHR frees, and then issues as a lookup like any other request. In 32-byte
-streaming the second halves are mostly appended in the cycles whose lookup
-slot is kept empty for the tag writes of misses.
+eligible. In a cycle in which the other bank takes the prediction slot, a
+bank issues an unpredicted lookup only when it is the oldest eligible entry
+of its queue, and otherwise its oldest eligible append. A younger lookup
+never passes an eligible read or atomic this way, because it could hold the
+read's set or close the lookup slot in the read's next turn, and a stream of
+them could keep the read waiting for good. An append holds neither, so it
+may pass. An append that is passed over waits at most until its MSHR frees,
+and then issues as a lookup like any other request. In 32-byte streaming
+the second halves are mostly appended in the cycles whose lookup slot is
+kept empty for the tag writes of misses.
 
 A bank never appends to one MSHR in two cycles running. The MSHR file's full
 flag includes every append up to the cycle before, and skipping a cycle
@@ -1809,9 +1813,7 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
    * - Bank queue to issue (T\ :sub:`Q`), while its line has no MSHR, OWT
        entry or write-around, its bank holds an MSHR and a WBB reservation
        and both data queue credits, the prediction engine is ready and no
-       replay is offered. A read or an atomic also needs no later request
-       in its bank queue, because younger writes can otherwise pass it for
-       as long as they keep coming.
+       replay is offered
      - REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 = 143
    * - Issue to commit
      - PIPE_STAGES - 1 = 4, exactly

@@ -451,9 +451,7 @@ module hs_fv_tag
   // Queue budget. The solver picks one push to follow. While it waits, no
   // drain, re-seed, maintenance or replay starts, no MSHR, OWT entry or
   // write-around holds its line, and the bank holds every reservation and
-  // credit. A predicted request also sees no later push to its bank, because
-  // younger unpredicted requests can otherwise pass it for as long as they
-  // keep coming.
+  // credit. Later pushes to its bank are free.
   localparam int unsigned AGE_W = 9;
   localparam int unsigned QUEUE_GAP = PIPE_STAGES + 3;
   localparam int unsigned QUEUE_BOUND = REQ_QUEUE_DEPTH * (QUEUE_GAP + 1) - 1;
@@ -461,7 +459,6 @@ module hs_fv_tag
   logic                                    tracking_q;
   logic                                    track_bank_q;
   logic [    QUEUE_IDX_W-1:0]              track_slot_q;
-  logic                                    track_pred_q;
   logic [          AGE_W-1:0]              age_q;
   logic [          AGE_W-1:0]              gap_q;
   logic                                    older_pop;
@@ -507,14 +504,12 @@ module hs_fv_tag
       tracking_q   <= 1'b0;
       track_bank_q <= 1'b0;
       track_slot_q <= '0;
-      track_pred_q <= 1'b0;
       age_q        <= '0;
       gap_q        <= '0;
     end else if (track_push) begin
       tracking_q   <= 1'b1;
       track_bank_q <= track_bank_i;
       track_slot_q <= push_slot[track_bank_i];
-      track_pred_q <= req_predicted(req[track_bank_i]);
       age_q        <= '0;
       gap_q        <= '0;
     end else if (tracking_q) begin
@@ -552,11 +547,6 @@ module hs_fv_tag
       assume (track_credit && mshr_rsv_valid[track_bank_q] && wbb_rsv_valid_i[track_bank_q]);
       assume (data_credit[track_bank_q] == '1);
       assume (pred_ready_i);
-`ifndef HS_FV_QUEUE_OPEN
-      if (track_pred_q) begin
-        assume (!(req_valid_i[track_bank_q] && req_ready[track_bank_q]));
-      end
-`endif
     end
   end
 

@@ -139,7 +139,7 @@ module hs_tag_queue_props
     for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
       clean_now[i] = clean_q[i] && issue_en && !replay_valid && !maint_valid &&
           !mshr_live[i] && !owt_live[i] && !around[i] && credit_ok[i] &&
-          (!predicted[i] || (pred_ready && !push));
+          (!predicted[i] || pred_ready);
     end
   end
 
