@@ -292,9 +292,11 @@ in the testbench's forked test dispatch.
   stopped after 19 and 12 minutes because they held 7 to 8 GB on a shared
   machine, and one on the current RTL was stopped after 39 of its 60 minutes.
 * A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
-  gives -83 ps on ideal clocks, from the `pred_partial_i` port into the
-  decide stage's commit register with 15% of the period at the port. Its
-  issue ports meet with little margin (`pred_req_o` +0.7 ps).
+  gives -67 ps on ideal clocks, into the commit register from the
+  `mshr_holds_way_i` port with 15% of the period at the port. Its issue
+  ports meet with +45 ps (`wbb_take_o`). Seeds 1 and 2 give -75 ps and
+  -230 ps, both from `pred_partial_i` into the commit register, a path that
+  moves by the draw alone.
 * 32-byte streaming reaches 91.4% of the read bandwidth against 90%, with
   the one-prediction slot about 90% busy, so the figure has little margin.
 * After a clean, accesses to the line wait at issue while its writeback is in
