@@ -643,7 +643,8 @@ the check reaches the queues.
 With the issue fix and the push condition gone from the bind, the full
 build passed ``fig_hit_rate``, ``fig_stream``, ``fig_stream32`` (still
 91.4%), ``fig_stream_dirty``, ``fig_hit_latency``, ``random``,
-``random_pressure``, ``same_line``, ``merge_random`` and ``maint_random``,
+``random_pressure``, ``random_state``, ``same_line``, ``merge_random``,
+``maint_random``, ``reset_traffic``, ``atomic_ops_miss`` and ``smoke``,
 the 256-set build passed ``smoke``, and the tag pipeline's unit test passed
 (seed 1 each).
 
