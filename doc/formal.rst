@@ -358,10 +358,11 @@ Not proved
   abstraction of the two queues, which hold 16 entries each at the proof
   build. The harness does reach long waits, because before the issue fix a
   bounded run without the push condition failed ``queue_wait_gap`` in step
-  14 (see `Bank queue budget`_). These runs were made before the fix, and
-  the full proof has not been run since. Helper invariants over the queue
-  (age order, same-line and same-set matrices, hazard flags) would be the
-  next step. The simulation binds check the bound on every queue entry.
+  14 (see `Bank queue budget`_). After the fix, PDR on the ``queue`` task
+  again had no result, and it was stopped by its limit of 30 minutes of
+  processor time. Helper invariants over the queue (age order, same-line
+  and same-set matrices, hazard flags) would be the next step. The
+  simulation binds check the bound on every queue entry.
 * The whole slice is not run through a proof. The data array, prediction
   engine and register file have no formal harness, and the ingress has
   harnesses of its B and R channels only, not of the way in.
@@ -589,7 +590,9 @@ under the rule that bank has nothing to issue in that cycle.
 The condition is gone from the harness and from the simulation bind. A
 bounded run of the ``queue`` task to 16 cycles (abc bmc3, about 2 minutes)
 now passes, and the same harness run against the RTL before the fix fails
-``queue_wait_gap`` in step 14 as before.
+``queue_wait_gap`` in step 14 as before. A longer bounded run found no
+failure in 17 steps and was stopped by its limit of 30 minutes of processor
+time in step 18, which counts as a failure at that depth.
 
 The composed bound is not yet checked in the slice testbench either. The
 testbench memory model and requester drop their ready signals by a
