@@ -789,6 +789,7 @@ endtask
 `include "hs_tb_replay.svh"
 `include "hs_tb_gate.svh"
 `include "hs_tb_maint_offer.svh"
+`include "hs_tb_queue.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
 // runs from the one that knows its name. Verilator inlines every task into its
@@ -836,6 +837,7 @@ initial begin
   `HS_RUN_TESTS(run_replay_test)
   `HS_RUN_TESTS(run_gate_test)
   `HS_RUN_TESTS(run_offer_test)
+  `HS_RUN_TESTS(run_queue_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end
