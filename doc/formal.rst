@@ -574,6 +574,15 @@ that is the write itself or an older entry. A fix in the RTL would let a
 bank that loses the prediction slot issue an unpredicted request only when
 it is older than the bank's oldest eligible predicted one.
 
+The top-level test ``queue_starve`` makes the same case in the slice. Bank 1
+is fed predicted read hits, so that it can take the slot in most cycles,
+and a read X of a bank-0 set is followed by 250 cycles of write hits to X's
+set and to other bank-0 sets. The writes follow eight patterns, at every
+phase of each, with half-line and with full-line writes. X must answer within 183 cycles of its AR handshake. That is
+T\ :sub:`Q` plus the idle hit target of 20 cycles, 16 cycles for the
+operations ahead of X in its data bank's queue and 4 R beats of reads picked
+ahead of it. The test fails until the fix is in (README, known issues).
+
 The composed bound is not yet checked in the slice testbench either. The
 testbench memory model and requester drop their ready signals by a
 percentage per cycle, so they keep no bound of their own on a run of low

@@ -327,6 +327,15 @@ in the testbench's forked test dispatch.
   model and requester keep no bound on a run of cycles with ready low. The
   R budget (3,844 cycles) counts a refused burst of 256 beats for every read
   ahead, so it is far above what reads within the rules need.
+* `queue_starve` fails and is marked known in `dv/tests.list`. A read of
+  bank 0 can be passed by younger writes of its bank for as long as they
+  keep coming, whenever bank 1 takes the prediction slot
+  (`doc/formal.rst`, "Bank queue budget"). With bank 1 issuing predicted
+  read hits in most cycles and 250 cycles of write hits to the read's set
+  and to other bank-0 sets arriving behind it, the read answered up to
+  311 cycles after its AR handshake against a limit of 183, and 6 of the
+  76 rounds went over. In the worst rounds it issued only once the write
+  stream had ended.
 * The merged-target and fetch properties of the MSHR file are proved by
   k-induction with giving way in the proof, but their environment takes
   every other handshake at once, and the proof assumes that the target RAMs
