@@ -602,6 +602,16 @@ now passes, and the same harness run against the RTL before the fix fails
 failure in 17 steps and was stopped by its limit of 30 minutes of processor
 time in step 18, which counts as a failure at that depth.
 
+The top-level test ``queue_starve`` makes the same case in the slice. Bank 1
+is fed predicted read hits, so that it can take the slot in most cycles,
+and a read X of a bank-0 set is followed by 250 cycles of write hits to X's
+set and to other bank-0 sets. The writes follow eight patterns, at every
+phase of each, with half-line and with full-line writes. X must answer
+within 183 cycles of its AR handshake. That is T\ :sub:`Q` plus the idle
+hit target of 20 cycles, 16 cycles for the operations ahead of X in its data
+bank's queue and 4 R beats of reads picked ahead of it. On the RTL before
+the fix, 6 of its 76 rounds went over, the worst at 311 cycles. With the
+fix the worst is 122.
 
 Properties in simulation
 ------------------------
