@@ -350,7 +350,9 @@ Later changes
 A change to the architecture after the reviews is listed here with the case
 that it had to survive. Row L1 was worked through by the designer. Rows L2
 to L6 are the findings of a review of the registered maintenance offer by a
-reviewer who read only the specification and the change.
+reviewer who read only the specification and the change. Row L7 was found by
+a bounded run of the bank queue proof, and its fix has had no review of its
+own.
 
 .. list-table::
    :header-rows: 1
@@ -428,3 +430,19 @@ reviewer who read only the specification and the change.
      - built
      - ``maint_offer_around``; the assertion ``maint_hold_exact`` in every
        top-level test
+   * - L7
+     - Bank 1 takes the prediction slot in every cycle it has priority. Read
+       X waits in bank 0, which issues a younger write to X's set (or to
+       another set, whose tag write closes the lookup slot) whenever it
+       loses the slot. The hold ends in a cycle where bank 1 has priority
+       again, so a stream of such writes keeps X out for as long as it lasts.
+     - high
+     - In a cycle in which the other bank takes the prediction slot, a bank
+       issues an unpredicted lookup only when it is the oldest eligible entry
+       of its queue, and otherwise its oldest eligible append. The
+       specification states the rule, and the queue asserts it
+       (``np_no_pass``).
+     - built
+     - ``queue_starve`` (6 of its 76 rounds over its limit before the fix,
+       none after); the ``queue`` task of ``formal/tag.sby``, bounded at 16
+       cycles; the queue budget's assertion in every top-level test
