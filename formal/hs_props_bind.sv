@@ -7,6 +7,13 @@
 /* verilator lint_off DECLFILENAME */
 
 // Recency decision in decide and row rewrite in commit
+// Set by the testbench: cleared while one of its models holds a ready low or
+// a response back without limit. The proofs' budgets assume bounds on both,
+// so the writeback ages skip every write that lives through such a window.
+package hs_props_env_pkg;
+  bit bounded = 1'b1;
+endpackage
+
 module hs_repl_props
   import hs_pkg::*;
   import hs_fv_pkg::*;
@@ -502,6 +509,11 @@ module hs_evict_props
   logic [NUM_WBB-1:0]            waiting_q;
   logic [NUM_WBB-1:0][AGE_W-1:0] entry_age_q;
   logic [NUM_OWT-1:0][AGE_W-1:0] write_age_q;
+  logic [NUM_WBB-1:0]            entry_unbounded_q;
+  logic [NUM_OWT-1:0]            write_unbounded_q;
+  logic                          unbounded;
+
+  assign unbounded = !hs_props_env_pkg::bounded;
 
   function automatic logic [AGE_W-1:0] older(logic [AGE_W-1:0] age);
     return age + AGE_W'(age != '1);
@@ -509,19 +521,24 @@ module hs_evict_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q   <= '0;
-      entry_age_q <= '0;
-      write_age_q <= '0;
+      waiting_q         <= '0;
+      entry_age_q       <= '0;
+      write_age_q       <= '0;
+      entry_unbounded_q <= '0;
+      write_unbounded_q <= '0;
     end else begin
       for (int unsigned e = 0; e < NUM_WBB; e++) begin
         entry_age_q[e] <= waiting_q[e] ? older(entry_age_q[e]) : AGE_W'(1);
+        entry_unbounded_q[e] <= (waiting_q[e] && entry_unbounded_q[e]) || unbounded;
       end
       for (int unsigned o = 0; o < NUM_OWT; o++) begin
         write_age_q[o] <= older(write_age_q[o]);
+        write_unbounded_q[o] <= write_unbounded_q[o] || unbounded;
       end
       if (aw_issue) begin
         waiting_q[owt_alloc_wbb_o] <= 1'b0;
         write_age_q[owt_offer_idx] <= older(entry_age_q[owt_alloc_wbb_o]);
+        write_unbounded_q[owt_offer_idx] <= entry_unbounded_q[owt_alloc_wbb_o] || unbounded;
       end
       for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
         if (alloc_valid_i[b]) begin
@@ -532,11 +549,13 @@ module hs_evict_props
   end
 
   for (genvar e = 0; e < NUM_WBB; e++) begin : g_entry
-    `HS_ASSERT(writeback_issue_bound, waiting_q[e] |-> (32'(entry_age_q[e]) <= WRITEBACK_BOUND))
+    `HS_ASSERT(writeback_issue_bound,
+               (waiting_q[e] && !entry_unbounded_q[e]) |-> (32'(entry_age_q[e]) <= WRITEBACK_BOUND))
   end
 
   for (genvar o = 0; o < NUM_OWT; o++) begin : g_write
-    `HS_ASSERT(writeback_bound, owt_valid_o[o] |-> (32'(write_age_q[o]) <= WRITEBACK_BOUND))
+    `HS_ASSERT(writeback_bound,
+               (owt_valid_o[o] && !write_unbounded_q[o]) |-> (32'(write_age_q[o]) <= WRITEBACK_BOUND))
   end
 
 endmodule

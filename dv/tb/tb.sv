@@ -352,6 +352,14 @@ module tb;
       .prdata_i          (prdata)
   );
 
+`ifndef HS_NO_ASSERT
+  // The bound properties' writeback ages skip writes alive while a model
+  // holds a ready low or a response back without limit
+  always @(u_mem.stalled or u_req.response_stalled) begin
+    hs_props_env_pkg::bounded = !(u_mem.stalled || u_req.response_stalled);
+  end
+`endif
+
   // Shared objects
   hs_mem_store  mem;
   hs_scoreboard sb;

@@ -351,28 +351,36 @@ changed.
   detected. The row is still a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
-* The recency-permutation and one-MSHR-per-line properties of the tag
-  pipeline proof, and the writeback release check, are bounded at 15 cycles
-  (`doc/formal.rst`). The commit timing, six writeback properties and the
-  leader properties with re-seeds are proved by induction. A run deep
-  enough for a whole miss, fill and replay (21 cycles) or two chained
-  writebacks (about 38) does not fit in the proofs' time. The first merged
-  replay and re-arm lie beyond the tag proof's depth.
-* The completion bound of the proof build is stated in parts
-  (`doc/specification.rst`). Issue to commit, the writeback's B and both
-  response budgets (B and R) are proved. The queue has no budget yet, and no
-  testbench assertion checks a composed bound, because the testbench memory
-  model and requester keep no bound on a run of cycles with ready low. The
-  R budget (3,844 cycles) counts a refused burst of 256 beats for every read
+* No per-request completion bound is proved. Of the proof build's bound
+  (`doc/specification.rst`), issue to commit, the writeback budget (80
+  cycles) and both response budgets (16 cycles for B, 3,844 for R) are
+  proved by k-induction. The bank queue budget (143 cycles) holds only under
+  conditions stated beside it, and its proof by PDR gave no answer in 30
+  minutes of processor time, so only a 16-cycle bounded run of it passes
+  (`make formal-tag.queue`, outside `make formal`). The MSHR and target
+  budgets (176 and 88 cycles) are stated but not proved, and the MSHR proof
+  takes every handshake but giving way at once and assumes that the target
+  RAMs return what was written to them.
+* The one-MSHR-per-line property at the pipeline level is bounded at 15
+  cycles (`tag.bmc`), short of the 21 cycles of a whole miss, fill and
+  replay, so the first merged replay and re-arm lie beyond it. The recency
+  rows of both banks, the MSHR file's merged-target and fetch properties,
+  and every writeback property are proved by induction (`doc/formal.rst`).
+* The slice testbench checks the composed bound on every request
+  (`dv/tb/hs_tb_bound.sv`), but with the bank queue's interim budget a read's
+  bound is 294,268 cycles in both builds against a longest response of 4,828
+  cycles seen in the tests, so it catches hangs and starvation only.
+  Requests outstanding across maintenance, configuration drains, resets or
+  stalled models are not checked (186,213 of the full list's responses).
+* The R response budget counts a refused burst of 256 beats for every read
   ahead, so it is far above what reads within the rules need.
-* The merged-target and fetch properties of the MSHR file are proved by
-  k-induction with giving way in the proof, but their environment takes
-  every other handshake at once, and the proof assumes that the target RAMs
-  return what was written to them. The target bound (88 cycles) and the
-  MSHR bound (176 cycles) of the proof build are stated but not proved
-  (`doc/formal.rst`).
-* The Murphi pipeline model issues replays straight from the MSHR, so it
-  does not model the registered replay port, its counts in flight or giving
-  way (design review row P7).
+* The Murphi pipeline model checks the registered replay port and giving
+  way at three requests. A waiting MSHR with two or more targets in the port
+  needs five requests, which no run reaches, so only `dv/unit/mshr` covers
+  the drop of later targets.
+* `giveway_b_cycle` does not reach the exact collision of design review row
+  P1 at the top level, because the evicted line's write is given its OWT
+  entry before the waiting write gives way. The MSHR unit test checks the
+  fix directly.
 * `make formal` takes about 26 minutes of processor time, over the 20 aimed
   at for a two-core CI machine.
