@@ -1041,6 +1041,11 @@ module hs_fv_mshr
                    || (32'(watch_age_q) < TARGET_BOUND));
 `endif
 
+  // Mutant copy on the same inputs, with its checks, for dv/mutants/prove_harness.sh
+`ifdef HS_FV_GATE
+  `include "hs_fv_gate.svh"
+`endif
+
   // Reachability
   all_busy_reached :
   cover property (@(posedge clk_i) rst_ni && (mshr_valid == '1));
