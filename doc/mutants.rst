@@ -133,6 +133,34 @@ full build). A register written on every clock edge needs ``--rewritten``,
 which asserts it equal too from the second cycle after a reset on. Rows m52 and
 m59 are proved this way on the full build.
 
+Some mutants of the MSHR file differ at its ports only for inputs that the tag
+pipeline and the memory never send. We prove those inside the MSHR proof
+harness with ``dv/mutants/prove_harness.sh ID [REGISTER CONDITION]``. It
+builds the renamed mutant the same way, and the harness, built with
+``HS_FV_GATE``, drives it from the inputs of its own ``hs_mshr_file``, so the
+harness's assumptions (listed under ``hs_fv_mshr`` in the formal proofs
+document) hold for both copies. Registers without a reset and the memories
+start equal. Every output, register and memory row is asserted equal, except
+that bit ``i`` of REGISTER may differ while CONDITION holds. SymbiYosys proves
+this by k-induction with bitwuzla at depth 8 on the proof build, with the
+helper invariants of the harness's ``prove`` task.
+
+Row m74 sets ``err_early`` instead of clearing it when a re-arm commits
+without a new allocation. With free inputs a fill beat for that MSHR would
+show the stale error, but the harness's memory sends beats only to an MSHR
+whose fetch it took, and every allocation and every re-arm that fetches clears
+the error first. The same commit clears ``alloc_q``, and the replay kinds read
+``err_q`` only together with ``alloc_q``. The proof therefore lets the two
+error bits differ for an MSHR whose ``alloc_q`` is clear and that owes no
+fetch and no fill beat:
+
+.. code-block:: sh
+
+   dv/mutants/prove_harness.sh m74 err_q '!u_dut.alloc_q[i] && !owed_q[i] && !fetched_q[i]'
+
+It passed in 650 s, with 730 s of processor time. The result holds only under
+the harness's assumptions, not for free inputs.
+
 At most two rows may be waived, each with its reason in the status column.
 
 Results
