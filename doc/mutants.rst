@@ -165,9 +165,10 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-The table below is the run of ``make mutants`` on the committed tree: 54 rows
-killed, the two waived rows surviving as their status says, and m52
-surviving as proved equivalent by ``prove_reset.sh``.
+The table below is the run of ``make mutants`` on the committed tree: 57 rows
+killed, the two waived rows surviving as their status says, m52 surviving as
+proved equivalent by ``prove_reset.sh`` and m74 as proved equivalent by
+``prove_harness.sh``.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
@@ -198,7 +199,11 @@ drawn by ``draw.sh 12 BASE`` from the lines added for the registered replay
 port, the issue path, the per-kind error events and the leader walk. Row m71
 sets the pin flag of a maintenance candidate, which the tag pipeline unit
 test never issues. It survived that test and is caught by ``maint_lines``
-through the assertion ``pin_exact``, so the row now names that test.
+through the assertion ``pin_exact``, so the row now names that test. Rows
+m73 to m77 were drawn by ``draw.sh 6 BASE`` from the lines added for the
+retimed MSHR state, data bank pick, stealing scores and register setup and
+for the issue rule of the bank queue, which gave five rows. Row m46 left when
+the counter carry hold register went with the register setup change.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -237,7 +242,6 @@ m42   rtl/hs_data_bank.sv     525   data     atomic_ops_hit      killed
 m43   rtl/hs_ingress_rd.sv    232   data     random              killed
 m44   rtl/hs_maint.sv         230   data     maint_lines         killed
 m45   rtl/hs_maint.sv         324   control  maint_lines         killed
-m46   rtl/hs_regs.sv          759   control  unit_regs           killed
 m47   rtl/hs_steal_ctrl.sv    656   data     unit_repl           killed
 m49   rtl/hs_tag_decide.sv    210   data     maint_random        killed
 m50   rtl/hs_tag_bank.sv      646   control  unit_tag_pipe       killed
@@ -260,6 +264,11 @@ m69   rtl/hs_tag_queue.sv     225   control  unit_tag_pipe       killed
 m70   rtl/hs_tag_queue.sv     281   control  unit_tag_pipe       killed
 m71   rtl/hs_tag_select.sv    343   data     maint_lines         killed
 m72   rtl/hs_tag_select.sv    376   data     unit_tag_pipe       killed
+m73   rtl/hs_data_bank.sv     225   control  unit_data           killed
+m74   rtl/hs_mshr_file.sv     465   data     unit_mshr           equivalent
+m75   rtl/hs_mshr_file.sv     551   control  unit_mshr           killed
+m76   rtl/hs_mshr_file.sv     800   control  unit_mshr           killed
+m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own

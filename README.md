@@ -97,10 +97,10 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -124 ps worst and -0.19 ns total over three endpoints at seed 0 (535,719 cells, 93,398 registers), +9.8 ps at seed 1 (530,107 cells) | `make synth` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -381 ps worst and -63.0 ns total at seed 0 (533,774 cells, 93,398 registers), -111 ps and -0.22 ns at seed 1 (531,546 cells) | `make synth`, `make synth SYNTH_SEED=1` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 54 killed, 1 proved equivalent, 2 waived (57 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -283,23 +283,20 @@ changed.
   the proofs (21.5) and the unit coverage builds (13.5). A whole `make ci`
   on two cores has not been run.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice (535,719 cells, 93,398 registers, seed 0) gives a worst slack of
-  -124 ps and a total negative slack of -0.19 ns at 2,604 ps, over three
-  endpoints, down from -274 ps and -63.8 ns. The three are a read register
-  of the stealing controller's ownership map (-124 ps), reached from the tag
-  pipeline's lookup row, the maintenance engine's error flag (-47 ps),
-  reached from the WBB valid bits, and one entry state register of the MSHR
-  file (-16 ps), reached from the OWT valid bits through the issue grant.
-  The stealing scores, the atomic ALUs' stage B (+163 ps), the data banks'
-  port arbitration and the register file's writes, which failed before, now
-  meet, and of the MSHR file's entry state registers only that one fails.
-  Each edit of the text draws the gates anew, and on the runs between these
-  changes the worst endpoint moved among the tag pipeline's decide stage
-  (+31 to -124 ps), the ingress request skid buffers (+108 to -190 ps), the
-  maintenance engine and the ownership map reads, so a path near zero can
-  fail on the next draw. The same text at the second seed
-  (`make synth SYNTH_SEED=1`, 530,107 cells) meets, with a worst slack of
-  +9.8 ps at the maintenance engine's error flag.
+  slice at seed 0 (533,774 cells, 93,398 registers) gives a worst slack of
+  -381 ps and a total negative slack of -63.0 ns at 2,604 ps, and at seed 1
+  (`make synth SYNTH_SEED=1`, 531,546 cells) -111 ps and -0.22 ns. At seed
+  0 the failing endpoints are the ingress's bank request skid buffers,
+  reached from the AR skid buffer, on a path where one AND3 of the smallest
+  size drives 18 loads (80 fF) and takes 549 ps, since the report is taken
+  before any repair. At seed 1 the worst are a read register of the
+  stealing controller's ownership map (-111 ps), reached from the tag
+  pipeline's lookup row, and the ingress read pick (-31 ps). On the RTL
+  before the issue rule of the bank queue, the same two seeds gave -124 ps
+  (three endpoints) and +9.8 ps, and before this round's retiming -274 ps
+  and -63.8 ns. Each edit of the text draws the gates anew, and paths near
+  zero move by up to about 300 ps between draws, so a result at one seed
+  says little about the next.
 * The layout of the 256-set build (`make pnr`) misses. Its best run so
   far, from the first run's placement of the older netlist, met setup and
   hold after the clock tree (+97 ps and +3.3 ps) and after global routing
