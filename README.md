@@ -97,6 +97,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
+| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 4,828 cycles (`atomic_pressure`), against a read's bound of 294,268 | `make test` |
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -381 ps worst and -63.0 ns total at seed 0 (533,774 cells, 93,398 registers), -111 ps and -0.22 ns at seed 1 (531,546 cells) | `make synth`, `make synth SYNTH_SEED=1` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
@@ -190,78 +191,57 @@ versions are in `tools/README.rst`.
 
 ### CI time
 
-CI allows 120 minutes for one `.ci/run` and should finish on a two-core
-machine with a wide margin, so we budget processor time rather than wall
-time, about 90 core-minutes for the whole of `make ci`. One `.ci/run` on a
-clean clone of the tree before the coverage build's rework passed on an
-8-core machine in 37 minutes of wall time, using 151.5 minutes of user and
-6.1 of system processor time, against 40 to 44 minutes and 243
-core-minutes before the rework of the test lists. For part of that run a
-layout job held six of the cores.
+CI allows 120 minutes for one `.ci/run`, and the run must finish on a
+two-core machine with a wide margin, so we budget processor time, about 90
+core-minutes for the whole of `make ci`. Two `.ci/run` on clean clones of
+the same tree ran side by side on one 8-core machine, each held to its own
+cores with `taskset`, so `JOBS` followed the cores each was given:
 
-The table gives the processor time (user plus system) of each stage in
-core-minutes, measured on a shared 8-core machine while other work loaded
-it, with our runs held to two cores (`taskset -c 0,1`, `JOBS=2`). Wall time
-on that machine said little, because the load of others ran from 25 to 60,
-and a loaded machine also raises the processor time of a job. The same unit
-build took 1.7 times the processor time at a load of 30 as at 12. "Before" is the tree
-before the last change to that stage, "Now" the tree after it.
+| Run | Wall time | Processor time, user and system | Result |
+| --- | --- | --- | --- |
+| Six cores (`taskset -c 2-7`) | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
+| Two cores (`taskset -c 0,1`) | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
 
-| Stage | Make target | Before | Now | Budget |
-| --- | --- | --- | --- | --- |
-| Lint, three builds | `make lint` | 1.2 | unchanged, not run again | 5 with elab |
-| Elaboration | `make elab` | under 0.1 | unchanged, not run again | |
-| Unit testbenches, 28 runs | `make test` | 2.2 | unchanged, not run again | 25 |
-| Full build, top-level list | `make test` | 27.1 (102 runs) | unchanged, not run again | |
-| 256-set build, top-level list | `make test` | 2.7 (8 runs) | unchanged, not run again | |
-| Mutants | `make mutants` | 14.2 (59 rows, two of them since gone with their lines) | unchanged, not run again | 15 |
-| Coverage, top-level conversion | `make coverage-build` | 14, and 20.2 in a side run at a load of 25 to 30 (111 tests, 115.5 MB of C++) | 11.6 (74 tests, 101.2 MB) | 25 |
-| Coverage, top-level compile | `make coverage-build` | 14 for the first 25 of 104 MB, unfinished | 12.3 | |
-| Coverage, unit builds | `make coverage-build` | 22.8 at `-O1` | 13.5 at `-O0` and `-Og` | |
-| Coverage build, whole | `make coverage-build` | 46.5 | not measured again | |
-| Coverage runs | `make coverage-runs` | 7.7 (102 runs, 5.2 minutes of wall time), 2.3 of it unit runs | unit runs 3.6, the rest unchanged | |
-| Proofs | `make formal` | 21.5 (13 tasks) | unchanged, not run again | 20 |
+Both passed lint, `make test` (158 runs: 28 unit, 121 of the full build
+and 9 of the 256-set build, none known), elab, `make mutants`, the 17
+proofs of `make formal` and `make coverage`. The two runs shared the
+machine's memory and its other work, which raises the processor time of a
+job (the same unit build took 1.7 times as long at a load of 30 as at 12),
+and the six-core run, with more jobs at once, used more processor time than
+the two-core one. An earlier run on eight cores, before this round's
+proofs, tests and bound checks, took 37 minutes and 158 core-minutes.
 
-The lint, test and coverage-conversion figures of the "Before" column were
-measured with our runs held to two cores. The mutant and proof figures are
-from runs of the merged tree with `JOBS=3` on the same machine. The test
-figures are the sums of the processor time of each simulator run, and a few
-runs that were not timed are estimated from the same test on another seed
-or build. The further seeds and repeats now in `make regress` account for
-about 53 core-minutes. `make regress` has not been run as a whole.
+The stage figures below were measured on the same shared machine with our
+runs held to two cores, each after the last change to its stage. They add
+up to less than the whole runs, because the tests, proofs and mutants have
+grown since they were taken.
 
-The "Now" coverage figures are from one `make JOBS=2 coverage-build` and
-one `make JOBS=2 coverage-runs` under `taskset -c 0,1`. The top level's
-conversion was moved to a third core of ours after 13 minutes, and its
-compile ran on three cores with two jobs, which changes its wall time but
-not its processor time. We split the top level's figure into conversion and
-compile by the processor time that Verilator reported for its conversion.
-The unit builds and runs were later measured alone, each optimization
-level on a core of its own, side by side at a load of 5 to 15. Their sum
-fell from 25.1 to 17.1 core-minutes, so `make ci` now comes to about 115
-core-minutes, against about 160 before the rework, still over the budget.
+| Stage | Make target | Core-minutes | Budget |
+| --- | --- | --- | --- |
+| Lint, three builds | `make lint` | 1.2 | 5 with elab |
+| Elaboration | `make elab` | under 0.1 | |
+| Unit testbenches, 28 runs | `make test` | 2.2 | 25 |
+| Full build, top-level list | `make test` | 27.1 (102 runs, now 121) | |
+| 256-set build, top-level list | `make test` | 2.7 (8 runs, now 9) | |
+| Mutants | `make mutants` | 14.2 (59 rows, now 61) | 15 |
+| Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests, 101.2 MB of C++) | 25 |
+| Coverage, unit builds | `make coverage-build` | 13.5 | |
+| Coverage runs | `make coverage-runs` | 7.7 (102 runs) | |
+| Proofs | `make formal` | not measured as a whole, about 23 from the task times in `doc/formal.rst` (17 tasks) | 20 |
 
-The mutant run takes its baselines from the pass that `make test` left for
-the same tree. Each mutant run and each proof is limited by the processor
-time of its processes (`MUTANT_TIMEOUT`, and each task's own limit in the
-Makefile), so the limits hold on a loaded machine, with a wall-clock limit
-that only catches a hang.
-
-The coverage build was the largest cost. The top level's generated C++
-held all 111 tests in 115.5 MB, 46 MB of it the testbench's own processes.
-It now takes only the 74 tests that the coverage runs use, compiles those
-processes at `-O0`, and builds in 23.9 core-minutes, where its compile alone
-was estimated at about 55. The unit builds share one compiled runtime and
-are compiled at `-O0` or `-Og` (`dv/coverage/README.rst`). The coverage
-runs reached the same figures as before, every cover point included.
-
-In the simulator a top-level run spends little of its time compiling. Three
-runs of `smoke` took 8.2 s in all, each compiled on its own, so sharing one
-compile between the runs of the full build's list would save at most a few
-core-minutes. The simulator's batch mode, which shares the compile, refuses
-the random two-state start that every top-level test uses, so the list
-still compiles once a run. The mutants and the full build's list were not
-changed.
+The coverage build takes only the 74 tests that the coverage runs use,
+compiles the testbench's processes at `-O0`, the design at `-O1` and the unit
+testbenches at `-O0` or `-Og`, and shares one compiled runtime among the unit
+builds (`dv/coverage/README.rst`). Before that it held all the tests in
+115.5 MB of C++, and its compile alone was estimated at 55 core-minutes. A
+top-level run in the simulator spends little time compiling (three runs of `smoke` took 8.2 s in
+all), and the simulator's batch mode, which would share one compile,
+refuses the random two-state start that every top-level test uses. Each
+mutant run and each proof is limited by the processor time of its
+processes (`MUTANT_TIMEOUT`, and each task's limit in the Makefile), with a
+wall-clock limit that only catches a hang. The further seeds and repeats in
+`make regress` account for about 53 core-minutes, and `make regress` has
+not been run as a whole.
 
 | Folder | Contents |
 | --- | --- |
@@ -276,12 +256,16 @@ changed.
 
 ## Known issues
 
-* `make ci` is over its processor budget of about 90 core-minutes. The sum
-  of its stages' last figures is about 115 core-minutes (see CI time), so a
-  two-core machine needs about an hour at best. The largest parts are the
-  full build's top-level list (27.1), the top-level coverage build (23.9),
-  the proofs (21.5) and the unit coverage builds (13.5). A whole `make ci`
-  on two cores has not been run.
+This tree is not a release. The full slice misses timing in synthesis, the
+layout of the 256-set build and its equivalence check fail, and no
+per-request completion bound is proved. Nothing listed below is a known
+data corruption or hang.
+
+* `make ci` is over its processor budget of about 90 core-minutes. The last
+  `.ci/run` on six cores used 140.7 core-minutes and the one held to two
+  cores 123.0 in 61.9 minutes of wall time, about half of CI's limit (see
+  CI time). The largest parts are the full build's top-level list, the
+  coverage build and the proofs.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
   slice at seed 0 (533,774 cells, 93,398 registers) gives a worst slack of
   -381 ps and a total negative slack of -63.0 ns at 2,604 ps, and at seed 1
@@ -379,5 +363,6 @@ changed.
   P1 at the top level, because the evicted line's write is given its OWT
   entry before the waiting write gives way. The MSHR unit test checks the
   fix directly.
-* `make formal` takes about 26 minutes of processor time, over the 20 aimed
-  at for a two-core CI machine.
+* `make formal` takes about 23 minutes of processor time by the task times
+  in `doc/formal.rst` (not measured as a whole), over the 20 aimed at for a
+  two-core CI machine.
