@@ -102,19 +102,6 @@ module hs_ram_1r1w #(
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
           end
-          FAKEREGFILE_128X64: begin : g_128x64
-            fakeregfile_128x64 u_macro (
-                .rclk     (clk_i),
-                .wclk     (clk_i),
-                .ren_in   (row_re[r]),
-                .raddr_in (macro_raddr),
-                .rdata_out(tile_rdata[r][c]),
-                .wen_in   (row_we[r]),
-                .waddr_in (macro_waddr),
-                .wdata_in (tile_wdata[c]),
-                .wmask_in ({MACRO_WIDTH{1'b1}})
-            );
-          end
           default:
           ;
         endcase

@@ -1,7 +1,10 @@
 // ASAP7 RAM macro shapes and the choice of a grid, for the RAM wrappers
 
 // Macro shapes: words, bits, LEF outline in nm, and whether the macro has a
-// read port and a write port (register file) or one port for both
+// read port and a write port (register file) or one port for both.
+// fakeregfile_128x64 is left out. Its M4 supply straps start 0.024 um from
+// its pin edge, and in the slice's layout the router could not reach its
+// pins cleanly, so 128-entry arrays are built from two 64x64 register files.
 typedef struct packed {
   longint unsigned depth;
   longint unsigned width;
@@ -28,7 +31,6 @@ typedef enum logic [4:0] {
   FAKERAM_512X8,
   FAKEREGFILE_32X46,
   FAKEREGFILE_64X64,
-  FAKEREGFILE_128X64,
   NUM_SHAPES
 } shape_e;
 
@@ -49,8 +51,7 @@ localparam shape_t SHAPES[NUM_SHAPES] = '{
     '{256, 128, 16720, 84000, 1'b0},
     '{512, 8, 4180, 42000, 1'b0},
     '{32, 46, 6080, 16800, 1'b1},
-    '{64, 64, 8360, 28000, 1'b1},
-    '{128, 64, 8360, 33600, 1'b1}
+    '{64, 64, 8360, 28000, 1'b1}
 };
 
 // A macro costs its outline with the 2 um placement halo on every side,

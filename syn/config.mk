@@ -20,7 +20,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Macros that the RAM wrappers pick at 256 sets
 HS_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
-            fakeram_32x46 fakeram_256x128 fakeregfile_128x64 fakeregfile_64x64 \
+            fakeram_32x46 fakeram_256x128 fakeregfile_64x64 \
             fakeregfile_32x46
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
