@@ -3,6 +3,13 @@
 # Reload the slice constraints for their port budgets
 source [file join [file dirname [file normalize [info script]]] hs_llc.sdc]
 
+# Hold takes a smaller uncertainty once the tree is built. The built tree
+# replaces the skew that the 50 ps stood for, and a hold check compares
+# launch and capture on one edge, so no cycle-to-cycle jitter enters it.
+# Setup keeps the full 50 ps.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
 # Each port's delays count from the clock's arrival at one register beside
 # it, the first that the port feeds or that drives it. The neighbours sit on
 # the same tree as our registers, so from here on a port loses no insertion
