@@ -4,16 +4,25 @@
 # variables.
 
 PNR_BUILD   := $(BUILD)/pnr
-PNR_CORES   ?= 4
+PNR_CORES   ?= $(shell nproc)
 PNR_FLOW    := $(PNR_BUILD)/flow
 PNR_NETLIST := $(PNR_BUILD)/synth/hs_llc.v
 PNR_RESULTS := $(PNR_FLOW)/results/asap7/hs_llc/base
 PNR_REPORTS := $(PNR_FLOW)/reports/asap7/hs_llc/base
 PNR_LOGS    := $(PNR_FLOW)/logs/asap7/hs_llc/base
 
-# Synthesis of rtl/hs_llc_pnr.f, keeping the stage files for eqcheck
+# Synthesis of rtl/hs_llc_pnr.f, keeping the stage files for eqcheck. The
+# units stay modules of their own, and the two largest are kept a level
+# further down, so that each can be proved equal to its RTL alone.
+PNR_KEEP := hs_ingress hs_tag_pipe hs_tag_bank hs_mshr_file hs_data_array hs_data_bank hs_evict \
+            hs_pred_engine hs_pred_policy hs_steal_ctrl hs_regs hs_maint
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
 pnr_synth = mkdir -p $(PNR_BUILD)/synth && TMPDIR=/tmp $(GATESYN) tools/pnr_synth.tcl hs_llc \
-  rtl/hs_llc_pnr.f $(PNR_BUILD)/synth -threads 2 > $(PNR_BUILD)/synth/synth.log 2>&1
+  rtl/hs_llc_pnr.f $(PNR_BUILD)/synth -threads 2 -seed $(SYNTH_SEED) -keep $(subst $(space),$(comma),$(PNR_KEEP)) \
+  > $(PNR_BUILD)/synth/synth.log 2>&1
 
 # The stock flow up to its final report, from a clean folder. The first call
 # copies the netlist in. Later calls name those copies as old (-o), since the

@@ -1,9 +1,11 @@
 # Synthesis of one build at the ASAP7 slow corner, RAMs mapped to macros
 #   gatesyn tools/synth.tcl TOP FILELIST OUTDIR [-DNAME..] [-threads N] [-effort E] [-seed S]
+#     [-keep MODULE,..]
 
 set threads 2
 set effort medium
 set seed 0
+set keep {}
 set positional {}
 set defines {HS_MACROS HS_NO_ASSERT}
 for {set i 0} {$i < [llength $argv]} {incr i} {
@@ -12,12 +14,13 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
     -threads { incr i; set threads [lindex $argv $i] }
     -effort  { incr i; set effort [lindex $argv $i] }
     -seed    { incr i; set seed [lindex $argv $i] }
+    -keep    { incr i; set keep [split [lindex $argv $i] ,] }
     -D*      { lappend defines [string range $word 2 end] }
     default  { lappend positional $word }
   }
 }
 if {[llength $positional] != 3} {
-  error "usage: gatesyn tools/synth.tcl TOP FILELIST OUTDIR \[-DNAME..\] \[-threads N\] \[-effort E\] \[-seed S\]"
+  error "usage: gatesyn tools/synth.tcl TOP FILELIST OUTDIR \[-DNAME..\] \[-threads N\] \[-effort E\] \[-seed S\] \[-keep MODULE,..\]"
 }
 lassign $positional top filelist outdir
 file mkdir $outdir
@@ -73,6 +76,12 @@ read_lef [file join $platform lef asap7_tech_1x_201209.lef] \
 flow_source [file join $platform setRC.tcl]
 set_thread_count $threads
 
+# Kept modules are built where they stand, with the timing of the whole
+# design, and keep the ports of the text, so each can be checked alone
+if {[llength $keep] > 0} {
+  set_keep_hierarchy -in_place {*}$keep
+}
+
 # Design
 set read_args [list -top $top -ignore_assertions]
 foreach dir $includes { lappend read_args -include $dir }
@@ -90,7 +99,7 @@ synthesize -effort $effort -seed $seed
 # Reports
 report_results > [file join $outdir results.txt]
 set handle [open [file join $outdir results.txt] a]
-puts $handle "effort $effort seed $seed threads $threads port share [expr {[info exists env(HS_PORT_SHARE)] ? $env(HS_PORT_SHARE) : {default}}]"
+puts $handle "effort $effort seed $seed threads $threads kept [llength $keep] port share [expr {[info exists env(HS_PORT_SHARE)] ? $env(HS_PORT_SHARE) : {default}}]"
 close $handle
 report_memories > [file join $outdir memories.txt]
 report_cell_usage > [file join $outdir cells.txt]
@@ -105,21 +114,25 @@ report_checks -path_count 200 -format end -from $reg_starts -to $reg_ends \
 write_netlist [file join $outdir $top.v]
 
 # Worst endpoints of each top-level instance (register data pins and macro
-# inputs), because the lists above fill up with the worst unit alone
-set units {}
-foreach cell [all_registers -cells] {
-  set name [get_full_name $cell]
-  set unit [lindex [split $name .] 0]
-  if {$unit ne $name} { dict set units $unit 1 }
+# inputs), because the lists above fill up with the worst unit alone. A
+# kept module's cells are named through "/", a flattened one's through ".".
+set unit_ends {}
+set ends [all_registers -data_pins]
+foreach pin [get_pins -quiet -hierarchical *u_macro/*_in*] {
+  if {[get_property $pin direction] eq "input"} { lappend ends $pin }
+}
+foreach pin $ends {
+  set name [get_full_name $pin]
+  set cell [string range $name 0 [expr {[string last / $name] - 1}]]
+  if {[regexp {^([^./]+)[./]} $cell -> unit]} {
+    dict lappend unit_ends $unit $pin
+  }
 }
 file mkdir [file join $outdir units]
-foreach unit [lsort [dict keys $units]] {
-  set prefix [string map {[ \\[ ] \\]} $unit]
-  set ends [get_pins -quiet -hierarchical $prefix.*/D]
-  foreach pin [get_pins -quiet -hierarchical $prefix.*u_macro/*_in*] {
-    if {[get_property $pin direction] eq "input"} { lappend ends $pin }
-  }
-  report_checks -path_count 40 -format end -from $reg_starts -to $ends \
-    > [file join $outdir units $unit.txt]
-  report_checks -path_count 3 -from $reg_starts -to $ends > [file join $outdir units $unit.paths.txt]
+foreach unit [lsort [dict keys $unit_ends]] {
+  set file_name [string map {[ _ ] _} $unit]
+  report_checks -path_count 40 -format end -from $reg_starts -to [dict get $unit_ends $unit] \
+    > [file join $outdir units $file_name.txt]
+  report_checks -path_count 3 -from $reg_starts -to [dict get $unit_ends $unit] \
+    > [file join $outdir units $file_name.paths.txt]
 }
