@@ -34,10 +34,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.50
 
-# Macro placement. Each macro keeps a 5 um halo free of cells, which leaves
-# 10 um channels between neighbours for their pins on M4.
-export MACRO_PLACE_HALO    = 5 5
-export MACRO_BLOCKAGE_HALO = 5 5
+# Macro placement. Each macro keeps a 5 um halo free of cells on its pin
+# edge, which leaves 10 um channels between facing pin edges for their wires
+# on M4. The macro placer keeps only a thin halo on the other three sides.
+export MACRO_PLACE_HALO = 5 5
 
 # From clock tree synthesis on, port delays count from registers beside the
 # ports and the reset is timed
