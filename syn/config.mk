@@ -28,11 +28,13 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan. The macros are about 70% of the cell area, so the core is sized
-# for them and the standard cells fill it at low density.
-export CORE_UTILIZATION  = 40
+# for them and the standard cells fill it at low density. At 40% and a
+# density of 0.50, global routing overflowed between the tag pipeline's
+# macros, so the core is a third larger and the cells are spread further.
+export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.50
+export PLACE_DENSITY     = 0.45
 
 # Macro placement. Each macro keeps a 5 um halo free of cells on its pin
 # edge, which leaves 10 um channels between facing pin edges for their wires
