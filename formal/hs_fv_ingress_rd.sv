@@ -45,8 +45,14 @@ module hs_fv_ingress_rd
   logic                         s_rlast;
   logic                         s_rvalid;
 
+  // The slice decodes the burst in front of the AR skid buffer
+  hs_ar_t                       ar;
+
+  assign ar.ax = ar_i;
+  assign ar.info = burst_decode(ar_i.addr[OFFSET_W-1:0], ar_i.len, ar_i.size, ar_i.burst);
+
   // Row data plays no part in the timing
-  assign rdb_wr.row  = rdb_wr_row_i;
+  assign rdb_wr.row = rdb_wr_row_i;
   assign rdb_wr.resp = rdb_wr_resp_i;
   assign rdb_wr.data = '0;
 
@@ -55,7 +61,7 @@ module hs_fv_ingress_rd
       .rst_ni        (rst_ni),
       .ar_valid_i    (ar_valid_i),
       .ar_ready_o    (ar_ready),
-      .ar_i          (ar_i),
+      .ar_i          (ar),
       .atom_valid_i  (atom_valid_i),
       .atom_ready_o  (atom_ready),
       .atom_row_o    (atom_row),
@@ -134,7 +140,7 @@ module hs_fv_ingress_rd
   assign pending_beats = pending_valid ? 32'(u_dut.pending_desc.walk.left) + 1 : 0;
   assign stall = s_rvalid ? 32'(r_stall_q) : 0;
   assign idle = 32'(!s_rvalid);
-  assign last_grant = hs_rdb_row_t'(ROWS - 1 - $countones(u_dut.u_pick.above_q));
+  assign last_grant = hs_rdb_row_t'(ROWS - 1 - $countones(u_dut.pick_above_q));
 
   // Cycles after this one until the given number of beats has left R, with
   // the output never running dry in between
@@ -206,8 +212,7 @@ module hs_fv_ingress_rd
   // Helper invariants
   for (genvar i = 0; i + 1 < ROWS; i++) begin : g_above
     grant_mask_upward :
-    assert property (@(posedge clk_i) !rst_ni || !u_dut.u_pick.above_q[i]
-                     || u_dut.u_pick.above_q[i+1]);
+    assert property (@(posedge clk_i) !rst_ni || !u_dut.pick_above_q[i] || u_dut.pick_above_q[i+1]);
   end
 
   pending_is_last_grant :

@@ -79,9 +79,24 @@ module hs_ingress
   assign unused_attributes = ^{s_awlock_i, s_awcache_i, s_awprot_i, s_arlock_i, s_arcache_i,
                                s_arprot_i};
 
-  // Address and data skid buffers, closed until the initialisation walk ends
-  hs_ax_t ar_in;
-  hs_ax_t ar;
+  // The port readies follow open_i one cycle late. It comes from the tag
+  // pipeline and the stealing controller, and a register here keeps every
+  // ready one gate from a register of this unit.
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_i;
+    end
+  end
+
+  // Address and data skid buffers, closed until the initialisation walk ends.
+  // The AR burst is decoded in front of its skid buffer, so the read tracker's
+  // allocation starts from registers.
+  hs_ar_t ar_in;
+  hs_ar_t ar;
   hs_ax_t aw_in;
   hs_ax_t aw;
   hs_w_t  w_in;
@@ -94,13 +109,15 @@ module hs_ingress
   logic   w_ready;
 
   always_comb begin
-    ar_in.id = s_arid_i;
-    ar_in.addr = s_araddr_i;
-    ar_in.len = s_arlen_i;
-    ar_in.size = s_arsize_i;
-    ar_in.burst = hs_burst_e'(s_arburst_i);
-    ar_in.atop = '0;
-    ar_in.user = s_aruser_i;
+    ar_in.ax.id = s_arid_i;
+    ar_in.ax.addr = s_araddr_i;
+    ar_in.ax.len = s_arlen_i;
+    ar_in.ax.size = s_arsize_i;
+    ar_in.ax.burst = hs_burst_e'(s_arburst_i);
+    ar_in.ax.atop = '0;
+    ar_in.ax.user = s_aruser_i;
+    ar_in.info =
+        burst_decode(s_araddr_i[OFFSET_W-1:0], s_arlen_i, s_arsize_i, hs_burst_e'(s_arburst_i));
     aw_in.id = s_awid_i;
     aw_in.addr = s_awaddr_i;
     aw_in.len = s_awlen_i;
@@ -114,11 +131,11 @@ module hs_ingress
   end
 
   hs_ingress_skid #(
-      .WIDTH($bits(hs_ax_t))
+      .WIDTH($bits(hs_ar_t))
   ) u_ar_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_i   (open_i),
+      .enable_i   (open_q),
       .in_valid_i (s_arvalid_i),
       .in_ready_o (s_arready_o),
       .in_data_i  (ar_in),
@@ -132,7 +149,7 @@ module hs_ingress
   ) u_aw_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_i   (open_i),
+      .enable_i   (open_q),
       .in_valid_i (s_awvalid_i),
       .in_ready_o (s_awready_o),
       .in_data_i  (aw_in),
@@ -146,7 +163,7 @@ module hs_ingress
   ) u_w_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_i   (open_i),
+      .enable_i   (open_q),
       .in_valid_i (s_wvalid_i),
       .in_ready_o (s_wready_o),
       .in_data_i  (w_in),
@@ -299,9 +316,10 @@ module hs_ingress
 
   `HS_ASSERT(read_loses_once, read_lost |=> !read_lost)
   `HS_ASSERT(write_loses_once, write_lost |=> !write_lost)
-  `HS_ASSERT(closed_ar, !open_i |-> !s_arready_o)
-  `HS_ASSERT(closed_aw, !open_i |-> !s_awready_o)
-  `HS_ASSERT(closed_w, !open_i |-> !s_wready_o)
+  `HS_ASSERT(closed_ar, !open_q |-> !s_arready_o)
+  `HS_ASSERT(closed_aw, !open_q |-> !s_awready_o)
+  `HS_ASSERT(closed_w, !open_q |-> !s_wready_o)
+  `HS_ASSERT(open_one_late, open_q == $past(open_i))
   `HS_ASSERT(one_push_per_bank, !(read_pushes && write_pushes && (rd_push_bank == wr_push_bank)))
 
 `endif

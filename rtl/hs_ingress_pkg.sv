@@ -48,6 +48,18 @@ package hs_ingress_pkg;
     hs_offset_t    wrap_mask;
   } hs_burst_info_t;
 
+  // AR with its burst decoded on the way into the skid buffer
+  typedef struct packed {
+    hs_ax_t         ax;
+    hs_burst_info_t info;
+  } hs_ar_t;
+
+  // Read request in the push stage, bank and tracker fields already decoded
+  typedef struct packed {
+    logic [TAG_BANK_W-1:0] bank;
+    hs_req_t               req;
+  } hs_rd_push_t;
+
   // R burst of one read tracker entry
   typedef struct packed {
     logic [S_ID_W-1:0]                        id;

@@ -6,6 +6,8 @@
 // its original value. An entry is picked once its rows are written
 // and its same-ID predecessor has been picked, and picked entries stream out in
 // pick order, one beat a cycle, so the R order per ID follows the pick order.
+// A read's bank request is built in its AR cycle and waits in a two-place
+// push stage, so the bank queues load it from registers.
 
 module hs_ingress_rd
   import hs_pkg::*;
@@ -17,7 +19,7 @@ module hs_ingress_rd
     // AR after its skid buffer
     input  logic   ar_valid_i,
     output logic   ar_ready_o,
-    input  hs_ax_t ar_i,
+    input  hs_ar_t ar_i,
 
     // Atomics that owe an R beat
     input  logic         atom_valid_i,
@@ -124,6 +126,10 @@ module hs_ingress_rd
   assign two_free = |(free_q & ~low_onehot);
 
   // AR decode
+  hs_rd_push_t stage_in;
+  hs_rd_push_t stage_out;
+  logic stage_in_valid;
+  logic stage_in_ready;
   hs_burst_info_t ar_info;
   logic ar_two;
   logic ar_rows_ok;
@@ -132,9 +138,9 @@ module hs_ingress_rd
 
   // AR carries no atomic opcode
   logic unused_ar_atop;
-  assign unused_ar_atop = ^ar_i.atop;
+  assign unused_ar_atop = ^ar_i.ax.atop;
 
-  assign ar_info = burst_decode(ar_i.addr[OFFSET_W-1:0], ar_i.len, ar_i.size, ar_i.burst);
+  assign ar_info = ar_i.info;
   assign ar_two = !ar_info.refuse && (&ar_info.beats);
   assign ar_rows_ok = ar_two ? two_free : any_free;
 
@@ -143,8 +149,8 @@ module hs_ingress_rd
   assign atom_ready_o = any_free;
   assign atom_row_o = low_row;
   assign atom_fire = atom_take_i;
-  assign push_valid_o = ar_valid_i && !atom_valid_i && !ar_info.refuse && ar_rows_ok;
-  assign ar_ready_o = !atom_valid_i && ar_rows_ok && (ar_info.refuse || push_grant_i);
+  assign stage_in_valid = ar_valid_i && !atom_valid_i && !ar_info.refuse && ar_rows_ok;
+  assign ar_ready_o = !atom_valid_i && ar_rows_ok && (ar_info.refuse || stage_in_ready);
   assign ar_fire = ar_valid_i && ar_ready_o;
 
   // New entry
@@ -165,12 +171,12 @@ module hs_ingress_rd
       alloc_desc.two = 1'b0;
       alloc_desc.error = atom_i.error;
     end else begin
-      alloc_desc.id = ar_i.id;
-      alloc_desc.walk.addr = ar_i.addr[OFFSET_W-1:0];
-      alloc_desc.walk.size = ar_i.size;
-      alloc_desc.walk.burst = ar_i.burst;
+      alloc_desc.id = ar_i.ax.id;
+      alloc_desc.walk.addr = ar_i.ax.addr[OFFSET_W-1:0];
+      alloc_desc.walk.size = ar_i.ax.size;
+      alloc_desc.walk.burst = ar_i.ax.burst;
       alloc_desc.walk.wrap_mask = ar_info.wrap_mask;
-      alloc_desc.walk.left = ar_i.len;
+      alloc_desc.walk.left = ar_i.ax.len;
       alloc_desc.rows[0] = low_row;
       alloc_desc.rows[1] = ar_two ? high_row : low_row;
       alloc_desc.two = ar_two;
@@ -178,18 +184,37 @@ module hs_ingress_rd
     end
   end
 
+  // Push stage. The skid takes a read whenever its second place is empty, so
+  // AR never waits on the bank grant, and a read can enter in every cycle.
   always_comb begin
-    push_req_o = '0;
-    push_req_o.op = OP_READ;
-    push_req_o.line = ar_i.addr[ADDR_W-1:OFFSET_W];
-    push_req_o.offset = ar_i.addr[OFFSET_W-1:0];
-    push_req_o.beats = ar_info.beats;
-    push_req_o.rdb_row = alloc_desc.rows;
-    push_req_o.pc = ar_i.user[PC_W-1:0];
-    push_req_o.part = ar_i.user[PC_W+:PART_W];
+    stage_in = '0;
+    stage_in.bank = ar_i.ax.addr[OFFSET_W+:TAG_BANK_W];
+    stage_in.req.op = OP_READ;
+    stage_in.req.line = ar_i.ax.addr[ADDR_W-1:OFFSET_W];
+    stage_in.req.offset = ar_i.ax.addr[OFFSET_W-1:0];
+    stage_in.req.beats = ar_info.beats;
+    stage_in.req.rdb_row = alloc_desc.rows;
+    stage_in.req.pc = ar_i.ax.user[PC_W-1:0];
+    stage_in.req.part = ar_i.ax.user[PC_W+:PART_W];
   end
 
-  assign push_bank_o = ar_i.addr[OFFSET_W+:TAG_BANK_W];
+  hs_ingress_skid #(
+      .WIDTH     ($bits(hs_rd_push_t)),
+      .HELD_OFFER(1'b0)
+  ) u_push_stage (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .enable_i   (1'b1),
+      .in_valid_i (stage_in_valid),
+      .in_ready_o (stage_in_ready),
+      .in_data_i  (stage_in),
+      .out_valid_o(push_valid_o),
+      .out_ready_i(push_grant_i),
+      .out_data_o (stage_out)
+  );
+
+  assign push_req_o  = stage_out.req;
+  assign push_bank_o = stage_out.bank;
 
   // Newest outstanding entry of the same ID. Both requesters are matched
   // side by side and the atomic's valid picks late, because it comes from
@@ -206,7 +231,7 @@ module hs_ingress_rd
 
   always_comb begin
     for (int e = 0; e < ROWS; e++) begin
-      ar_tail_match[e]   = valid_q[e] && tail_q[e] && (id_q[e] == ar_i.id);
+      ar_tail_match[e]   = valid_q[e] && tail_q[e] && (id_q[e] == ar_i.ax.id);
       atom_tail_match[e] = valid_q[e] && tail_q[e] && (id_q[e] == atom_i.id);
     end
   end
@@ -239,16 +264,99 @@ module hs_ingress_rd
   assign eligible   = valid_q & rows_ready & ~wait_q & ~active_q;
   assign pick_fire  = pick_valid && (!pending_valid_q || pending_take);
 
-  hs_rr_arb #(
-      .NUM_REQ(ROWS)
-  ) u_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (eligible),
-      .take_i (pick_fire),
-      .valid_o(pick_valid),
-      .idx_o  (pick_index)
+  // Round robin over the entries: the lowest eligible entry above the last
+  // pick wins, else the lowest. Both candidate sets are laid side by side and
+  // searched in groups of 16, because one search over all of them becomes a
+  // ripple chain in synthesis.
+  localparam int unsigned PICK_GROUP = (ROWS < 16) ? ROWS : 16;
+  localparam int unsigned PICK_GROUPS = 2 * ROWS / PICK_GROUP;
+  localparam int unsigned PICK_HALF = PICK_GROUPS / 2;
+  localparam int unsigned PICK_LOCAL_W = $clog2(PICK_GROUP);
+  localparam int unsigned PICK_GROUP_W = $clog2(PICK_GROUPS);
+
+  logic [ROWS-1:0] pick_above_q;
+  logic [ROWS-1:0] pick_above_d;
+  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] pick_candidates;
+  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] pick_local_onehot;
+  logic [PICK_GROUPS-1:0][PICK_LOCAL_W-1:0] pick_local_index;
+  logic [PICK_GROUPS-1:0] pick_group_any;
+  logic [PICK_GROUPS-1:0] pick_group_below;
+  logic [PICK_GROUPS-1:0] pick_group_beyond;
+  logic [PICK_GROUPS-1:0] pick_group_onehot;
+  logic [PICK_GROUP_W-1:0] pick_group_index;
+  logic [PICK_LOCAL_W-1:0] pick_local;
+  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] pick_wide_onehot;
+  logic [ROWS-1:0] pick_onehot;
+
+  assign pick_candidates = {eligible, eligible & pick_above_q};
+  assign pick_valid = |eligible;
+
+  for (genvar g = 0; g < PICK_GROUPS; g++) begin : g_pick
+    logic [PICK_GROUP-1:0] below;
+    logic [PICK_GROUP-1:0] beyond;
+    logic unused_beyond;
+
+    hs_prefix_or #(
+        .WIDTH(PICK_GROUP)
+    ) u_prefix (
+        .bits_i (pick_candidates[g]),
+        .below_o(below),
+        .above_o(beyond)
+    );
+
+    assign unused_beyond = ^beyond;
+    assign pick_group_any[g] = |pick_candidates[g];
+    assign pick_local_onehot[g] = pick_candidates[g] & ~below;
+  end
+
+  hs_prefix_or #(
+      .WIDTH(PICK_GROUPS)
+  ) u_pick_groups (
+      .bits_i (pick_group_any),
+      .below_o(pick_group_below),
+      .above_o(pick_group_beyond)
   );
+
+  // Only the lower prefix of the groups is needed
+  logic unused_pick_group_beyond;
+  assign unused_pick_group_beyond = ^pick_group_beyond;
+
+  assign pick_group_onehot = pick_group_any & ~pick_group_below;
+
+  always_comb begin
+    pick_local_index = '0;
+    pick_group_index = '0;
+    pick_local = '0;
+    for (int unsigned g = 0; g < PICK_GROUPS; g++) begin
+      for (int unsigned i = 0; i < PICK_GROUP; i++) begin
+        pick_local_index[g] |= pick_local_onehot[g][i] ? PICK_LOCAL_W'(i) : '0;
+        pick_wide_onehot[g][i] = pick_group_onehot[g] && pick_local_onehot[g][i];
+      end
+      pick_group_index |= pick_group_onehot[g] ? PICK_GROUP_W'(g) : '0;
+      pick_local |= pick_group_onehot[g] ? pick_local_index[g] : '0;
+    end
+  end
+
+  // The second copy of the entries lands on the same index
+  assign pick_onehot = pick_wide_onehot[PICK_HALF-1:0] | pick_wide_onehot[PICK_GROUPS-1:PICK_HALF];
+  assign pick_index  = hs_rdb_row_t'({pick_group_index, pick_local});
+
+  always_comb begin
+    pick_above_d = pick_above_q;
+    if (pick_fire) begin
+      for (int unsigned i = 0; i < ROWS; i++) begin
+        pick_above_d[i] = (i > 32'(pick_index));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_above_q <= '0;
+    end else begin
+      pick_above_q <= pick_above_d;
+    end
+  end
 
   // Descriptors, read when the entry is picked
   logic [$bits(hs_rd_desc_t)-1:0] desc_rdata;
@@ -380,7 +488,7 @@ module hs_ingress_rd
     // in the cycle after the pick, from the pending entry's number, so that
     // the pick does not run on into the 128 compares.
     if (pick_fire) begin
-      active_d[pick_index] = 1'b1;
+      active_d = active_d | pick_onehot;
     end
     if (picked_q) begin
       for (int e = 0; e < ROWS; e++) begin
@@ -569,6 +677,24 @@ module hs_ingress_rd
   `HS_ASSERT(rdb_write_held_row,
              rdb_wr_valid_i |-> !free_q[rdb_wr_i.row] && !written_q[rdb_wr_i.row])
   `HS_ASSERT(pick_eligible, pick_fire |-> eligible[pick_index])
+  `HS_ASSERT(pick_one_winner, pick_valid |-> $onehot(pick_onehot) && pick_onehot[pick_index])
+  `HS_ASSERT(pick_mask_upward, pick_above_q[ROWS-1] || (pick_above_q == '0))
+
+  // The burst fields that came with AR agree with its payload
+  hs_burst_info_t ar_check;
+  assign ar_check = burst_decode(
+      ar_i.ax.addr[OFFSET_W-1:0], ar_i.ax.len, ar_i.ax.size, ar_i.ax.burst
+  );
+  `HS_ASSERT(ar_info_decoded, ar_valid_i |-> (ar_info == ar_check))
+
+  // A read waiting for its bank owns its entry, and none of its rows is
+  // written before the tag pipeline has it
+  `HS_ASSERT(stage_takes_ar, stage_in_valid && stage_in_ready |-> ar_fire && !ar_info.refuse)
+  `HS_ASSERT(stage_entry_held,
+             push_valid_o |-> valid_q[push_req_o.rdb_row[0]] && !active_q[push_req_o.rdb_row[0]])
+  `HS_ASSERT(
+      stage_rows_unwritten,
+      push_valid_o |-> !written_q[push_req_o.rdb_row[0]] && !written_q[push_req_o.rdb_row[1]])
   `HS_ASSERT_KNOWN(rdb_write_known, rdb_wr_valid_i)
 
   // Order chains
