@@ -81,12 +81,16 @@ module hs_tb_bound
     budget_write_out = 1 + (NUM_WSLOTS + 1) * (response_low + 1);
   endfunction
 
+  // Port to bank queue. A read also passes the ingress's read push stage.
+  localparam longint INGRESS_READ = 3;
+  localparam longint INGRESS_WRITE = 2;
+
   function automatic longint bound_of(hs_bound_entry entry);
-    longint core = 2 + budget_queue + (PIPE_STAGES - 1) + budget_mshr + (PIPE_STAGES - 1) +
+    longint core = budget_queue + (PIPE_STAGES - 1) + budget_mshr + (PIPE_STAGES - 1) +
         budget_data;
-    if (!entry.txn.is_write) return core + budget_read_out;
-    if (entry.on_r) return core + budget_writeback + budget_read_out;
-    return core + budget_writeback + budget_write_out;
+    if (!entry.txn.is_write) return INGRESS_READ + core + budget_read_out;
+    if (entry.on_r) return INGRESS_WRITE + core + budget_writeback + budget_read_out;
+    return INGRESS_WRITE + core + budget_writeback + budget_write_out;
   endfunction
 
   // Suspended windows. The specification excludes requests outstanding
