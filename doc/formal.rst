@@ -305,9 +305,12 @@ Anything not listed here is a free input, including the whole configuration
    buffer's own controls.
 
 ``hs_fv_ingress_rd`` (``hs_ingress_rd``)
-   AR, the atomic handshake and the bank queue's grant are free. The write
-   side takes a row only when it is offered. The data array writes only rows
-   that are held and not yet written, each once, at any time. The requester
+   AR, the atomic handshake and the bank queue's grant are free, and the
+   harness decodes each AR burst as the slice does in front of its AR skid
+   buffer. The write side takes a row only when it is offered. The data
+   array writes only rows that are held and not yet written, each once, at
+   any time, so a row may be written while its read still waits in the push
+   stage, which the slice never does. The requester
    holds RREADY low for at most U = 2 cycles in a row. The harness ages every
    read tracker entry from the first cycle it can be picked, starting at 1
    (one cycle after its last row write) or at 2 when its wait has just
@@ -473,7 +476,7 @@ every reachable state. The parts stand as follows:
      - Harness
      - Status
    * - AR handshake or last W beat to the bank queue
-     - 2
+     - 3 for a read, 2 for a write
      - none
      - not proved
    * - Bank queue to issue (T\ :sub:`Q`), under the conditions below
@@ -745,7 +748,12 @@ They replace ``evict.bmc`` (339 s) and the old ``evict.prove`` (43 s), and
 the two ingress tasks add 12 s. The two read tasks of the ingress harness
 were measured the same way and add about 2 minutes (``ingress.read_prove``
 took 118 s and 128 s, and 107 s in an earlier run of SymbiYosys by hand), so the whole run should now take about 23
-minutes of processor time, which has not been measured as a whole. PDR's
+minutes of processor time, which has not been measured as a whole. After
+the read push stage and the grouped read pick were added, the four ingress
+tasks were run again on their own (``make formal-ingress.read_prove`` and the
+like, with a load average near 45). ``ingress.read_prove`` took 147 s, which
+leaves its limit of 420 s below three times the longest time seen, and the
+other three took 3 to 5 s each. PDR's
 time varies from run to run (``tag.prove`` took 166 s and 179 s in earlier
 runs), so each limit is at least three times the longest time seen and at
 least two minutes. The two MSHR tasks were
@@ -853,7 +861,7 @@ formal-tag.queue``, whose limit is an hour.
    * - ``ingress.read_prove``
      - smtbmc (Yices)
      - k-induction, depth 4, R budget and its helpers
-     - 128 s
+     - 147 s
      - 420 s
    * - ``ingress.read_cover``
      - smtbmc (Yices)

@@ -527,10 +527,12 @@ Every transfer in flight is abandoned, so the requester, the memory model and
 the APB driver must be reset with it. No port accepts a transfer while the
 slice is in reset.
 
-After reset AWREADY and ARREADY stay low until the initialisation walk has
-cleared the tags, replacement state, predictor tables and samplers and has
-placed the leader sets (``STATUS.INIT_DONE`` rises then). APB transfers are
-accepted from the first cycle after reset.
+After reset AWREADY, WREADY and ARREADY stay low until the initialisation
+walk has cleared the tags, replacement state, predictor tables and samplers
+and has placed the leader sets (``STATUS.INIT_DONE`` rises then). They can
+rise from the cycle after the walk ends, because the ingress registers the
+end of the walk before its skid buffers use it. APB transfers are accepted
+from the first cycle after reset.
 
 Requests that meet
 ------------------
@@ -887,7 +889,10 @@ next drain at once.
 A write of 1 to ``CTRL.RESEED`` starts a drain like any ``CTRL`` write. In
 the cycle after its copy the leader walk runs again with the live counts,
 clears the pending steal and the scores, and holds AWREADY, ARREADY and
-issue low for its length (about half the number of sets in cycles).
+issue low for its length (about half the number of sets in cycles). The
+readies follow the walk one cycle late, so in its first cycle AR, AW and W
+can each still take one transfer, which waits in the ingress until the walk
+ends.
 ``STATUS`` reads ``INIT_DONE`` = 1 and ``DRAIN`` = 0 once the re-seed is
 complete. A ``LEADERS_MIN`` write clears the pending steal and the scores at
 its copy. ``LEADERS[p]`` writes take effect only at the next re-seed.

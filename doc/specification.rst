@@ -158,8 +158,26 @@ B, so B keeps the order per ID. Refused bursts, refused atomics and writes
 with no strobe set are answered by the ingress and never reach the tag
 pipeline. An accepted atomic enters its bank queue when its W beat is taken.
 
-A read reaches its bank queue 2 cycles after the AR handshake, and its first
-R beat leaves 3 cycles after its last RDB row is written.
+The read side is built so that the bank queues load from registers. The AR
+burst is decoded (refusal, line halves and wrap mask) on its way into the AR
+skid buffer. In the next cycle the read takes its tracker entry and rows, and
+its bank request, with the bank, line, halves and rows filled in, is written
+into a two-place push stage. Each bank's register slice then loads from the
+stage's registers through the grant and a two-way choice between the read
+and the write request. The stage takes a read whenever its second place is
+empty, so AR never waits on a grant, and reads still enter at one per cycle
+while their banks keep up.
+
+A read reaches its bank queue 3 cycles after the AR handshake, and a write 2
+cycles after its last W beat. The first R beat of a read leaves 3 cycles
+after its last RDB row is written, and an idle read hit takes 16 cycles from
+the AR handshake to its first R beat.
+
+AWREADY, WREADY and ARREADY each come from a skid buffer's register and a
+register of the slice's open flag, which is set while neither the
+initialisation walk nor a re-seed walk runs. The readies therefore rise and
+fall one cycle after that flag, and a transfer accepted in the first cycle
+of a re-seed walk waits in the ingress until the walk ends.
 
 Tag pipeline
 ------------
@@ -1762,8 +1780,9 @@ AXI requires, requesters and memory must be reset with it.
 After reset the slice walks its arrays: every tag is invalidated, every set
 gets the identity permutation (way w at position w) with reuse, lastmiss and
 dirty bits clear, every predictor counter is cleared, every sampler entry is
-invalidated and the leader sets are placed. AWREADY and ARREADY stay low until
-every walk is done. APB works from the first cycle after reset.
+invalidated and the leader sets are placed. AWREADY, WREADY and ARREADY stay
+low until the cycle after every walk is done ("Ingress"). APB works from the
+first cycle after reset.
 
 Completion bound of the proof build
 -----------------------------------
@@ -1798,7 +1817,7 @@ No configuration drain, re-seed or maintenance operation is started while
 the request is outstanding, because software may start them at any rate.
 
 A read that misses passes through the steps below, and its bound is their
-sum, T = 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + T\ :sub:`O`. A read hit
+sum, T = 3 + T\ :sub:`Q` + 4 + T\ :sub:`M` + T\ :sub:`O`. A read hit
 replaces T\ :sub:`M` by the data array's read, a merged request adds
 T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
 
@@ -1808,8 +1827,8 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
 
    * - Step
      - Budget in cycles
-   * - AR handshake, or last W beat, to the bank queue
-     - 2
+   * - AR handshake to the bank queue, or last W beat to the bank queue
+     - 3 for a read, 2 for a write
    * - Bank queue to issue (T\ :sub:`Q`), while its line has no MSHR, OWT
        entry or write-around, its bank holds an MSHR and a WBB reservation
        and both data queue credits, the prediction engine is ready and no
@@ -1907,7 +1926,7 @@ target and a re-arm, and a replay then needs its commit and a data operation
      - Bound in cycles, from the AR handshake, or from the later of the AW
        handshake and the last W beat
    * - Read
-     - 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`O,R`
+     - 3 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`O,R`
    * - Write, to B
      - 2 + T\ :sub:`Q` + 4 + T\ :sub:`M` + 4 + T\ :sub:`D` + T\ :sub:`WB` +
        T\ :sub:`O,B`
@@ -1976,7 +1995,7 @@ counts from the later of the response's readiness and the pick of the
 previous response of its ID, a response may also take T\ :sub:`O` after that
 previous response has left. With the testbench's default models (20-cycle
 reads, 10-cycle writes, every ready high) a read's bound in the full build
-is 269,437 cycles, as the ``smoke`` test of ``make test`` prints it.
+is 294,269 cycles, as the ``smoke`` test of ``make test`` prints it.
 
 A request is not checked when it is outstanding during, or accepted in, a
 configuration drain, a re-seed or a maintenance operation, which this

@@ -88,7 +88,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Idle read hit, AR handshake to first R beat | 20 cycles | 15 cycles | `make test` (`fig_hit_latency`) |
+| Idle read hit, AR handshake to first R beat | 20 cycles | 16 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
 | Streaming misses, 32-byte reads, with merging | 90% | 91.4%, no line fetched twice | `make test` (`fig_stream32`) |
