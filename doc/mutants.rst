@@ -203,7 +203,13 @@ through the assertion ``pin_exact``, so the row now names that test. Rows
 m73 to m77 were drawn by ``draw.sh 6 BASE`` from the lines added for the
 retimed MSHR state, data bank pick, stealing scores and register setup and
 for the issue rule of the bank queue, which gave five rows. Row m46 left when
-the counter carry hold register went with the register setup change.
+the counter carry hold register went with the register setup change. Rows
+m78 and m79 were drawn by ``draw.sh 2 BASE`` from the lines added for the
+ingress read push stage, the registered open flag and the grouped read pick.
+Both fell on the pick, and they were run after the run above, on their own
+(``dv/mutants/run.sh m78 m79``). Both were killed by ``random`` through the
+pick's assertions, m78 by ``pick_eligible`` and m79 by ``pick_one_winner``.
+No row left with that change, because no drawn line was removed.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -269,6 +275,8 @@ m74   rtl/hs_mshr_file.sv     465   data     unit_mshr           equivalent
 m75   rtl/hs_mshr_file.sv     551   control  unit_mshr           killed
 m76   rtl/hs_mshr_file.sv     800   control  unit_mshr           killed
 m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
+m78   rtl/hs_ingress_rd.sv    309   data     random              killed
+m79   rtl/hs_ingress_rd.sv    333   control  random              killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
