@@ -91,7 +91,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Idle read hit, AR handshake to first R beat | 20 cycles | 16 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
-| Streaming misses, 32-byte reads, with merging | 90% | 91.4%, no line fetched twice | `make test` (`fig_stream32`) |
+| Streaming misses, 32-byte reads, with merging | 90% | 90.5%, no line fetched twice | `make test` (`fig_stream32`) |
 | Eight 8-byte reads merged onto one bypassed fill | none set | one memory read | `make test` (`merge_bypass_once`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
@@ -314,7 +314,7 @@ data corruption or hang.
   ports meet with +45 ps (`wbb_take_o`). Seeds 1 and 2 give -75 ps and
   -230 ps, both from `pred_partial_i` into the commit register, a path that
   moves by the draw alone.
-* 32-byte streaming reaches 91.4% of the read bandwidth against 90%, with
+* 32-byte streaming reaches 90.5% of the read bandwidth against 90%, with
   the one-prediction slot about 90% busy, so the figure has little margin.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
