@@ -97,8 +97,8 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 4,828 cycles (`atomic_pressure`), against a read's bound of 294,268 | `make test` |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -381 ps worst and -63.0 ns total at seed 0 (533,774 cells, 93,398 registers), -111 ps and -0.22 ns at seed 1 (531,546 cells) | `make synth`, `make synth SYNTH_SEED=1` |
+| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,168 cycles (`atomic_pressure`), against a read's bound of 294,269 | `make test` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -392 ps worst and -47.4 ns total at seed 0 (532,476 cells, 93,587 registers), -86 ps and -3.03 ns at seed 1 (535,378 cells) | `make synth`, `make synth SYNTH_SEED=1` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows) | `make mutants` |
@@ -267,20 +267,21 @@ data corruption or hang.
   CI time). The largest parts are the full build's top-level list, the
   coverage build and the proofs.
 * Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice at seed 0 (533,774 cells, 93,398 registers) gives a worst slack of
-  -381 ps and a total negative slack of -63.0 ns at 2,604 ps, and at seed 1
-  (`make synth SYNTH_SEED=1`, 531,546 cells) -111 ps and -0.22 ns. At seed
-  0 the failing endpoints are the ingress's bank request skid buffers,
-  reached from the AR skid buffer, on a path where one AND3 of the smallest
-  size drives 18 loads (80 fF) and takes 549 ps, since the report is taken
-  before any repair. At seed 1 the worst are a read register of the
-  stealing controller's ownership map (-111 ps), reached from the tag
-  pipeline's lookup row, and the ingress read pick (-31 ps). On the RTL
-  before the issue rule of the bank queue, the same two seeds gave -124 ps
-  (three endpoints) and +9.8 ps, and before this round's retiming -274 ps
-  and -63.8 ns. Each edit of the text draws the gates anew, and paths near
-  zero move by up to about 300 ps between draws, so a result at one seed
-  says little about the next.
+  slice at seed 0 (532,476 cells, 93,587 registers) gives a worst slack of
+  -392 ps and a total negative slack of -47.4 ns at 2,604 ps, and at seed 1
+  (`make synth SYNTH_SEED=1`, 535,378 cells) -86 ps and -3.03 ns. At seed 0
+  the worst endpoint is the maintenance unit's error register, reached from
+  the WBB valid bits (-392 ps), and the next are the MSHR target counts from
+  the same bits (-114 ps). At seed 1 the worst are the MSHR target list's
+  read flags, reached from the OWT valid bits (-86 ps). The ingress meets
+  at both seeds, with +274 ps and +310 ps at its worst endpoint (the WDB
+  read register, from a data bank's queue), since its read push loads the
+  bank queues from a registered stage and its read pick searches in groups.
+  On the RTL before that change the same two seeds gave -381 ps and
+  -111 ps, with the ingress's bank request skid buffers failing at seed 0.
+  Each edit of the text draws the gates anew, and paths near zero move by
+  up to about 300 ps between draws, so a result at one seed says little
+  about the next.
 * The layout of the 256-set build (`make pnr`) misses. Its best run so
   far, from the first run's placement of the older netlist, met setup and
   hold after the clock tree (+97 ps and +3.3 ps) and after global routing
@@ -349,10 +350,10 @@ data corruption or hang.
   and every writeback property are proved by induction (`doc/formal.rst`).
 * The slice testbench checks the composed bound on every request
   (`dv/tb/hs_tb_bound.sv`), but with the bank queue's interim budget a read's
-  bound is 294,268 cycles in both builds against a longest response of 4,828
+  bound is 294,269 cycles in both builds against a longest response of 5,168
   cycles seen in the tests, so it catches hangs and starvation only.
   Requests outstanding across maintenance, configuration drains, resets or
-  stalled models are not checked (186,213 of the full list's responses).
+  stalled models are not checked (218,026 of the full list's responses).
 * The R response budget counts a refused burst of 256 beats for every read
   ahead, so it is far above what reads within the rules need.
 * The Murphi pipeline model checks the registered replay port and giving
