@@ -316,30 +316,34 @@ module hs_fv_mshr
     end
   end
 
-  // Shadow of the fields of the target RAMs that the proof reads: the op and
-  // whether the row holds the followed target. A property cannot name a row
-  // of a RAM, so the harness keeps its own copy, written and read with the
-  // RAMs' own addresses, and ties each RAM's read data to it.
+  // Fields of the target RAM rows that the proof reads: the op and whether
+  // the row holds the followed target. A property cannot index a memory, so
+  // each row is copied out in an always_comb block first.
   localparam int unsigned ROWS = NUM_MSHRS * MSHR_TARGETS;
   localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned STORED_W = $bits(hs_target_t) - 1;
 
-  logic [NUM_TAG_BANKS-1:0][ROWS-1:0][1:0] shadow_op_q;
-  logic [NUM_TAG_BANKS-1:0][ROWS-1:0]      shadow_watch_q;
-  logic [NUM_TAG_BANKS-1:0][     1:0]      shadow_read_op_q;
-  logic [NUM_TAG_BANKS-1:0]                shadow_read_watch_q;
+  logic [NUM_TAG_BANKS-1:0][ROWS-1:0][1:0] row_op;
+  logic [NUM_TAG_BANKS-1:0][ROWS-1:0]      row_watch;
+  logic [NUM_TAG_BANKS-1:0][     1:0]      read_op;
+  logic [NUM_TAG_BANKS-1:0]                read_watch;
 
-  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_shadow
-    always_ff @(posedge clk_i) begin
-      if (append_valid_i[b]) begin
-        shadow_op_q[b][u_dut.u_targets.g_ram[b].write_row] <= append_i[b].target.op[1:0];
-        shadow_watch_q[b][u_dut.u_targets.g_ram[b].write_row] <=
-            (append_i[b].target.pc == WATCH_PC);
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_rows
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic [STORED_W-1:0] stored;
+      hs_target_t          target;
+
+      always_comb begin
+        stored = u_dut.u_targets.g_ram[b].u_ram.g_flops.mem_q[r];
       end
-      if (u_dut.ram_read[b]) begin
-        shadow_read_op_q[b]    <= shadow_op_q[b][u_dut.u_targets.g_ram[b].read_row];
-        shadow_read_watch_q[b] <= shadow_watch_q[b][u_dut.u_targets.g_ram[b].read_row];
-      end
+
+      assign target          = {1'b0, stored};
+      assign row_op[b][r]    = target.op[1:0];
+      assign row_watch[b][r] = (target.pc == WATCH_PC);
     end
+
+    assign read_op[b]    = u_dut.target_data[b].op[1:0];
+    assign read_watch[b] = (u_dut.target_data[b].pc == WATCH_PC);
   end
 
   // Environment
@@ -478,12 +482,6 @@ module hs_fv_mshr
           assume (!(mshr_valid[m] && (mshr_line[m] == owt_line_i[o])));
         end
       end
-    end
-
-    // The target RAMs return what the shadow rows hold
-    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
-      assume (u_dut.target_data[b].op[1:0] == shadow_read_op_q[b]);
-      assume ((u_dut.target_data[b].pc == WATCH_PC) == shadow_read_watch_q[b]);
     end
 
     // Giving way: a replay is reported waiting only while a write of its line
@@ -874,7 +872,7 @@ module hs_fv_mshr
 
   // Listed rows hold appended targets, the followed target among them while
   // it waits, and the port carries the list head's fields
-  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_shadow_helper
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_row_helper
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       localparam int unsigned M = r / MSHR_TARGETS;
       localparam int unsigned T = r % MSHR_TARGETS;
@@ -885,9 +883,9 @@ module hs_fv_mshr
               < 32'(u_dut.u_targets.count_q[M]));
 
       helper_row_access :
-      assert property (@(posedge clk_i) !rst_ni || !listed || (shadow_op_q[b][r] != 2'b11));
+      assert property (@(posedge clk_i) !rst_ni || !listed || (row_op[b][r] != 2'b11));
       helper_row_watch :
-      assert property (@(posedge clk_i) !rst_ni || !listed || !shadow_watch_q[b][r]
+      assert property (@(posedge clk_i) !rst_ni || !listed || !row_watch[b][r]
                              || (watch_q && !watch_done_q && (watch_mshr_q == MSHR_IDX_W'(M))));
     end
   end
@@ -918,20 +916,20 @@ module hs_fv_mshr
     assert property (@(posedge clk_i) !rst_ni || !copy_listed
                            || ((u_dut.u_replay.copy_bank_q == head_bank)
                                && (u_dut.u_replay.copy_target.op[1:0]
-                                   == shadow_op_q[head_bank][head_row])
+                                   == row_op[head_bank][head_row])
                                && ((u_dut.u_replay.copy_target.pc == WATCH_PC)
-                                   == shadow_watch_q[head_bank][head_row])));
+                                   == row_watch[head_bank][head_row])));
     helper_copy_fresh :
     assert property (@(posedge clk_i) !rst_ni || !copy_listed
                            || !u_dut.u_replay.copy_fresh_q
-                           || ((shadow_read_op_q[head_bank] == shadow_op_q[head_bank][head_row])
-                               && (shadow_read_watch_q[head_bank]
-                                   == shadow_watch_q[head_bank][head_row])));
+                           || ((read_op[head_bank] == row_op[head_bank][head_row])
+                               && (read_watch[head_bank]
+                                   == row_watch[head_bank][head_row])));
     helper_replay_row :
     assert property (@(posedge clk_i) !rst_ni || !replay_listed
-                           || ((replay.op[1:0] == shadow_op_q[head_bank][head_row])
+                           || ((replay.op[1:0] == row_op[head_bank][head_row])
                                && ((replay.pc == WATCH_PC)
-                                   == shadow_watch_q[head_bank][head_row])));
+                                   == row_watch[head_bank][head_row])));
   end
 
   helper_watch_done :
@@ -941,7 +939,7 @@ module hs_fv_mshr
   assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_done_q
                          || (mshr_valid[watch_mshr_q]
                              && (u_dut.u_targets.count_q[watch_mshr_q] != '0)
-                             && shadow_watch_q[mshr_line[watch_mshr_q][0]][
+                             && row_watch[mshr_line[watch_mshr_q][0]][
                                 ROW_W'(32'(watch_mshr_q) * MSHR_TARGETS)
                                 + ROW_W'(u_dut.u_targets.head_q[watch_mshr_q])]));
 
