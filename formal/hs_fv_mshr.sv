@@ -19,7 +19,7 @@ module hs_fv_mshr
   import hs_fv_pkg::*;
 #(
     parameter int unsigned READY_BOUND = 1,
-    parameter int unsigned WRITE_BOUND = 12,
+    parameter int unsigned WRITE_BOUND = 80,
     parameter int unsigned ROUND_BOUND = 48,
     parameter int unsigned GIVE_WAY_BOUND = 2 * (WRITE_BOUND + 2 + 2 + NUM_MSHRS - 1),
     parameter int unsigned FREE_BOUND = 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4,
@@ -932,6 +932,9 @@ module hs_fv_mshr
                                    == row_watch[head_bank][head_row])));
   end
 
+  helper_watch_idle :
+  assert property (@(posedge clk_i) !rst_ni || watch_q || (watch_age_q == '0));
+
   helper_watch_done :
   assert property (@(posedge clk_i) !rst_ni || !watch_done_q || watch_q);
 
@@ -1018,6 +1021,74 @@ module hs_fv_mshr
                        && (32'(u_dut.u_replay.copy_kind_q) <= 32'(KIND_REARM))
                        && (32'(u_dut.u_replay.replay_kind_q) <= 32'(KIND_REARM))));
 
+  // The copy walk serves the held last beat of one fill, one served read
+  // at a time, and the fill queue never holds more than one entry, because
+  // the data array takes one every cycle
+  helper_walk_held :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_fill.walk_active_q
+                   || (fill_wait_q && (fill_q.mshr == u_dut.u_fill.walk_mshr_q)
+                       && (fill_q.beat == BEAT_W'(BEATS_PER_LINE - 1))
+                       && (32'(u_dut.u_fill.walk_next_q) <= 32'(u_dut.u_fill.walk_total_q))
+                       && (32'(u_dut.u_fill.walk_total_q) < MSHR_TARGETS)
+                       && (!u_dut.u_fill.walk_data_q || (u_dut.u_fill.walk_next_q != '0))));
+  helper_walk_half :
+  assert property (@(posedge clk_i) !rst_ni || !u_dut.u_fill.walk_half_q
+                   || (u_dut.u_fill.walk_active_q && u_dut.u_fill.walk_data_q));
+  helper_fill_queue_one :
+  assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.u_fill.u_fill_fifo.count_q) <= 1));
+
+  // A waiting MSHR has a write of its line outstanding, or is released by
+  // one that has just retired
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_release_helper
+    logic line_write;
+
+    always_comb begin
+      line_write = u_dut.u_replay.retire_valid_q && (u_dut.u_replay.retire_line_q == mshr_line[m]);
+      for (int unsigned o = 0; o < NUM_OWT; o++) begin
+        line_write |= (owt_valid_i[o] || owt_valid_q[o]) && (owt_line_i[o] == mshr_line[m]);
+      end
+    end
+
+    helper_waiting_write :
+    assert property (@(posedge clk_i) !rst_ni || !u_dut.waiting_q[m] || line_write);
+  end
+
+  // A listing MSHR has a target listed
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_list_due_helper
+    helper_list_due :
+    assert property (@(posedge clk_i) !rst_ni || !mshr_valid[m] || (u_dut.state_q[m] != ST_LIST)
+                     || (u_dut.u_targets.count_q[m] != '0));
+  end
+
+  // A primary replays into its filled way after a good fill
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_primary_helper
+    helper_primary_good :
+    assert property (@(posedge clk_i) !rst_ni || !mshr_valid[m]
+                     || (u_dut.state_q[m] != ST_PRIMARY)
+                     || (u_dut.alloc_q[m] && !u_dut.err_q[m]));
+  end
+
+  // A filling MSHR fetches, takes beats or has its last beat queued
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_fill_helper
+    helper_fill_step :
+    assert property (@(posedge clk_i) !rst_ni || !mshr_valid[m] || (u_dut.state_q[m] != ST_FILL)
+                     || u_dut.fetch_pend_q[m] || fetched_q[m] || last_queued_q[m]
+                     || (u_dut.fetch_valid_q && (u_dut.fetch_q.mshr == MSHR_IDX_W'(m))));
+  end
+
+  // Round-robin grant masks hold every index above the last grant
+  helper_fetch_mask :
+  assert property (@(posedge clk_i) !rst_ni
+                   || ((u_dut.u_fetch_arb.above_q & (u_dut.u_fetch_arb.above_q << 1))
+                       == (u_dut.u_fetch_arb.above_q << 1)));
+  helper_pick_mask :
+  assert property (@(posedge clk_i) !rst_ni
+                   || ((u_dut.u_replay.u_arb.above_q & (u_dut.u_replay.u_arb.above_q << 1))
+                       == (u_dut.u_replay.u_arb.above_q << 1)));
+  helper_masks_low :
+  assert property (@(posedge clk_i) !rst_ni
+                   || (!u_dut.u_fetch_arb.above_q[0] && !u_dut.u_replay.u_arb.above_q[0]));
+
   helper_offers_differ :
   assert property (@(posedge clk_i) !rst_ni || (rsv_valid != '1) || (rsv_idx[0] != rsv_idx[1]));
 `endif
@@ -1031,12 +1102,212 @@ module hs_fv_mshr
 
   // Ages of the followed MSHR and the followed target
 `ifdef HS_FV_AGES
+  // The followed target is appended to the followed MSHR
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (append_valid_i[b] && (append_i[b].target.pc == WATCH_PC)) begin
+        assume (append_i[b].mshr == track_q);
+      end
+    end
+  end
+
+  // Budgets of the steps of the followed MSHR, each proved on its own below
+  localparam int unsigned FETCH_MAX = 6;
+  localparam int unsigned BEAT_MAX = 12;
+  localparam int unsigned QUEUE_MAX = 3;
+  localparam int unsigned PASS_MAX = 20;
+  localparam int unsigned PIPE_MAX = INVAL_DELAY;
+  localparam int unsigned FILL_MAX = FETCH_MAX + BEATS_PER_LINE * BEAT_MAX + QUEUE_MAX;
+  localparam int unsigned STEP_W = 8;
+
+  typedef logic [STEP_W-1:0] step_t;
+
+  function automatic step_t older(step_t a);
+    return (a == '1) ? a : a + 1'b1;
+  endfunction
+
+  hs_mshr_state_e track_state;
+  logic           track_live;
+  logic           fetch_step;
+  logic           beat_step;
+  logic           queue_step;
+  logic           pass_step;
+  logic           beat_own;
+  logic           fire_own;
+  logic           report_own;
+  step_t          fetch_age_q;
+  step_t          beat_age_q;
+  step_t          queue_age_q;
+  step_t          pass_age_q;
+
+  assign track_live  = mshr_valid[track_q];
+  assign track_state = u_dut.state_q[track_q];
+  assign fetch_step  = u_dut.fetch_pend_q[track_q]
+      || (u_dut.fetch_valid_q && (u_dut.fetch_q.mshr == track_q));
+  assign beat_step   = fetched_q[track_q];
+  assign queue_step  = last_queued_q[track_q];
+  assign pass_step   = track_live && ((track_state == ST_PRIMARY) || (track_state == ST_INVAL)
+      || (track_state == ST_LIST));
+  assign beat_own    = fill_take && (fill_i.mshr == track_q);
+  assign fire_own    = replay_take && (replay.mshr == track_q);
+  assign report_own  = replay_valid && replay_wait_i && (replay.mshr == track_q);
+
+  // Cycles still to come of the writes of the followed line. A write that
+  // starts at a re-arm's commit is counted from the next cycle, because the
+  // re-arm's own budget covers it until then.
+  logic [31:0] write_left;
+
+  always_comb begin
+    write_left = '0;
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      if (owt_valid_i[o] && owt_valid_q[o] && (owt_line_i[o] == mshr_line[track_q])
+          && ((WRITE_BOUND - 32'(owt_age_q[o])) > write_left)) begin
+        write_left = WRITE_BOUND - 32'(owt_age_q[o]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_age_q <= '0;
+      beat_age_q  <= '0;
+      queue_age_q <= '0;
+      pass_age_q  <= '0;
+    end else begin
+      fetch_age_q <= fetch_step ? older(fetch_age_q) : '0;
+      beat_age_q  <= (beat_step && !beat_own) ? older(beat_age_q) : '0;
+      queue_age_q <= queue_step ? older(queue_age_q) : '0;
+      pass_age_q  <= (pass_step && !fire_own && !report_own
+                      && !(u_dut.waiting_q[track_q] && (write_left != '0))) ?
+          older(pass_age_q) : '0;
+    end
+  end
+
+`ifdef HS_FV_STEPS
+  always_comb begin
+    if (rst_ni) begin
+      age_fetch_step : assert (!fetch_step || (32'(fetch_age_q) < FETCH_MAX));
+      age_beat_step : assert (!beat_step || (32'(beat_age_q) < BEAT_MAX));
+      age_queue_step : assert (!queue_step || (32'(queue_age_q) < QUEUE_MAX));
+      age_pass_step : assert (!pass_step || (write_left != '0) || (32'(pass_age_q) < PASS_MAX));
+    end
+  end
+`endif
+
+  // Cycles still to come of the followed MSHR and of the followed target.
+  // The step in progress counts its budget less its age, and every step
+  // after it counts its whole budget along the longest way that the MSHR's
+  // state leaves open. While a write of the line is outstanding, a pass
+  // through the replay port may give way and start again, so it counts its
+  // whole budget, and the writes' own remaining cycles are added. Every
+  // re-arm still to commit may start another write of the line.
+  logic [31:0] pipe_left;
+  logic [31:0] step_left;
+  logic [31:0] free_left;
+  logic [31:0] target_left;
+  logic [31:0] list_count;
+  logic        track_alloc;
+  logic        track_err;
+  logic        head_rearm;
+
+  assign list_count  = 32'(u_dut.u_targets.count_q[track_q]);
+  assign track_alloc = u_dut.alloc_q[track_q];
+  assign track_err   = u_dut.err_q[track_q];
+  assign head_rearm  = (u_dut.serve_q[track_q] == '0) && (u_dut.err_left_q[track_q] == '0)
+      && !(track_alloc && !track_err);
+
+  always_comb begin
+    pipe_left = '0;
+    for (int unsigned k = 0; k < INVAL_DELAY; k++) begin
+      if (pipe_q[k] && (pipe_req_q[k].rearm || (pipe_req_q[k].op == OP_FILL_INVAL))
+          && (pipe_req_q[k].mshr == track_q)) begin
+        pipe_left = INVAL_DELAY - k;
+      end
+    end
+  end
+
+  // A round is a re-arm's commit and its fill. A write of the line that the
+  // commit starts runs beside the fill.
+  localparam int unsigned ROUND_MAX = (FILL_MAX > WRITE_BOUND) ? FILL_MAX : WRITE_BOUND;
+
+  function automatic logic [31:0] later(logic [31:0] passes, logic [31:0] pipes,
+                                        logic [31:0] rounds);
+    return passes * PASS_MAX + pipes * PIPE_MAX + rounds * ROUND_MAX;
+  endfunction
+
+  logic [31:0] fill_left;
+
+  always_comb begin
+    if (fetch_step) begin
+      fill_left = FETCH_MAX - 32'(fetch_age_q) + BEATS_PER_LINE * BEAT_MAX + QUEUE_MAX;
+    end else if (beat_step) begin
+      fill_left = (BEATS_PER_LINE - 32'(beats_q[track_q])) * BEAT_MAX - 32'(beat_age_q)
+          + QUEUE_MAX;
+    end else begin
+      fill_left = QUEUE_MAX - 32'(queue_age_q);
+    end
+  end
+
+  always_comb begin
+    step_left   = write_left;
+    free_left   = '0;
+    target_left = '0;
+    unique case (track_state)
+      ST_FILL: begin
+        step_left   = (fill_left > write_left) ? fill_left : write_left;
+        free_left   = (list_count != 0) ? later(3, 3, 1) : later(1, 1, 0);
+        target_left = later(2, 1, 0);
+      end
+      ST_PRIMARY: begin
+        free_left   = later(list_count, 0, 0);
+        target_left = later(1, 0, 0);
+      end
+      ST_INVAL: begin
+        free_left   = later(2 * list_count, 1 + 2 * list_count, list_count);
+        target_left = later(1, 1, 0);
+      end
+      ST_INVAL_WAIT: begin
+        step_left   = pipe_left + write_left;
+        free_left   = later(2 * list_count, 2 * list_count, list_count);
+        target_left = later(1, 0, 0);
+      end
+      ST_REARM_WAIT: begin
+        step_left   = pipe_left + write_left;
+        free_left   = (list_count != 0) ? later(3, 3, 2) : later(1, 1, 1);
+        target_left = later(2, 1, 1);
+      end
+      default: begin
+        if (list_count != 0) begin
+          free_left = head_rearm ? later(1, 2, 1)
+                                 : ((track_alloc && track_err) ? later(1, 1, 0) : '0);
+        end
+      end
+    endcase
+    if (pass_step) begin
+      step_left = write_left + ((write_left != '0) ? PASS_MAX : PASS_MAX - 32'(pass_age_q));
+    end
+    free_left   = free_left + step_left;
+    target_left = target_left + step_left;
+  end
+
+`ifdef HS_FV_BOUNDS
+  always_comb begin
+    if (rst_ni) begin
+      age_free_left : assert (!track_live || (32'(age_q) + free_left < FREE_BOUND));
+      age_target_left :
+      assert (!watch_q || watch_done_q
+              || (track_live && (watch_mshr_q == track_q)
+                  && (32'(watch_age_q) + target_left < TARGET_BOUND)));
+    end
+  end
+
   mshr_free_bound :
   assert property (@(posedge clk_i) !rst_ni || (32'(age_q) < FREE_BOUND));
 
   mshr_target_bound :
   assert property (@(posedge clk_i) !rst_ni || !watch_q || watch_done_q
                    || (32'(watch_age_q) < TARGET_BOUND));
+`endif
 `endif
 
   // Mutant copy on the same inputs, with its checks, for dv/mutants/prove_harness.sh
