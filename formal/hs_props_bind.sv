@@ -178,12 +178,17 @@ endmodule
 // bounded lifetimes
 module hs_mshr_file_props
   import hs_pkg::*;
+  import hs_mshr_pkg::*;
   import hs_fv_pkg::*;
 #(
     // The proof's bounds hold only for its environment (see doc/formal.rst);
     // a testbench sets these from its memory model's latency.
     parameter int unsigned FREE_BOUND   = 4096,
-    parameter int unsigned TARGET_BOUND = 4096
+    parameter int unsigned TARGET_BOUND = 4096,
+    parameter int unsigned FETCH_BOUND  = 4096,
+    parameter int unsigned BEAT_BOUND   = 4096,
+    parameter int unsigned QUEUE_BOUND  = 4096,
+    parameter int unsigned PASS_BOUND   = 4096
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -200,7 +205,16 @@ module hs_mshr_file_props
     input hs_commit_t     [NUM_TAG_BANKS-1:0] commit_i,
     input logic                               fetch_valid_o,
     input hs_mshr_idx_t                       fetch_mshr,
-    input logic                               fetch_ready_i
+    input logic                               fetch_ready_i,
+    input logic           [    NUM_MSHRS-1:0] fetch_pend_q,
+    input logic                               fill_valid_i,
+    input logic                               fill_ready_o,
+    input hs_mshr_idx_t                       fill_mshr,
+    input logic           [       BEAT_W-1:0] fill_beat,
+    input logic                               fill_done,
+    input hs_mshr_idx_t                       fill_done_mshr,
+    input hs_mshr_state_e [    NUM_MSHRS-1:0] state_q,
+    input logic           [    NUM_MSHRS-1:0] waiting_q
 );
 
   `include "hs_assert.svh"
@@ -393,6 +407,68 @@ module hs_mshr_file_props
 
   for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_age
     `HS_ASSERT(mshr_free_bound, 32'(age_q[m]) < FREE_BOUND)
+  end
+
+  // Step budgets of every MSHR: fetch owed to taken, each fill beat, the
+  // queued last beat to fill done, and a pass through the replay port that
+  // does not give way
+  localparam int unsigned STEP_W = 16;
+
+  typedef logic [STEP_W-1:0] step_t;
+
+  function automatic step_t older(step_t a);
+    return (a == '1) ? a : a + 1'b1;
+  endfunction
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_step
+    localparam hs_mshr_idx_t M = MSHR_IDX_W'(m);
+    logic                    fetch_step;
+    logic                    beat_own;
+    logic                    pass_step;
+    logic                    fired;
+    logic                    fetched_q;
+    logic                    queued_q;
+    step_t                   fetch_age_q;
+    step_t                   beat_age_q;
+    step_t                   queue_age_q;
+    step_t                   pass_age_q;
+
+    assign fetch_step = fetch_pend_q[m] || (fetch_valid_o && (fetch_mshr == M));
+    assign beat_own = fill_valid_i && fill_ready_o && (fill_mshr == M);
+    assign pass_step = valid_q[m] && !waiting_q[m]
+        && ((state_q[m] == ST_PRIMARY) || (state_q[m] == ST_INVAL) || (state_q[m] == ST_LIST));
+    assign fired = replay_valid_o && replay_ready_i && (replay_o.mshr == M);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fetched_q   <= 1'b0;
+        queued_q    <= 1'b0;
+        fetch_age_q <= '0;
+        beat_age_q  <= '0;
+        queue_age_q <= '0;
+        pass_age_q  <= '0;
+      end else begin
+        if (fetch_valid_o && fetch_ready_i && (fetch_mshr == M)) begin
+          fetched_q <= 1'b1;
+        end else if (beat_own && (fill_beat == BEAT_W'(BEATS_PER_LINE - 1))) begin
+          fetched_q <= 1'b0;
+        end
+        if (beat_own && (fill_beat == BEAT_W'(BEATS_PER_LINE - 1))) begin
+          queued_q <= 1'b1;
+        end else if (fill_done && (fill_done_mshr == M)) begin
+          queued_q <= 1'b0;
+        end
+        fetch_age_q <= fetch_step ? older(fetch_age_q) : '0;
+        beat_age_q  <= (fetched_q && !beat_own) ? older(beat_age_q) : '0;
+        queue_age_q <= queued_q ? older(queue_age_q) : '0;
+        pass_age_q  <= (pass_step && !fired) ? older(pass_age_q) : '0;
+      end
+    end
+
+    `HS_ASSERT(mshr_fetch_step, !fetch_step || (32'(fetch_age_q) < FETCH_BOUND))
+    `HS_ASSERT(mshr_beat_step, !fetched_q || (32'(beat_age_q) < BEAT_BOUND))
+    `HS_ASSERT(mshr_queue_step, !queued_q || (32'(queue_age_q) < QUEUE_BOUND))
+    `HS_ASSERT(mshr_pass_step, !pass_step || (32'(pass_age_q) < PASS_BOUND))
   end
 
 endmodule
@@ -926,7 +1002,16 @@ bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (
     .commit_i      (commit_i),
     .fetch_valid_o (fetch_valid_o),
     .fetch_mshr    (fetch_o.mshr),
-    .fetch_ready_i (fetch_ready_i)
+    .fetch_ready_i (fetch_ready_i),
+    .fetch_pend_q  (fetch_pend_q),
+    .fill_valid_i  (fill_valid_i),
+    .fill_ready_o  (fill_ready_o),
+    .fill_mshr     (fill_i.mshr),
+    .fill_beat     (fill_i.beat),
+    .fill_done     (fill_done),
+    .fill_done_mshr(fill_done_mshr),
+    .state_q       (state_q),
+    .waiting_q     (waiting_q)
 );
 
 bind hs_evict_wbb hs_evict_wbb_props u_evict_wbb_props (
