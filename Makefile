@@ -77,8 +77,8 @@ coverage-build coverage-runs: gen
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
 FORMAL_RUNS := tag.bmc tag.prove evict.bound evict.prove tag.cover mshr.prove mshr.cover \
-  steal.prove steal.cover tag.rows repl.prove repl.cover evict.cover ingress.cover ingress.prove \
-  ingress.read_prove ingress.read_cover
+  mshr.steps steal.prove steal.cover tag.rows repl.prove repl.cover evict.cover ingress.cover \
+  ingress.prove ingress.read_prove ingress.read_cover mshr.ages
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
@@ -93,10 +93,10 @@ FORMAL_LIMIT.ingress.prove := 120
 FORMAL_LIMIT.ingress.cover := 120
 FORMAL_LIMIT.ingress.read_prove := 420
 FORMAL_LIMIT.ingress.read_cover := 120
-FORMAL_LIMIT.mshr.prove  := 210
+FORMAL_LIMIT.mshr.prove  := 240
 FORMAL_LIMIT.mshr.cover  := 600
-FORMAL_LIMIT.mshr.steps  := 900
-FORMAL_LIMIT.mshr.ages   := 900
+FORMAL_LIMIT.mshr.steps  := 240
+FORMAL_LIMIT.mshr.ages   := 120
 FORMAL_LIMIT.steal.prove := 120
 FORMAL_LIMIT.steal.cover := 120
 FORMAL_LIMIT.repl.prove  := 120

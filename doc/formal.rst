@@ -94,13 +94,23 @@ further.
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 8, with helper invariants
      - proved
-   * - Every appended target leaves its MSHR within 88 cycles
-       (``TARGET_BOUND``), and every MSHR frees within 176 cycles
-       (``FREE_BOUND``) of its allocation or its last append
+   * - Each step of a followed MSHR keeps its budget: a fetch is taken
+       within 6 cycles of being owed, each fill beat comes within 12 cycles
+       of the fetch or the beat before, a queued last beat reaches the data
+       array within 3, and a pass through the replay port ends within 20
+       cycles once no write of the line is outstanding
      - ``hs_fv_mshr``
-     - abc pdr, helper invariants taken as proved (``ages`` task, not in
-       ``make formal``)
-     - not decided after ten minutes, so not proved
+     - smtbmc (Bitwuzla), k-induction, depth 12 (``steps`` task), helper
+       invariants taken as proved
+     - proved
+   * - Every appended target leaves its MSHR within 224 cycles
+       (``TARGET_BOUND``, T\ :sub:`T`), and every MSHR frees within 448
+       cycles (``FREE_BOUND``, T\ :sub:`M`) of its allocation or its last
+       append
+     - ``hs_fv_mshr``
+     - smtbmc (Bitwuzla), k-induction, depth 2 (``ages`` task), step budgets
+       and helper invariants taken as proved
+     - proved
    * - Every WBB allocation (dirty victim or write-around) sends at most one
        AW from its entry, and that AW leaves the manager port exactly once,
        with the victim's line, before its B
@@ -241,8 +251,10 @@ Anything not listed here is a free input, including the whole configuration
 
    The give-way inputs are free. The OWT's valid bits and lines stand for
    the writes of a line from the commit that creates one to its B, and
-   each write retires within ``WRITE_BOUND`` cycles (L\ :sub:`W` = 12 of
-   the specification). A write of a line starts only while no MSHR holds
+   each write retires within ``WRITE_BOUND`` cycles. That is L\ :sub:`W`
+   of the specification, the writeback budget T\ :sub:`WB` = 80 that
+   ``hs_fv_evict`` proves, so the MSHR budgets hold wherever the writeback
+   budget does. A write of a line starts only while no MSHR holds
    that line, or at a re-arm's commit of that line, which may write around.
    An entry keeps its line until the cycle after its B, and at most one B
    is taken per cycle. The tag pipeline may report the replay in the replay
@@ -252,15 +264,16 @@ Anything not listed here is a free input, including the whole configuration
    The harness follows one appended target, which the solver picks by giving
    it a PC that no other target or primary carries, and counts the listed
    targets of every MSHR from the appends and the merged replays. For the
-   ages it follows one MSHR that the solver picks at reset.
+   ages it follows one MSHR that the solver picks at reset, and the
+   followed target is one appended to that MSHR. Both picks are free, so
+   every MSHR and every target is covered.
 
-   The front end cannot name a row of a RAM in a property, so the harness
-   keeps a shadow of the two fields of each target RAM row that the proof
-   needs (the operation and whether the row holds the followed target),
-   written and read at the RAMs' own addresses in the same cycles. It
-   assumes that each RAM's read data agrees with its shadow, which is what
-   a RAM does. Neither the RAMs nor their shadows are reset, so a read of a
-   row that no append wrote may return anything, as in the slice.
+   The target RAMs are the RTL's own. The front end does not take a row of
+   a memory in a property, so the harness copies the operation and PC of
+   every row of both RAMs out in an ``always_comb`` block and the helpers
+   name those copies. Nothing is assumed about what the RAMs return. They
+   are not reset, so a row that no append wrote may hold anything, as in
+   the slice.
 
    The induction needs helper invariants (``helper_*``), which are proved
    with the properties. They tie the harness's counts to the file's state:
@@ -270,7 +283,12 @@ Anything not listed here is a free input, including the whole configuration
    fetches against the fetch request and register, the fill's counted
    targets and its queued last beat, reservations and offers, and the
    waiting marks. The induction needs depth 8, because at depths 6 and 7
-   its step fails on states that no reset reaches.
+   its step fails on states that no reset reaches. The budgets need a few
+   more: the copy walk serves the held last beat of one fill, the fill
+   queue holds at most one entry, both round-robin masks hold every index
+   above the last grant, a waiting MSHR has a write of its line
+   outstanding or just retired, and a live MSHR in its fill, list or
+   primary step has a fetch or beat owed, a target listed, or a good fill.
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
@@ -398,24 +416,34 @@ Not proved
   commit, so the MSHR freed with the re-arm in flight
   (``mshr_free_empty``, cycle 16), and a re-arm answered SLVERR fetched its
   line again (``mshr_fetch_owed``, cycle 18).
-* The target and MSHR bounds (88 and 176 cycles) follow the formula of the
-  specification, counted by hand from the file's latencies and the
-  environment above, with one round of a list taking at most 48 cycles and
-  giving way at most 38. The harness writes them as the ages of one
-  followed target and one followed MSHR, and the ``ages`` task of
-  ``formal/mshr.sby`` runs them by PDR with the helper invariants taken as
-  proved (``chformal -assert2assume``). That run had not decided either
-  bound after ten minutes of processor time, so the task is not in ``make
-  formal`` and neither bound is proved. A bounded run does not help,
-  because any depth that fits is far shorter than either bound.
 * The MSHR environment takes every fetch, fill operation and replay in the
   cycle it is offered, unless the replay gives way. The earlier harness
   allowed 3 cycles, but with merging its cover run had reached no re-arm
   by cycle 16. The stall paths of the file are therefore exercised only in
-  simulation. In the slice the tag pipeline can also hold a replay behind
-  its other hazards for longer. A replay into the filled way that misses on
-  a tag error and is written around is not modelled, because the harness
-  commits such replays as hits.
+  simulation, and T\ :sub:`M` and T\ :sub:`T` are proved only for A = 0
+  and no hold at the replay port but giving way. In the slice the tag
+  pipeline can also hold a replay behind its other hazards for longer. A
+  replay into the filled way that misses on a tag error and is written
+  around is not modelled, because the harness commits such replays as
+  hits.
+* The memory model of the MSHR harness returns each owed beat within 2
+  cycles in which the file can take one, for every fetched MSHR at once.
+  One beat arrives per cycle, so no run holds more than two MSHRs with
+  beats owed for long, and the budgets are not proved for a memory that
+  keeps three or four fetches waiting. The specification's L\ :sub:`R` has
+  the same shape.
+* The MSHR budgets compose with T\ :sub:`WB` only where the writeback
+  proof's own environment holds. That proof assumes each entry's data
+  within D = 6 cycles of its allocation, but an atomic that allocates no
+  way, at its miss or at a re-arm, is written around with data computed on
+  its fill, which comes later than that. The write of such an atomic is
+  therefore covered only if its fill is that fast.
+* T\ :sub:`M` and T\ :sub:`T` are upper bounds, not shown to be reached.
+  The count of cycles still to come (see `MSHR and target budgets`_) is
+  at most 315 for an MSHR and 207 for a target, under both budgets, and
+  copies of the harness with ``FREE_BOUND`` set to 300 or ``TARGET_BOUND``
+  to 200 fail the ``ages`` task. A cover run that reaches a long life has
+  not been written.
 * The writeback budget holds for the harness's environment only. Forwards
   from the WBB are tied off, and in the slice a forward shares the WBB RAM's
   read port with the W bursts, taking every other read when both wait, so it
@@ -486,13 +514,14 @@ every reachable state. The parts stand as follows:
      - proved (the pipeline never stalls after issue, so no age counter is
        needed)
    * - MSHR allocation or last append to free
-     - 176
+     - 448
      - ``hs_fv_mshr`` (``mshr_free_bound``)
-     - stated, not proved (PDR undecided)
+     - proved, k-induction at depth 2 over step budgets proved at depth 12,
+       with the writes of the line bounded by T\ :sub:`WB`
    * - Appended target to its replay
-     - 88
+     - 224
      - ``hs_fv_mshr`` (``mshr_target_bound``)
-     - stated, not proved (PDR undecided)
+     - proved, as above
    * - WBB allocation to B
      - 80
      - ``hs_fv_evict`` (``writeback_bound``)
@@ -506,7 +535,7 @@ every reachable state. The parts stand as follows:
 The parts add up along the request's path: the 2 cycles to the queue, the
 queue's wait, the fixed 4 cycles to commit, then for a miss the MSHR's
 lifetime (which contains the fetch, the fill and every replay of its list,
-so an appended target's 88 cycles lie inside it), and last the response's
+so an appended target's 224 cycles lie inside it), and last the response's
 way out. A write-around adds its writeback's B before the write's own B, and
 a dirty victim's writeback adds nothing to the request that evicted it.
 
@@ -517,6 +546,59 @@ every memory wait, and the bank queue, whose stated budget is not proved and
 holds only under conditions that the tests do not keep, takes the interim
 budget given in the specification's section "Completion bound of
 the proof build". A request that passes its bound fails the test.
+
+MSHR and target budgets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The MSHR harness follows one MSHR and counts the cycles still to come of
+its life. The step in progress counts its budget less its own age, and
+every later step counts its whole budget along the longest way that the
+MSHR's state leaves open. The ``steps`` task proves each step budget with
+an age counter of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Step
+     - Budget
+     - Age counted from
+   * - Fetch owed to fetch taken
+     - 6
+     - the fetch request
+   * - Each fill beat
+     - 12
+     - the fetch, or the MSHR's beat before
+   * - Last beat queued to fill done
+     - 3
+     - the last beat's handshake
+   * - A pass through the replay port, from the MSHR's step to the issue
+       of its replay, with no write of the line outstanding
+     - 20
+     - the step, or the end of the last wait while a write was outstanding
+   * - Replay of a re-arm or an invalidate to its commit
+     - 4, exactly
+     - the replay's issue (from the tag pipeline's contract)
+
+A round is a re-arm's commit and the fill after it. The commit may start a
+write of the line, which runs beside the fill, so a round counts max(33,
+T\ :sub:`WB`) = 80 cycles, where 33 is the whole fill. While a write of the
+line is outstanding, a pass may give way and start again, so it counts its
+whole 20 cycles, and the writes' remaining cycles (at most T\ :sub:`WB`)
+are added. The ``ages`` task proves by k-induction at depth 2 that the age
+plus the count stays under T\ :sub:`M`, and that a listed target's age plus
+its own count stays under T\ :sub:`T`, for every reachable state.
+
+For example, a target appended just after its MSHR sent a re-arm waits for
+the re-arm's commit (4), its round (80), a pass of the re-arm as primary
+or of an invalidate after a failed fill (20), that invalidate's commit (4)
+and its own pass (20), and a write of the line outstanding before the
+re-arm's commit may add 79 more, so its count is at most 207 against
+T\ :sub:`T` = 224. An MSHR in the same state with a target that re-arms
+again counts two rounds, three passes and three commits besides, at most
+315 against T\ :sub:`M` = 448. The budgets of the specification, counted
+by hand from the same latencies, are therefore larger than the proof
+needs.
 
 Bank queue budget
 ~~~~~~~~~~~~~~~~~
@@ -679,7 +761,15 @@ the proof's bounds hold only under its environment. A testbench with a
 bind keeps the whole list of every MSHR, so it checks that each merged
 replay is the head of its MSHR's list (operation, PC, write slot, read rows,
 offset and partition), that no MSHR frees with a listed target or a re-arm
-in flight, and that a re-arm keeps its own MSHR's line. The fetch
+in flight, and that a re-arm keeps its own MSHR's line. The step budgets of
+the MSHR proof are checked there too (``mshr_fetch_step``,
+``mshr_beat_step``, ``mshr_queue_step`` and ``mshr_pass_step``), each
+against a parameter of 4,096 cycles by default for the same reason. The
+pass is counted only while its MSHR is not waiting, since the slice holds
+a replay for a write-around WBB entry as well as for an OWT entry. With
+them the full build passed ``smoke``, ``merge_random`` and ``replay_hol``
+and the 256-set build passed ``smoke`` (seed 1 each), and a copy of the bind with ``BEAT_BOUND`` set to 2
+stopped ``smoke`` on ``mshr_beat_step``. The fetch
 property (``mshr_fetch_owed``) is checked there as in the proof, with a
 re-arm's commit found from the MSHR's re-arm in flight. With it the full
 build passed ``merge_rearm``, ``merge_rearm_race``, ``merge_around``,
@@ -756,6 +846,15 @@ time, limits of 1,320 s in all) and take 266 s, with limits of 810 s. The
 induction takes 241 s with Yices and 67 s with Bitwuzla, while the cover
 run is faster with Yices, so each task uses its faster solver.
 
+The MSHR budgets added ``mshr.steps`` and ``mshr.ages`` and some helpers to
+``mshr.prove``. All four MSHR tasks were then run on their own with their
+make targets on the same shared machine, with a load average near 40, and
+timed with ``time``: ``mshr.prove`` took 63 s of processor time (77 s in an
+earlier run of the same harness), ``mshr.steps`` 60 s, ``mshr.ages`` 14 s
+and ``mshr.cover`` 110 s, which gives about the same total as before. The
+table gives these times. The limit of ``mshr.prove`` went up to 240 s, three
+times its longest run.
+
 ``tag.rows`` was added later. With the recency rows moved there,
 ``tag.bmc`` checks only the MSHR lines and the commit timing. Each of the
 four tag tasks was then run alone with its make target on the same loaded
@@ -813,12 +912,23 @@ formal-tag.queue``, whose limit is an hour.
    * - ``mshr.prove``
      - smtbmc (Bitwuzla)
      - k-induction, depth 8, with helper invariants
-     - 67 s
-     - 210 s
+     - 63 s
+     - 240 s
+   * - ``mshr.steps``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 12, step budgets, helpers taken as proved
+     - 60 s
+     - 240 s
+   * - ``mshr.ages``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 2, T\ :sub:`M` and T\ :sub:`T`, steps and helpers
+       taken as proved
+     - 14 s
+     - 120 s
    * - ``mshr.cover``
      - smtbmc (Yices)
      - cover, up to 24 cycles (all reached by 17)
-     - 199 s
+     - 110 s
      - 600 s
    * - ``steal.prove``
      - abc pdr

@@ -1818,13 +1818,13 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
    * - Issue to commit
      - PIPE_STAGES - 1 = 4, exactly
    * - MSHR allocation or last append to its free (T\ :sub:`M`), with
-       A = 0, L\ :sub:`R` = 2 and L\ :sub:`W` = 12
-     - 2 (R + G) + 4 = 176, where one round R = 2 + 4 + (NUM_MSHRS + 1) +
+       A = 0, L\ :sub:`R` = 2 and L\ :sub:`W` = T\ :sub:`WB` = 80
+     - 2 (R + G) + 4 = 448, where one round R = 2 + 4 + (NUM_MSHRS + 1) +
        2 L\ :sub:`R` + 8 (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 = 48
-       and giving way G = 2 (L\ :sub:`W` + 2 + 2 + NUM_MSHRS - 1) = 38
+       and giving way G = 2 (L\ :sub:`W` + 2 + 2 + NUM_MSHRS - 1) = 174
    * - An appended target's wait in its list (T\ :sub:`T`), with the same
        bounds
-     - R + G + 2 = 88
+     - R + G + 2 = 224
    * - Writeback buffer allocation to B (T\ :sub:`WB`), with the readout
        in the WBB within D = 6 cycles, A = 2 and L\ :sub:`B` = 3
      - 2 T\ :sub:`OWT` + max(T\ :sub:`OWT`, D) + 2 T\ :sub:`R` = 80,
@@ -1854,6 +1854,11 @@ write of the line that the port had already passed, which G counts as a
 second wait of the same length. A list of the proof build holds one
 appended target, so after its append the MSHR finishes the round in
 progress and the target's own round, each with its G, and frees.
+
+L\ :sub:`W` is the writeback budget T\ :sub:`WB`, because every write that
+holds a replay is a writeback or a write-around with its own WBB entry, so
+the MSHR budgets hold wherever the writeback budget does. An earlier
+version took L\ :sub:`W` = 12, a figure that no budget of the slice gives.
 
 T\ :sub:`OWT` is one write's time from its AW issue to its B. Its two W beats
 may queue behind the beats of every other outstanding write, and each beat

@@ -227,7 +227,7 @@ grown since they were taken.
 | Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests, 101.2 MB of C++) | 25 |
 | Coverage, unit builds | `make coverage-build` | 13.5 | |
 | Coverage runs | `make coverage-runs` | 7.7 (102 runs) | |
-| Proofs | `make formal` | not measured as a whole, about 23 from the task times in `doc/formal.rst` (17 tasks) | 20 |
+| Proofs | `make formal` | not measured as a whole, about 23 from the task times in `doc/formal.rst` (19 tasks) | 20 |
 
 The coverage build takes only the 74 tests that the coverage runs use,
 compiles the testbench's processes at `-O0`, the design at `-O1` and the unit
@@ -334,14 +334,15 @@ data corruption or hang.
   the same trace gives 15% fewer misses than force-LRU.
 * No per-request completion bound is proved. Of the proof build's bound
   (`doc/specification.rst`), issue to commit, the writeback budget (80
-  cycles) and both response budgets (16 cycles for B, 3,844 for R) are
-  proved by k-induction. The bank queue budget (143 cycles) holds only under
+  cycles), the MSHR and target budgets (448 and 224 cycles, with each write
+  of a line bounded by the writeback budget) and both response budgets (16
+  cycles for B, 3,844 for R) are proved by k-induction. The bank queue budget (143 cycles) holds only under
   conditions stated beside it, and its proof by PDR gave no answer in 30
   minutes of processor time, so only a 16-cycle bounded run of it passes
-  (`make formal-tag.queue`, outside `make formal`). The MSHR and target
-  budgets (176 and 88 cycles) are stated but not proved, and the MSHR proof
-  takes every handshake but giving way at once and assumes that the target
-  RAMs return what was written to them.
+  (`make formal-tag.queue`, outside `make formal`). The MSHR proof takes
+  every fetch, fill operation and replay in the cycle it is offered unless
+  the replay gives way, and its memory returns each owed beat within 2
+  cycles, so the MSHR budgets are proved for that environment only.
 * The one-MSHR-per-line property at the pipeline level is bounded at 15
   cycles (`tag.bmc`), short of the 21 cycles of a whole miss, fill and
   replay, so the first merged replay and re-arm lie beyond it. The recency
