@@ -849,10 +849,10 @@ run is faster with Yices, so each task uses its faster solver.
 The MSHR budgets added ``mshr.steps`` and ``mshr.ages`` and some helpers to
 ``mshr.prove``. All four MSHR tasks were then run on their own with their
 make targets on the same shared machine, with a load average near 40, and
-timed with ``time``: ``mshr.prove`` took 63 s of processor time (77 s in an
-earlier run of the same harness), ``mshr.steps`` 60 s, ``mshr.ages`` 14 s
-and ``mshr.cover`` 110 s, which gives about the same total as before. The
-table gives these times. The limit of ``mshr.prove`` went up to 240 s, three
+timed with ``time``: ``mshr.prove`` took 63 s and 65 s of processor time
+(77 s in an earlier run of the same harness), ``mshr.steps`` 60 s and 61 s,
+``mshr.ages`` 14 s and 16 s, and ``mshr.cover`` 110 s, which gives about
+the same total as before. The table gives the first of each. The limit of ``mshr.prove`` went up to 240 s, three
 times its longest run.
 
 ``tag.rows`` was added later. With the recency rows moved there,

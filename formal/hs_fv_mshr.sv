@@ -642,7 +642,9 @@ module hs_fv_mshr
   // ROUND_BOUND + GIVE_WAY_BOUND + 2. The list holds one appended target, and
   // after it is appended the MSHR ends at most two rounds later (the round in
   // progress, and the target's own round when it re-arms), so FREE_BOUND is
-  // 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4.
+  // 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4. WRITE_BOUND is the writeback
+  // budget that hs_fv_evict proves. The ages below count the steps of the
+  // MSHR instead of this sum, and stay under both bounds.
 
   // Merged targets and fetches
 `ifdef HS_FV_LISTS
