@@ -180,6 +180,11 @@ module hs_tb_memory
                      ));
   endfunction
 
+  // A test holds fetches with a long read latency and lets them go here
+  function automatic void release_reads();
+    foreach (reads[i]) if (reads[i].due > cycle) reads[i].due = cycle;
+  endfunction
+
   function automatic bit idle();
     return reads.size() == 0 && writes.size() == 0 && responses.size() == 0;
   endfunction
