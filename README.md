@@ -259,7 +259,24 @@ not been run as a whole.
 This tree is not a release. The full slice misses timing in synthesis, the
 layout of the 256-set build and its equivalence check fail, and no
 per-request completion bound is proved. Nothing listed below is a known
-data corruption or hang.
+data corruption. Three starvation cases are known, in which a request waits
+for as long as a competing stream lasts, and their tests are listed as
+known issues (the first three entries below).
+
+* `starve_set_hold` (full build): with one MSHR left to bank 0, read X to a
+  set that a stream of full-line write hits holds every 5 cycles loses each
+  freed MSHR to younger partition-1 reads of other sets. X waited the whole
+  2,500-cycle window at memory latencies 41, 42 and 44 against a limit of
+  2,000 cycles, and was answered at 40 and 43.
+* `starve_flush_read` (256-set build): during a full flush whose bank-0 walk
+  issues every other cycle on valid lines, a read hit to bank 0 was not
+  answered within 100 cycles at any of eight arrival offsets, and each
+  waited at least 400 cycles while the walk went on.
+* `starve_maint_clean` and `starve_maint_inval` (full build): a clean or an
+  invalidate by address of an uncached line with a stream of partial writes
+  appended to its MSHR did not complete within the 3,615 cycles derived for
+  it, nor in the 7,233 cycles that the stream ran, and completed only after
+  the stream stopped.
 
 * `make ci` is over its processor budget of about 90 core-minutes. The last
   `.ci/run` on six cores used 140.7 core-minutes and the one held to two
