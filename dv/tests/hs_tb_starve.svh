@@ -197,6 +197,7 @@ task automatic test_starve_flush_read();
   hs_addr_t fill_addr = make_addr(60, 1);
   hs_txn fill_read;
   hs_txn hits[$];
+  hs_txn reads_x[$];
   int fill_log;
   int flush_log;
   int unsigned clean = 0;
@@ -269,6 +270,7 @@ task automatic test_starve_flush_read();
         walk_cycle = cycle;
         cycles(offset);
         x = read_half(x_addr, sid_t'(12'h550 + offset), make_user(16'h7550));
+        reads_x.push_back(x);
         while (x.t_addr == 0 && cycle < max_cycles) @(posedge clk);
         while (x.t_first == 0 && cycle - x.t_addr <= 4 * FLUSH_X_LIMIT) @(posedge clk);
         wait_cycles = (x.t_first > 0) ? x.t_first - x.t_addr : cycle - x.t_addr;
@@ -297,6 +299,10 @@ task automatic test_starve_flush_read();
   flush_check_guarantees("flush beside read X", 0);
   maint_clear("flush beside read X");
   wait_idle();
+  foreach (reads_x[i])
+    $display("flush_read: X of offset %0d answered %0d cycles after its AR handshake, %0d after the flush's START",
+             i, reads_x[i].t_first - reads_x[i].t_addr, reads_x[i].t_first - maint_start_cycle);
+  $display("flush_read: the flush completed %0d cycles after its START", maint_done_cycle - maint_start_cycle);
   $display("figure: flush_read worst wait of X %0d cycles (limit %0d), %0d of %0d offsets over",
            worst, FLUSH_X_LIMIT, over, FLUSH_OFFSETS);
   check_counters();
