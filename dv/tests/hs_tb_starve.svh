@@ -262,7 +262,7 @@ task automatic test_starve_flush_read();
         int seen = commit_log.size();
         longint walk_cycle;
         longint wait_cycles;
-        int unsigned walked_after = 0;
+        int unsigned walked_during = 0;
         hs_txn x;
 
         // A bank-0 flush commit, then X the offset later
@@ -275,14 +275,16 @@ task automatic test_starve_flush_read();
         while (x.t_first == 0 && cycle - x.t_addr <= 4 * FLUSH_X_LIMIT) @(posedge clk);
         wait_cycles = (x.t_first > 0) ? x.t_first - x.t_addr : cycle - x.t_addr;
         for (int i = 0; i < commit_log.size(); i++)
-        if (commit_cycle[i] > x.t_first && commit_log[i].op == OP_MAINT) walked_after++;
+        if (commit_log[i].op == OP_MAINT && commit_cycle[i] > x.t_addr &&
+            commit_cycle[i] <= x.t_addr + wait_cycles)
+          walked_during++;
         if (wait_cycles > worst) worst = wait_cycles;
         if (x.t_first <= 0 || wait_cycles > FLUSH_X_LIMIT) over++;
         $display(
-            "flush_read: offset %0d, X to set %0d handshaken %0d cycles after a walk commit, %s %0d cycles after it (limit %0d), %0d walk commits after its first beat",
+            "flush_read: offset %0d, X to set %0d handshaken %0d cycles after a walk commit, %s %0d cycles after it (limit %0d), %0d walk commits meanwhile",
             offset, x_set, x.t_addr - walk_cycle, x.t_first > 0 ? "answered" : "still waiting",
-            wait_cycles, FLUSH_X_LIMIT, walked_after);
-        check(x.t_first > 0 && wait_cycles <= FLUSH_X_LIMIT && walked_after > 0, $sformatf(
+            wait_cycles, FLUSH_X_LIMIT, walked_during);
+        check(x.t_first > 0 && wait_cycles <= FLUSH_X_LIMIT && walked_during > 0, $sformatf(
               "flush_read: offset %0d, X answered within %0d cycles of its AR handshake while the flush ran",
               offset, FLUSH_X_LIMIT));
         cycles(20);
