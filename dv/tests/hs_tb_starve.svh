@@ -40,9 +40,10 @@ endfunction
 // set 0 while a stream of full-line write hits to set 0 (F, no MSHR) and of
 // partition-1 reads to other bank-0 sets (P, an MSHR each and no way) keeps
 // the bank's queue busy. An F issues every 5 cycles, each holding set 0 for
-// the 4 cycles after it, so with D a multiple of 5 every freed MSHR can come
-// back while set 0 is held and go to a P. X must still be answered while the
-// stream runs.
+// the 4 cycles after it, so when the free MSHR's turn (D and a fixed part)
+// is a multiple of 5 cycles, every freed MSHR can come back while set 0 is
+// held and go to a P. Five consecutive values of D meet every phase, and X
+// must be answered at each while the stream runs.
 //
 // The completion bound of the specification does not cover X, because the
 // held fetches raise L_R, and with it the bound, far past the test. We take
