@@ -59,14 +59,16 @@ eq_run = rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in && \
   cd $(EQ_DIR) && $(EQCHECK) --config job.yml > $(EQ_LOG) 2>&1
 
 # Gate-level runs of the synthesized netlist in Poppy with the kit's cell
-# models (timing off) and the macros' models. Its top is renamed so that it
-# can run beside the RTL.
+# models (timing off) and the macros' models. Every module of the netlist
+# (the top and the kept units) is renamed, so that it can run beside the RTL.
 GATE_DIR    := $(PNR_BUILD)/gates
 GATE_MODELS  = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 gate_netlist = mkdir -p $(GATE_DIR) && \
-  sed -e 's/^module hs_llc(/module hs_llc_gates(/' $(PNR_NETLIST) > $(GATE_DIR)/hs_llc_gates.v
+  perl -0777 -pe 'my %kept = map { $$_ => 1 } /^module (\S+?)\(/mg; \
+    s/^(module |  )([^\s(]+)(?=[ (])/$$kept{$$2} ? "$$1$$2_gates" : "$$1$$2"/mge' \
+    $(PNR_NETLIST) > $(GATE_DIR)/hs_llc_gates.v
 
 # $(call gate_sim,TEST,SEED,LOG): the test on the RTL with the netlist beside it
 gate_sim = $(POPPY) sim -f dv/gate/gatesim.f $(GATE_DIR)/hs_llc_gates.v $(GATE_MODELS) -nospecify \
