@@ -40,23 +40,51 @@ pnr_layout = rm -rf $(PNR_FLOW) && mkdir -p $(PNR_FLOW) && cd $(PNR_FLOW) && \
 # Release check of the flow's reports
 pnr_check = python3 tools/check_pnr.py $(PNR_REPORTS) $(PNR_LOGS)
 
-# Equivalence of a netlist to the RTL of the 256-set build, macros compared
-# at their pins: $(call eq_run,NETLIST). eqcheck takes no linked path and
-# wants its inputs one folder below the one it runs in.
-EQ_DIR   := $(PNR_BUILD)/eqcheck
-EQ_LOG   := $(EQ_DIR)/eqcheck.log
-EQ_CELLS := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-              OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
-              $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
-EQ_LIBS   = $(EQ_CELLS) $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib))
+# Equivalence in two steps. Step one proves each module of the synthesized
+# netlist equal to its RTL at the parameters of its place, one eqcheck job a
+# module, with the kept modules below it and the macros compared at their
+# pins; the job of hs_llc proves the wiring of the units. Step two proves the
+# routed netlist equal to the synthesized netlist it was built from, register
+# by register, without fill and tap cells. eqcheck takes no linked path and
+# wants its inputs one folder below the one it runs in, which the scripts
+# see to. Each job has its own wall budget in seconds.
+EQ_DIR    := $(PNR_BUILD)/eqcheck
+EQ_BUDGET ?= 1800
+EQ_ROUTED ?= $(PNR_RESULTS)/6_final.v
+EQ_GOLDEN ?= $(PNR_RESULTS)/1_2_yosys.v
+EQ_ONLY   ?=
+EQ_CELLS  := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+               $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
+EQ_LIBS    = $(EQ_CELLS) $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib))
 
-eq_run = rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in && \
-  $(GATESYN) ref --top hs_llc $(addprefix --lib ,$(EQ_LIBS)) --ignore-assertions \
-    -D HS_MACROS -D HS_NO_ASSERT -f rtl/hs_llc_pnr.f -o $(EQ_DIR)/in/ref.v > $(EQ_DIR)/ref.log 2>&1 && \
-  cp $(1) $(EQ_DIR)/in/hs_llc.v && cp -r $(PNR_BUILD)/synth/stages $(EQ_DIR)/in/stages && \
-  libs=$$(for lib in $(EQ_LIBS); do printf "'%s', " $$lib; done) && \
-  sed -e "s|@LIBS@|$${libs%, }|" tools/eqcheck.yml > $(EQ_DIR)/job.yml && \
-  cd $(EQ_DIR) && $(EQCHECK) --config job.yml > $(EQ_LOG) 2>&1
+eq_modules = python3 tools/eq_modules.py $(PNR_NETLIST) $(EQ_DIR)/modules --top hs_llc \
+  --filelist rtl/hs_llc_pnr.f --keep $(subst $(space),$(comma),$(PNR_KEEP)) \
+  $(addprefix --lib ,$(EQ_LIBS)) --define HS_MACROS --define HS_NO_ASSERT \
+  --job tools/eqcheck.yml --budget $(EQ_BUDGET) --gatesyn $(GATESYN) --eqcheck $(EQCHECK) \
+  $(if $(EQ_ONLY),--only $(EQ_ONLY)) > $(EQ_DIR)/modules.log 2>&1
+
+eq_routed = python3 tools/eq_routed.py $(EQ_GOLDEN) $(EQ_ROUTED) $(EQ_DIR)/routed --top hs_llc \
+  --registers $(EQ_REGISTERS) \
+  $(addprefix --lib ,$(EQ_LIBS)) --job tools/eqcheck_routed.yml --budget $(EQ_BUDGET) \
+  --eqcheck $(EQCHECK) > $(EQ_DIR)/routed.log 2>&1
+
+# Step two counts toward the RTL only if the layout started from the netlist
+# of step one
+eq_same_netlist = cmp -s $(EQ_GOLDEN) $(PNR_NETLIST)
+
+# Step two takes the layout's record of registers that it removed as unread,
+# from the .odb of the same stage as the netlist. Any stage's netlist can be
+# written too, so that step two can be tried before routing is done.
+EQ_ROUTED_DB      ?= $(PNR_RESULTS)/6_final.odb
+EQ_REGISTERS      := $(EQ_DIR)/register_changes.tsv
+EQ_LAYOUT         ?= $(PNR_RESULTS)/3_place.odb
+EQ_LAYOUT_NETLIST := $(EQ_DIR)/layout.v
+
+eq_registers = mkdir -p $(EQ_DIR) && rm -f $(EQ_REGISTERS) && PNR_LIBS="$(EQ_LIBS)" PNR_LAYOUT=$(EQ_ROUTED_DB) \
+  PNR_REGISTERS_OUT=$(EQ_REGISTERS) $(LAYPNR) -exit tools/pnr_netlist.tcl > $(EQ_DIR)/registers.log 2>&1
+eq_netlist = mkdir -p $(EQ_DIR) && PNR_LIBS="$(EQ_LIBS)" PNR_LAYOUT=$(EQ_LAYOUT) \
+  PNR_NETLIST_OUT=$(EQ_LAYOUT_NETLIST) $(LAYPNR) -exit tools/pnr_netlist.tcl > $(EQ_DIR)/layout.log 2>&1
 
 # Gate-level runs of the synthesized netlist in Poppy with the kit's cell
 # models (timing off) and the macros' models. Its top is renamed so that it
