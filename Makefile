@@ -17,7 +17,7 @@ REGRESS_LIST_PNR := dv/regress_pnr.list
 # Jobs at once in test, mutants, coverage and formal; each job runs on one core
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test regress elab mutants coverage formal formal-runs force model gen synth synth-unit pnr pnr-synth eqcheck gatesim xstart clean
+.PHONY: all ci ci-checks ci-sequence coverage-build coverage-runs lint test regress elab mutants coverage formal formal-runs force model gen synth synth-unit pnr pnr-synth eqcheck eqcheck-modules eqcheck-routed layout-netlist gatesim xstart clean
 
 all: ci
 
@@ -205,9 +205,10 @@ synth-unit:
 	@cat $(BUILD)/synth/$(UNIT)/results.txt
 
 # Release checks of the 256-set build, outside CI (tools/pnr.mk): synthesis
-# and layout to the final report, equivalence of the routed netlist, one
-# top-level test with the synthesized netlist beside the RTL, and reset of
-# the netlist from unknown registers
+# and layout to the final report, equivalence of the routed netlist to the
+# RTL in two steps (doc/equivalence.rst), one top-level test with the
+# synthesized netlist beside the RTL, and reset of the netlist from unknown
+# registers
 GATE_TEST := gate_paths
 GATE_SEED := 1
 
@@ -221,7 +222,24 @@ pnr: pnr-synth
 	@$(pnr_check)
 
 eqcheck:
-	@$(call eq_run,$(PNR_RESULTS)/6_final.v); status=$$?; tail -5 $(EQ_LOG); exit $$status
+	@$(MAKE) --no-print-directory eqcheck-modules; one=$$?; \
+	$(MAKE) --no-print-directory eqcheck-routed; two=$$?; \
+	if $(eq_same_netlist); then same=0; else same=1; \
+	  echo "FAIL the layout did not start from the netlist of step one"; fi; \
+	[ $$one -eq 0 ] && [ $$two -eq 0 ] && [ $$same -eq 0 ]
+
+eqcheck-modules:
+	@mkdir -p $(EQ_DIR); if $(eq_modules); then tail -1 $(EQ_DIR)/modules.log; \
+	else tail -25 $(EQ_DIR)/modules.log; echo "FAIL step one ($(EQ_DIR)/modules/summary.tsv)"; exit 1; fi
+
+eqcheck-routed:
+	@$(eq_registers) || { tail -5 $(EQ_DIR)/registers.log; echo "FAIL step two: no record of register changes"; exit 1; }
+	@if $(eq_routed); then tail -1 $(EQ_DIR)/routed.log; \
+	else tail -5 $(EQ_DIR)/routed.log; echo "FAIL step two ($(EQ_DIR)/routed.log)"; exit 1; fi
+
+layout-netlist:
+	@$(eq_netlist) || { tail -5 $(EQ_DIR)/layout.log; exit 1; }
+	@echo "$(EQ_LAYOUT_NETLIST)"
 
 gatesim: gen
 	@$(gate_netlist)
