@@ -53,6 +53,12 @@ EQ_BUDGET ?= 1800
 EQ_ROUTED ?= $(PNR_RESULTS)/6_final.v
 EQ_GOLDEN ?= $(PNR_RESULTS)/1_2_yosys.v
 EQ_ONLY   ?=
+
+# The eviction unit's job names the reset, so its proof holds from reset
+# only. Without it the job gave no answer in 469 s: synthesis merged
+# registers that agree only after reset, such as the write pointers of the
+# AW FIFO and the W queue.
+EQ_FROM_RESET := hs_evict
 EQ_CELLS  := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
                $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
@@ -62,7 +68,8 @@ eq_modules = python3 tools/eq_modules.py $(PNR_NETLIST) $(EQ_DIR)/modules --top 
   --filelist rtl/hs_llc_pnr.f --keep $(subst $(space),$(comma),$(PNR_KEEP)) \
   $(addprefix --lib ,$(EQ_LIBS)) --define HS_MACROS --define HS_NO_ASSERT \
   --job tools/eqcheck.yml --budget $(EQ_BUDGET) --gatesyn $(GATESYN) --eqcheck $(EQCHECK) \
-  $(if $(EQ_ONLY),--only $(EQ_ONLY)) > $(EQ_DIR)/modules.log 2>&1
+  --from-reset $(subst $(space),$(comma),$(EQ_FROM_RESET)) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
+  > $(EQ_DIR)/modules.log 2>&1
 
 eq_routed = python3 tools/eq_routed.py $(EQ_GOLDEN) $(EQ_ROUTED) $(EQ_DIR)/routed --top hs_llc \
   --registers $(EQ_REGISTERS) \
