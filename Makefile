@@ -225,7 +225,7 @@ eqcheck:
 	@$(MAKE) --no-print-directory eqcheck-modules; one=$$?; \
 	$(MAKE) --no-print-directory eqcheck-routed; two=$$?; \
 	if $(eq_same_netlist); then same=0; else same=1; \
-	  echo "FAIL the layout did not start from the netlist of step one"; fi; \
+	  echo "FAIL no layout netlist, or the layout did not start from the netlist of step one"; fi; \
 	[ $$one -eq 0 ] && [ $$two -eq 0 ] && [ $$same -eq 0 ]
 
 eqcheck-modules:
