@@ -33,6 +33,8 @@ hit, miss, bypass, victim and counter.
 
 The design is described in `doc/specification.rst`, its ports and registers
 in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
+The equivalence check of the layout netlist is described in
+`doc/equivalence.rst`.
 
 ## Features
 
@@ -178,7 +180,10 @@ closed them.
 | `make model` | the Murphi models of the line protocol (`doc/models.rst`, outside CI) |
 | `make synth` | synthesis of the full slice at the slow corner, with a timing report (outside CI) |
 | `make pnr` | synthesis of the 256-set build with every RAM as a macro, the layout flow of `syn/config.mk` to its final report, and the release check of its reports (outside CI) |
-| `make eqcheck` | proof that the routed netlist of `make pnr` equals the RTL of the 256-set build, macros compared at their pins (outside CI) |
+| `make eqcheck` | proof that the routed netlist of `make pnr` equals the RTL of the 256-set build, in the two steps below (outside CI, `doc/equivalence.rst`) |
+| `make eqcheck-modules` | step one: each module of the synthesized netlist against its RTL module, kept modules below it and macros compared at their pins, one job a module |
+| `make eqcheck-routed` | step two: the routed netlist against the synthesized netlist it was built from, registers paired |
+| `make layout-netlist` | the Verilog netlist of a saved layout stage (`EQ_LAYOUT`), for step two before routing is done |
 | `make gatesim` | the top-level test `gate_paths` with the synthesized netlist of the 256-set build running beside the RTL (outside CI) |
 | `make xstart` | the synthesized netlist from unknown register contents through reset, with every control output known afterwards (outside CI) |
 
