@@ -7,8 +7,8 @@ pipeline keeps its two tag banks, the data array its four data banks and the
 prediction engine its four policies as modules a level further down. Each
 kept module is built where it stands and keeps the ports of its RTL, so that
 each can be proved alone. ``make eqcheck`` proves the routed netlist equal to
-the RTL in two steps, and passes only if every job of both steps ends with
-exit 0 of the equivalence tool.
+the RTL in two steps, and passes only if every job of both steps ends in a
+proof.
 
 Step one: synthesized netlist against the RTL
 ---------------------------------------------
@@ -26,10 +26,10 @@ and ``hs_pred_engine`` prove their own logic and the wiring of their banks
 or policies.
 
 The boxes of a job are named by their parameters, so a bank that was built
-for bank 1 cannot stand in a place of bank 0. The jobs run in mode
-``replace``: every power-up state of the netlist module acts as some
-power-up state of the RTL module, for every input sequence. The claim holds
-for the module alone with free inputs, whatever its neighbours do.
+for bank 1 cannot stand in a place of bank 0. Each job claims that every
+power-up state of the netlist module acts as some power-up state of the RTL
+module, for every input sequence. The claim holds for the module alone with
+free inputs, whatever its neighbours do.
 
 The eviction unit (``hs_evict``) is the one exception. Synthesis merged some
 of its registers that agree only after reset, such as the write pointers of
@@ -48,8 +48,7 @@ Step two: routed netlist against the synthesized netlist
 Layout adds and resizes buffers, hold buffers and ties, and puts in taps and
 fill. ``make eqcheck-routed`` compares the flow's final netlist
 (``6_final.v``) with the netlist that the flow started from (its copy
-``1_2_yosys.v``) gate to gate, in mode ``strict`` with the registers paired
-one to one. Tap, fill and decoupling cells are left out of a copy of the
+``1_2_yosys.v``) gate to gate, with the registers paired one to one. Tap, fill and decoupling cells are left out of a copy of the
 routed netlist first, and the step refuses one that has a connection.
 ``make eqcheck`` also checks that the netlist of step two is byte for byte
 the netlist of step one.
@@ -215,7 +214,7 @@ module do not include those of the kept modules below it.
 
 All 20 jobs passed, in 1,450 s of job time, and the step took 1,464 s in
 all. The largest job took 1,553 MB. The first run of the eviction unit's
-job, without the reset, gave no answer (exit 2) after 469 s and 1,069 MB.
+job, without the reset, gave no answer after 469 s and 1,069 MB.
 
 No routed netlist of the present RTL existed yet, so step two of
 ``make eqcheck`` failed for want of ``6_final.odb`` and ``6_final.v``, as it
@@ -252,7 +251,7 @@ holds the same netlist as ``4_cts.odb``.
      - 76 s (94 s for the target)
      - 2,153 MB
 
-Both were proved in mode ``strict`` with every register paired, and each
+Both were proved with every register paired, and each
 left out 114,485 tap cells. The routed netlist itself has not been proved
 yet, and the changes of global and detailed routing and their repairs have
 not been seen by step two.
@@ -274,10 +273,10 @@ pins. Both checks reported the difference.
    * - One
      - the synthesized netlist, instance ``_18393_`` of ``hs_regs``
      - ``make eqcheck-modules PNR_NETLIST=COPY EQ_ONLY=hs_regs``
-     - not equivalent (exit 1) in 8 s and 320 MB, at output ``prdata_o[0]``
+     - difference found in 8 s and 320 MB, at output ``prdata_o[0]``
    * - Two
      - the netlist after placement, instance ``u_evict/_30078_``
      - ``make eqcheck-routed EQ_ROUTED=COPY`` and the other two variables
        as above
-     - not equivalent (exit 1) in 36 s and 1,924 MB, at the data pin of
+     - difference found in 36 s and 1,924 MB, at the data pin of
        ``u_evict.u_wbb.u_rsv.idx_q[4]``
