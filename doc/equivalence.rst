@@ -48,8 +48,9 @@ Step two: routed netlist against the synthesized netlist
 Layout adds and resizes buffers, hold buffers and ties, and puts in taps and
 fill. ``make eqcheck-routed`` compares the flow's final netlist
 (``6_final.v``) with the netlist that the flow started from (its copy
-``1_2_yosys.v``) gate to gate, with the registers paired one to one. Tap, fill and decoupling cells are left out of a copy of the
-routed netlist first, and the step refuses one that has a connection.
+``1_2_yosys.v``) gate to gate, with the registers paired one to one. Tap,
+fill and decoupling cells are left out of a copy of the routed netlist
+first, and the step refuses one that has a connection.
 ``make eqcheck`` also checks that the netlist of step two is byte for byte
 the netlist of step one.
 
