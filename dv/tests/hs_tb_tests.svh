@@ -790,6 +790,7 @@ endtask
 `include "hs_tb_gate.svh"
 `include "hs_tb_maint_offer.svh"
 `include "hs_tb_queue.svh"
+`include "hs_tb_edges.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
 // runs from the one that knows its name. Verilator inlines every task into its
@@ -838,6 +839,7 @@ initial begin
   `HS_RUN_TESTS(run_gate_test)
   `HS_RUN_TESTS(run_offer_test)
   `HS_RUN_TESTS(run_queue_test)
+  `HS_RUN_TESTS(run_edge_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end
