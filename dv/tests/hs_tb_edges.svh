@@ -184,11 +184,372 @@ task automatic test_b_edge();
   check_counters();
 endtask
 
+// Burst shapes of reads: every size, every INCR length from offset 0 and
+// from a random start that keeps the burst in the line, every WRAP length
+// that fits a line, and FIXED. The refused ones leave the line or break a
+// burst rule.
+typedef struct {
+  int       size;
+  int       len;
+  bit [1:0] burst;
+  int       offset;
+} edge_shape_t;
+
+function automatic void legal_shapes(ref edge_shape_t shapes[$]);
+  shapes.delete();
+  for (int size = 0; size <= 5; size++) begin
+    int bytes = 1 << size;
+    int beats = LINE_BYTES / bytes;
+    for (int len = 0; len < beats; len++) begin
+      shapes.push_back('{size, len, BURST_INCR, 0});
+      shapes.push_back('{size, len, BURST_INCR, $urandom_range((beats - len) * bytes - 1)});
+    end
+    for (int len = 1; len <= 15; len = 2 * len + 1)
+    if ((len + 1) * bytes <= LINE_BYTES)
+      shapes.push_back('{size, len, BURST_WRAP, $urandom_range(beats - 1) * bytes});
+    shapes.push_back('{size, 0, BURST_FIXED, $urandom_range(LINE_BYTES - 1)});
+  end
+endfunction
+
+function automatic void refused_shapes(ref edge_shape_t shapes[$]);
+  shapes.delete();
+  shapes.push_back('{5, 1, BURST_INCR, 32});
+  shapes.push_back('{3, 3, BURST_INCR, 56});
+  shapes.push_back('{0, 3, BURST_INCR, 62});
+  shapes.push_back('{2, 1, BURST_FIXED, 0});
+  shapes.push_back('{4, 3, BURST_FIXED, 0});
+  shapes.push_back('{2, 2, BURST_WRAP, 0});
+  shapes.push_back('{3, 3, BURST_WRAP, 4});
+  shapes.push_back('{5, 3, BURST_WRAP, 0});
+  shapes.push_back('{3, 0, 2'd3, 8});
+endfunction
+
+function automatic hs_txn shape_read(edge_shape_t shape, hs_addr_t line_addr, sid_t id,
+                                     bit [S_USER_W-1:0] user);
+  return u_req.read(id, {line_addr[ADDR_W-1:OFFSET_W], 6'b0} + shape.offset, shape.len, shape.size,
+                    shape.burst, user);
+endfunction
+
+function automatic string shape_text(edge_shape_t shape);
+  return $sformatf("size %0d len %0d burst %0d offset %0d", shape.size, shape.len, shape.burst,
+                   shape.offset);
+endfunction
+
+// Cycles in which ARVALID waits for ARREADY, while counting is on
+bit ar_wait_count = 0;
+int unsigned ar_waits = 0;
+
+int unsigned ar_run = 0;
+int unsigned ar_run_max = 0;
+
+always @(posedge clk)
+  if (ar_wait_count) begin
+    if (s_arvalid === 1'b1 && s_arready !== 1'b1) ar_waits++;
+    ar_run = (s_arvalid === 1'b1 && s_arready === 1'b1) ? ar_run + 1 : 0;
+    if (ar_run > ar_run_max) ar_run_max = ar_run;
+  end
+
+// Every read shape as an idle hit, each with its first R beat within 20
+// cycles of the AR handshake, and each refused shape answered SLVERR. Then
+// ARs and AWs of four IDs at full rate, every shape among hits, misses and
+// refused bursts, with reads and writes of one ID and line sent back to back,
+// under random RREADY and BREADY. The first third sends reads of one or two
+// beats only, so that ARs can go in runs of consecutive cycles. The scoreboard checks every beat and the
+// order of R and B per ID.
+task automatic test_stream_shapes(int unsigned count = 1200);
+  edge_shape_t legal[$];
+  edge_shape_t refused[$];
+  edge_shape_t short_shapes[$];
+  hs_addr_t warm[16];
+  hs_txn reads[$];
+  int latency_max[3] = '{0, 0, 0};
+  int unsigned hits0;
+  int unsigned fresh = 0;
+  int unsigned refused_sent = 0;
+  int unsigned pairs = 0;
+  longint first_ar = -1;
+  longint last_ar = -1;
+  legal_shapes(legal);
+  refused_shapes(refused);
+  for (int i = 0; i < 16; i++) begin
+    warm[i] = make_addr(60 + i, (1300 + 5 * i) % NUM_SETS);
+    void'(read_line(warm[i], sid_t'(i), make_user(16'h9a00)));
+  end
+  wait_idle();
+
+  // Idle hits and refused reads
+  foreach (legal[k]) begin
+    int start = commit_log.size();
+    hs_txn t = shape_read(legal[k], warm[k % 16], sid_t'(k % 4), make_user(16'h9a01));
+    int latency;
+    wait_idle();
+    latency = int'(t.t_first - t.t_addr);
+    check(commit_log.size() == start + 1 && commit_log[start].outcome == OUT_HIT, $sformatf(
+          "stream_shapes: idle read %s hits", shape_text(legal[k])));
+    check(latency <= 20, $sformatf("stream_shapes: idle hit %s, first beat %0d cycles after AR",
+                                   shape_text(legal[k]), latency));
+    if (legal[k].burst < 3 && latency > latency_max[legal[k].burst])
+      latency_max[legal[k].burst] = latency;
+  end
+  foreach (refused[k]) begin
+    int start = commit_log.size();
+    hs_txn t = shape_read(refused[k], warm[k], sid_t'(k % 4), make_user(16'h9a01));
+    wait_idle();
+    check(!t.legal && commit_log.size() == start, $sformatf(
+          "stream_shapes: refused read %s does not commit", shape_text(refused[k])));
+  end
+  $display("stream_shapes: %0d shapes as idle hits, first beat at most %0d (FIXED), %0d (INCR) and %0d (WRAP) cycles after AR (target 20)",
+           legal.size(), latency_max[BURST_FIXED], latency_max[BURST_INCR],
+           latency_max[BURST_WRAP]);
+
+  // Full rate
+  u_mem.reorder = 1;
+  u_mem.jitter = 8;
+  u_req.rready_pct = 70;
+  u_req.bready_pct = 70;
+  hits0 = stat_outcome[OUT_HIT];
+  foreach (legal[k]) if (legal[k].len <= 1) short_shapes.push_back(legal[k]);
+  ar_wait_count = 1;
+  for (int i = 0; i < count; i++) begin
+    sid_t id = sid_t'($urandom_range(3));
+    bit [S_USER_W-1:0] user = make_user(16'h9b00 + 16'(id));
+    hs_addr_t addr = warm[$urandom_range(15)];
+    int choice = $urandom_range(99);
+    if ($urandom_range(1)) begin
+      addr = make_addr(5000 + fresh, (1301 + 5 * $urandom_range(15)) % NUM_SETS);
+      fresh++;
+    end
+    if (choice < 10) begin
+      reads.push_back(shape_read(refused[$urandom_range(refused.size() - 1)], addr, id, user));
+      refused_sent++;
+    end else if (choice < 50 || (choice < 90 && i < count / 3))
+      reads.push_back(shape_read(short_shapes[$urandom_range(short_shapes.size() - 1)], addr, id,
+                                 user));
+    else if (choice < 70)
+      reads.push_back(shape_read(legal[$urandom_range(legal.size() - 1)], addr, id, user));
+    else if (choice < 90) void'(random_burst(1, addr, id, user, 10));
+    else begin
+      reads.push_back(shape_read(legal[$urandom_range(legal.size() - 1)], addr, id, user));
+      void'(random_burst(1, addr, id, user, 0));
+      pairs++;
+    end
+  end
+  wait_idle();
+  ar_wait_count = 0;
+  foreach (reads[i]) begin
+    if (first_ar < 0 || reads[i].t_addr < first_ar) first_ar = reads[i].t_addr;
+    if (reads[i].t_addr > last_ar) last_ar = reads[i].t_addr;
+  end
+  $display("stream_shapes: %0d ARs in %0d cycles, ARVALID waiting in %0d of them, at most %0d ARs in consecutive cycles (%0d refused, %0d beside an AW of their ID and line), %0d hits",
+           reads.size(), last_ar - first_ar + 1, ar_waits, ar_run_max, refused_sent, pairs,
+           stat_outcome[OUT_HIT] - hits0);
+  check_counters();
+endtask
+
+// The first access of each port alone in the first cycle that it can be
+// taken after reset: an APB read and write in the cycle after reset, and an
+// AR, an AW with its data, an atomic and a stream of ARs of every size and
+// burst kind, up to four beats, in the first cycle of ARREADY or AWREADY
+task automatic test_reset_first_port();
+  edge_shape_t legal[$];
+  legal_shapes(legal);
+  for (int round = 0; round < 5; round++) begin
+    hs_txn t[$];
+    bit [31:0] value;
+    string what = $sformatf("reset_first_port round %0d", round);
+
+    // Reset, with the APB setup phase in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    u_req.flush();
+    model.reset();
+    sb.reset();
+    repeat (4) @(negedge clk);
+    check(pready === 1'b0, $sformatf("%s: PREADY low in reset", what));
+    check(s_arready === 1'b0 && s_awready === 1'b0, $sformatf(
+          "%s: ARREADY and AWREADY low in reset", what));
+    if (round == 0) begin
+      rst_n = 1'b1;
+      u_apb.busy = 1;
+      u_apb.psel_o = 1'b1;
+      u_apb.penable_o = 1'b0;
+      u_apb.pwrite_o = 1'b0;
+      u_apb.paddr_o = REG_ID;
+      u_apb.pstrb_o = '0;
+      @(negedge clk);
+      u_apb.penable_o = 1'b1;
+      @(posedge clk);
+      check(pready === 1'b1 && prdata === REG_ID_RESET && pslverr === 1'b0, $sformatf(
+            "%s: APB read of ID in the first cycle after reset, PREADY %b PRDATA %h", what, pready,
+            prdata));
+      @(negedge clk);
+      u_apb.psel_o = 1'b0;
+      u_apb.penable_o = 1'b0;
+      u_apb.busy = 0;
+      u_apb.write(REG_IRQ_ENABLE, 32'h1 << IRQ_MAINT_DONE);
+      reg_read(REG_IRQ_ENABLE, value);
+      check(value == 32'h1 << IRQ_MAINT_DONE, $sformatf("%s: IRQ_ENABLE reads %h", what, value));
+      reg_read(REG_STATUS, value);
+      check(!value[STATUS_INIT_DONE], $sformatf("%s: the walk runs after the first accesses", what));
+      u_apb.write(REG_IRQ_ENABLE, 32'h0);
+    end else begin
+      repeat (round) @(negedge clk);
+      rst_n = 1'b1;
+    end
+
+    // The port's first transfer waits through the walk
+    case (round)
+      1: t.push_back(read_line(make_addr(70, 30), 12'h9c0, make_user(16'h9c00)));
+      2: t.push_back(write_line(make_addr(71, 31), 12'h9c1, make_user(16'h9c01)));
+      3:
+      t.push_back(u_req.atomic(atomic_id(12'h9c2), make_addr(72, 32, 8), 3,
+                               atop_code(ATOP_CLASS_LOAD, 0, AOP_ADD), make_user(16'h9c02),
+                               random_bytes()));
+      4:
+      foreach (legal[k])
+      if (legal[k].len <= 3)
+        t.push_back(shape_read(legal[k], make_addr(73 + k % 8, 33 + k % 8), sid_t'(k % 4),
+                               make_user(16'h9c03)));
+      default: ;
+    endcase
+    wait_init();
+    wait_idle();
+    if (t.size() > 0) begin
+      longint ready = t[0].is_write ? first_awready : first_arready;
+      check(ready >= 0 && t[0].t_addr == ready, $sformatf(
+            "%s: first %s accepted at %0d, the first ready cycle %0d", what,
+            t[0].is_write ? "AW" : "AR", t[0].t_addr, ready));
+    end
+    if (round == 4)
+      $display("%s: %0d ARs of up to four beats accepted from cycle %0d to %0d", what, t.size(),
+               t[0].t_addr, t[t.size()-1].t_addr);
+  end
+  check_counters();
+endtask
+
+// Read A of L allocates, and read B and partial write W of L are appended to
+// its MSHR, so W's replay is the last one and the MSHR frees behind it.
+// Request D of L, a read, a partial or full-line write, an atomic or a clean
+// by address, is complete at the port from 16 cycles before the issue of W's
+// replay, which frees the MSHR, to 8 cycles after it. D is appended or finds the MSHR freed, and either way it commits
+// after W, hits, and L is fetched once. A clean never appends, so it commits
+// after W and writes L back.
+task automatic mshr_free_round(int kind, int aim, int round, longint replay_time,
+                               ref edge_offsets_t seen, ref int unsigned appended);
+  hs_addr_t l = make_addr(800 + round, (1500 + 3 * round) % NUM_SETS);
+  hs_line_t line = line_at(l);
+  string what = $sformatf("mshr_free %s, aim %0d", edge_kind_name(kind), aim);
+  int start;
+  int w;
+  int d;
+  int last;
+  longint t0;
+  longint edge_cycle = -1;
+  bit [31:0] status;
+  hs_txn a;
+  hs_txn t;
+  if (kind == 4) edge_clean_setup(l);
+  start = commit_log.size();
+  t0 = cycle;
+  a = read_line(l, 12'h9d0, make_user(16'h9d00));
+  cycles(2);
+  void'(read_line(l, 12'h9d1, make_user(16'h9d01)));
+  cycles(2);
+  void'(write_bytes(l + 40, 3, 12'h9d2, make_user(16'h9d02)));
+  while (a.t_addr == 0) @(posedge clk);
+  while (cycle < a.t_addr + replay_time + aim - 1) @(posedge clk);
+  if (kind == 4) edge_clean_start(edge_cycle);
+  else begin
+    t = kind_request(kind, l, 12'h9d3, make_user(16'h9d03));
+    while (t.t_addr == 0 || (t.is_write && t.t_data == 0)) @(posedge clk);
+    edge_cycle = request_edge(t);
+  end
+  if (kind == 4) begin
+    maint_wait(1, status, what);
+    check(!status[MAINT_STATUS_ERROR], $sformatf("%s: ERROR is clear", what));
+    maint_clear(what);
+  end
+  wait_idle();
+
+  w = find_commit(start, OP_WRITE, line);
+  check(w >= 0 && commit_log[w].merged, $sformatf("%s: W replays from the MSHR", what));
+  if (w < 0) return;
+  edge_offset_mark(seen, int'(edge_cycle - (commit_cycle[w] - 4)));
+  if (kind == 4) begin
+    check(maint_commits_since(start, last) == 1, $sformatf("%s: one maintenance commit", what));
+    d = last;
+    check(write_event(line, t0) >= 0, $sformatf("%s: the clean writes L back", what));
+  end else begin
+    d = -1;
+    for (int i = w + 1; i < commit_log.size(); i++)
+    if (d < 0 && commit_log[i].line == line && commit_log[i].op == request_op(t)) d = i;
+    check(d >= 0 && commit_log[d].outcome == OUT_HIT, $sformatf(
+          "%s: D commits after W's replay and hits", what));
+    if (d >= 0 && commit_log[d].merged) appended++;
+  end
+  check(d > w, $sformatf("%s: D commits after W", what));
+  check(line_fetches(line, t0) == 1, $sformatf("%s: L fetched %0d times", what,
+                                              line_fetches(line, t0)));
+  if (verbose && d >= 0)
+    $display("%s: D complete %0d cycles after W's replay issued, %s", what,
+             edge_cycle - (commit_cycle[w] - 4), commit_text(d));
+  void'(read_line(l, 12'h9d4, make_user(16'h9d04)));
+  wait_idle();
+endtask
+
+task automatic test_mshr_free();
+  edge_offsets_t seen[5];
+  longint replay_time;
+  int round = 0;
+  u_mem.read_latency = 40;
+  u_mem.jitter = 0;
+  u_mem.reorder = 0;
+  set_backpressure(0);
+  maint_irq_only();
+
+  // One chain without D gives the time from A's AR to W's replay issue
+  begin
+    hs_addr_t l = make_addr(799, 1497);
+    int start = commit_log.size();
+    int w;
+    hs_txn a = read_line(l, 12'h9d0, make_user(16'h9d00));
+    cycles(2);
+    void'(read_line(l, 12'h9d1, make_user(16'h9d01)));
+    cycles(2);
+    void'(write_bytes(l + 40, 3, 12'h9d2, make_user(16'h9d02)));
+    wait_idle();
+    w = find_commit(start, OP_WRITE, line_at(l));
+    check(w >= 0, "mshr_free: W of the calibration chain commits");
+    replay_time = (w >= 0) ? commit_cycle[w] - 4 - a.t_addr : 60;
+  end
+
+  for (int kind = 0; kind < 5; kind++) begin
+    int unsigned appended = 0;
+    seen[kind] = '0;
+    for (int aim = -16; aim <= 8; aim++) begin
+      mshr_free_round(kind, (kind == 4) ? aim - 2 : (kind == 0) ? aim : aim - 1, round, replay_time,
+                      seen[kind], appended);
+      round++;
+    end
+    $display("mshr_free: %s complete at%s cycles from W's replay issue, appended in %0d of 25",
+             edge_kind_name(kind), edge_offsets_text(seen[kind]), appended);
+    if (kind < 4)
+      check(appended > 0 && appended < 25, $sformatf(
+            "mshr_free: %s is appended in some rounds and new in others", edge_kind_name(kind)));
+    check(edge_offsets_cover(seen[kind], -4, 4), $sformatf(
+          "mshr_free: %s: the sweep covers -4 to +4 cycles around W's replay", edge_kind_name(kind)));
+  end
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_edge_test(string name, output bit found);
   found = 1;
   case (name)
-    "b_edge": test_b_edge();
-    default:  found = 0;
+    "b_edge":           test_b_edge();
+    "stream_shapes":    test_stream_shapes();
+    "reset_first_port": test_reset_first_port();
+    "mshr_free":        test_mshr_free();
+    default:            found = 0;
   endcase
 endtask
