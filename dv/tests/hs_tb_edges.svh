@@ -336,6 +336,21 @@ task automatic test_stream_shapes(int unsigned count = 1200);
   end
   wait_idle();
   ar_wait_count = 0;
+
+  // R of one ID in AR order: each burst starts after the last beat of the
+  // one before it
+  begin
+    hs_txn previous[sid_t];
+    int unsigned out_of_order = 0;
+    foreach (reads[i]) begin
+      sid_t id = reads[i].id;
+      if (previous.exists(id) && reads[i].t_first <= previous[id].t_last) out_of_order++;
+      previous[id] = reads[i];
+    end
+    check(out_of_order == 0, $sformatf(
+          "stream_shapes: %0d R bursts start before the last beat of their ID's previous read",
+          out_of_order));
+  end
   foreach (reads[i]) begin
     if (first_ar < 0 || reads[i].t_addr < first_ar) first_ar = reads[i].t_addr;
     if (reads[i].t_addr > last_ar) last_ar = reads[i].t_addr;
@@ -542,6 +557,60 @@ task automatic test_mshr_free();
   check_counters();
 endtask
 
+// A read and a write of one ID and one line, the AW from 4 cycles before the
+// AR to 4 after it. The line hits clean, hits dirty, misses, or belongs to a
+// partition without ways, and the write covers a few bytes or the whole
+// line. Each commits once, and the read returns the line as of its commit.
+task automatic test_same_id_line();
+  int round = 0;
+  set_backpressure(0);
+  reg_write(reg_part(4), 32'h0);
+  for (int state = 0; state < 4; state++)
+  for (int full = 0; full < 2; full++)
+  for (int offset = -4; offset <= 4; offset++) begin
+    hs_addr_t l = make_addr(900 + round, (1700 + 3 * round) % NUM_SETS);
+    hs_line_t line = line_at(l);
+    int part = (state == 3) ? 4 : 0;
+    sid_t id = sid_t'(12'h9e0 + round % 4);
+    string what = $sformatf("same_id_line state %0d, %s write, AW %0d cycles after AR", state,
+                            full ? "full-line" : "partial", offset);
+    int start;
+    int reads;
+    int writes;
+    hs_txn r;
+    hs_txn w;
+    if (state == 0) void'(read_line(l, 12'h9e8, make_user(16'h9e00)));
+    if (state == 1) void'(write_line(l, 12'h9e8, make_user(16'h9e00)));
+    wait_idle();
+    start = commit_log.size();
+    fork
+      begin
+        if (offset < 0) cycles(-offset);
+        r = read_line(l, id, make_user(16'h9e01, part));
+      end
+      begin
+        if (offset > 0) cycles(offset);
+        w = full ? write_line(l, id, make_user(16'h9e02, part)) :
+            write_bytes(l + 8 * (round % 8), 3, id, make_user(16'h9e02, part));
+      end
+    join
+    wait_idle();
+    reads = 0;
+    writes = 0;
+    for (int i = start; i < commit_log.size(); i++)
+    if (commit_log[i].line == line && (!commit_log[i].replay || commit_log[i].merged)) begin
+      if (commit_log[i].op == OP_READ) reads++;
+      if (commit_log[i].op == OP_WRITE) writes++;
+    end
+    check(reads == 1 && writes == 1, $sformatf("%s: %0d read and %0d write commits", what, reads,
+                                               writes));
+    check(int'(w.t_addr - r.t_addr) >= offset - 1 && int'(w.t_addr - r.t_addr) <= offset + 1,
+          $sformatf("%s: AW %0d cycles after AR", what, w.t_addr - r.t_addr));
+    round++;
+  end
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_edge_test(string name, output bit found);
   found = 1;
@@ -550,6 +619,7 @@ task automatic run_edge_test(string name, output bit found);
     "stream_shapes":    test_stream_shapes();
     "reset_first_port": test_reset_first_port();
     "mshr_free":        test_mshr_free();
+    "same_id_line":     test_same_id_line();
     default:            found = 0;
   endcase
 endtask
