@@ -611,6 +611,84 @@ task automatic test_same_id_line();
   check_counters();
 endtask
 
+// A pending steal from policy 0 is executed by read Z in one of its leader
+// sets, and request F to another line of the same set follows Z by 0 to 9
+// cycles, a read or a full-line write. F is the first lookup to read the set's
+// new owner, and it must run under the winner. The model checks the policy of
+// every commit.
+task automatic test_steal_edge();
+  int unsigned spacing[int];
+  reg_write(REG_STEAL_THRESHOLD, 32);
+  for (int round = 0; round < 20; round++) begin
+    int gap = round % 10;
+    bit write = round >= 10;
+    int unsigned sets[$];
+    int unsigned set;
+    int unsigned second;
+    int unsigned winner;
+    int unsigned steals_before;
+    longint unsigned scheduled;
+    hs_addr_t z_addr;
+    hs_addr_t f_addr;
+    int start;
+    int z;
+    int f;
+    hs_txn t;
+    string what = $sformatf("steal_edge: %s %0d cycles after Z", write ? "write" : "read", gap);
+
+    // No steal pending and the scores cleared
+    reg_write(REG_LEADERS_MIN, 32'(model.shadow.leader_min));
+    model.leaders_of(0, sets);
+    check(sets.size() > 2 && model.live_leaders[0] > model.cfg.leader_min, $sformatf(
+          "%s: policy 0 has leader sets to lose", what));
+    if (sets.size() < 3) break;
+    set = sets[0];
+    second = sets[sets.size()-1];
+    z_addr = make_addr(next_tag(), set);
+    f_addr = make_addr(next_tag(), set);
+
+    // A miss in another leader set schedules the steal, and K commits in
+    // follower sets let it execute at the next commit in a leader set of 0
+    void'(read_line(make_addr(next_tag(), second), 12'h9f0, make_user(16'h9f00)));
+    while (!model.steal_pending) @(posedge clk);
+    scheduled = model.steal_scheduled_at;
+    winner = model.steal_winner;
+    for (int i = 0; i < TRAIN_DELAY_K + 2; i++)
+    void'(read_line(make_addr(next_tag(), random_follower()), sid_t'(12'h9f1 + i % 4),
+                    make_user(16'h9f01)));
+    while (model.commit_number < scheduled + TRAIN_DELAY_K + 2) @(posedge clk);
+    wait_idle();
+    check(model.steal_pending, $sformatf("%s: the steal is still pending", what));
+
+    steals_before = model.steals;
+    start = commit_log.size();
+    void'(read_line(z_addr, 12'h9f8, make_user(16'h9f08)));
+    cycles(gap);
+    t = write ? write_line(f_addr, 12'h9f9, make_user(16'h9f09)) :
+        read_line(f_addr, 12'h9f9, make_user(16'h9f09));
+    wait_idle();
+    z = find_commit(start, OP_READ, line_at(z_addr));
+    f = find_commit(start, write ? OP_WRITE : OP_READ, line_at(f_addr));
+    check(model.steals == steals_before + 1 && model.last_steal_set == set, $sformatf(
+          "%s: Z steals set %0d", what, set));
+    check(z >= 0 && commit_log[z].policy == 0, $sformatf("%s: Z runs under policy 0", what));
+    check(f > z && commit_log[f].policy == winner, $sformatf("%s: F runs under policy %0d", what,
+                                                              winner));
+    if (z >= 0 && f > z) begin
+      int d = int'(commit_cycle[f] - commit_cycle[z]);
+      spacing[d] = spacing.exists(d) ? spacing[d] + 1 : 1;
+    end
+  end
+  begin
+    string text = "";
+    foreach (spacing[d]) text = {text, $sformatf(" %0d (%0d)", d, spacing[d])};
+    $display("steal_edge: F commits after Z by%s cycles", text);
+    check(spacing.exists(5), "steal_edge: F commits five cycles after Z, the closest the set allows");
+  end
+  reg_write(REG_STEAL_THRESHOLD, 0);
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_edge_test(string name, output bit found);
   found = 1;
@@ -620,6 +698,7 @@ task automatic run_edge_test(string name, output bit found);
     "reset_first_port": test_reset_first_port();
     "mshr_free":        test_mshr_free();
     "same_id_line":     test_same_id_line();
+    "steal_edge":       test_steal_edge();
     default:            found = 0;
   endcase
 endtask
