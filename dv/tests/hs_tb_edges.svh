@@ -263,6 +263,8 @@ task automatic test_stream_shapes(int unsigned count = 1200);
   hs_addr_t warm[16];
   hs_txn reads[$];
   int latency_max[3] = '{0, 0, 0};
+  int commit_min = 1 << 30;
+  int commit_max = 0;
   int unsigned hits0;
   int unsigned fresh = 0;
   int unsigned refused_sent = 0;
@@ -290,6 +292,11 @@ task automatic test_stream_shapes(int unsigned count = 1200);
                                    shape_text(legal[k]), latency));
     if (legal[k].burst < 3 && latency > latency_max[legal[k].burst])
       latency_max[legal[k].burst] = latency;
+    if (commit_log.size() > start) begin
+      int to_commit = int'(commit_cycle[start] - t.t_addr);
+      if (to_commit < commit_min) commit_min = to_commit;
+      if (to_commit > commit_max) commit_max = to_commit;
+    end
   end
   foreach (refused[k]) begin
     int start = commit_log.size();
@@ -301,6 +308,7 @@ task automatic test_stream_shapes(int unsigned count = 1200);
   $display("stream_shapes: %0d shapes as idle hits, first beat at most %0d (FIXED), %0d (INCR) and %0d (WRAP) cycles after AR (target 20)",
            legal.size(), latency_max[BURST_FIXED], latency_max[BURST_INCR],
            latency_max[BURST_WRAP]);
+  $display("stream_shapes: idle hits commit %0d to %0d cycles after AR", commit_min, commit_max);
 
   // Full rate
   u_mem.reorder = 1;
