@@ -1,11 +1,11 @@
 // Requests timed against the cycles in which a value crosses units, included
 // in module tb
 
-// Realized offsets of a sweep, one bitmap per case, -16 to +15 cycles
-typedef bit [31:0] edge_offsets_t;
+// Realized offsets of a sweep, one bitmap per case, -16 to +47 cycles
+typedef bit [63:0] edge_offsets_t;
 
 function automatic void edge_offset_mark(ref edge_offsets_t seen, input int offset);
-  if (offset >= -16 && offset <= 15) seen[offset+16] = 1;
+  if (offset >= -16 && offset <= 47) seen[offset+16] = 1;
 endfunction
 
 function automatic bit edge_offsets_cover(edge_offsets_t seen, int low, int high);
@@ -15,7 +15,7 @@ endfunction
 
 function automatic string edge_offsets_text(edge_offsets_t seen);
   string text = "";
-  for (int o = -16; o <= 15; o++) if (seen[o+16]) text = {text, $sformatf(" %0d", o)};
+  for (int o = -16; o <= 47; o++) if (seen[o+16]) text = {text, $sformatf(" %0d", o)};
   return text;
 endfunction
 
@@ -697,6 +697,109 @@ task automatic test_steal_edge();
   check_counters();
 endtask
 
+// Read A of L is bypassed, partial write W of L is appended and re-arms the
+// MSHR through a partition without ways, so it is written around, and C of L
+// is appended behind W: a read, a partial write of the same partition or an
+// atomic. C's re-arm must wait for the B of W's write-around, which memory
+// releases from 10 to 28 cycles after W's commit. The write-around reaches
+// memory about 12 cycles after the commit, so the B comes from the first
+// cycle it can, and the OWT entry retires around C's first check at the
+// port and while C waits there. C must issue after the B, and its fetch of L
+// or its own write-around must follow it. The scoreboard checks that C sees
+// W's bytes.
+task automatic test_replay_b_edge();
+  int round = 0;
+  bypass_all(1);
+  reg_write(reg_part(1), 32'h0);
+  u_mem.read_latency = 40;
+  u_mem.write_latency = 1;
+  u_mem.jitter = 0;
+  u_mem.reorder = 0;
+  set_backpressure(0);
+  for (int kind = 0; kind < 3; kind++) begin
+    edge_offsets_t seen = '0;
+    int unsigned late_max = 0;
+    for (int lag = 10; lag <= 28; lag++) begin
+      hs_addr_t l = merge_addr(1000 + round, 1900 + 3 * round);
+      hs_line_t line = line_at(l);
+      string what = $sformatf("replay_b_edge: C a %s, B %0d cycles after W's commit",
+                              (kind == 0) ? "read" : (kind == 1) ? "partial write" : "atomic", lag);
+      int start = commit_log.size();
+      longint t0 = cycle;
+      int c[$];
+      int w;
+      int wc;
+      longint b_cycle;
+      hs_txn t;
+      u_mem.hold_b = 1;
+      void'(read_line(l, 12'ha00, make_user(16'ha000, 0)));
+      cycles(2);
+      void'(write_bytes(l + 16, 3, 12'ha01, make_user(16'ha001, 1)));
+      wait_write_data();
+      case (kind)
+        0: t = read_line(l, 12'ha02, make_user(16'ha002, 0));
+        1: t = write_bytes(l + 24, 3, 12'ha02, make_user(16'ha002, 1));
+        default:
+        t = u_req.atomic(atomic_id(12'ha02), l + 32, 3, ATOP_SWAP, make_user(16'ha002, 0),
+                         random_bytes());
+      endcase
+
+      // W's re-arm commits once A's fill is in
+      wc = -1;
+      while (wc < 0) begin
+        @(posedge clk);
+        wc = find_commit(start, OP_WRITE, line);
+        if (cycle > t0 + 2000) break;
+      end
+      check(wc >= 0, $sformatf("%s: W commits", what));
+      if (wc < 0) begin
+        u_mem.hold_b = 0;
+        wait_idle();
+        continue;
+      end
+      while (cycle < commit_cycle[wc] + lag) @(posedge clk);
+      @(negedge clk);
+      u_mem.hold_b = 0;
+      wait_idle();
+
+      w = write_event(line, t0);
+      check(w >= 0 && u_mem.write_log[w].b_cycle > 0, $sformatf("%s: W written around", what));
+      if (w < 0) continue;
+      b_cycle = u_mem.write_log[w].b_cycle;
+      edge_offset_mark(seen, int'(b_cycle - commit_cycle[wc]));
+      line_commits(start, line, c);
+      check(c.size() == 3, $sformatf("%s: %0d commits of L", what, c.size()));
+      if (c.size() != 3) continue;
+      expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, {what, ", A"});
+      expect_commit(c[1], OP_WRITE, COMMIT_MERGED, OUT_NOALLOC, {what, ", W re-arms"});
+      check(commit_log[c[2]].merged && commit_log[c[2]].op == request_op(t), $sformatf(
+            "%s: C re-arms, %s", what, commit_text(c[2])));
+      check(commit_cycle[c[2]] >= b_cycle + 5, $sformatf(
+            "%s: C commits at %0d, %0d cycles after W's B", what, commit_cycle[c[2]],
+            commit_cycle[c[2]] - b_cycle));
+      if (commit_cycle[c[2]] - b_cycle > late_max) late_max = commit_cycle[c[2]] - b_cycle;
+      if (kind == 1) begin
+        int second = write_event(line, u_mem.write_log[w].aw_cycle + 1);
+        check(line_fetches(line, t0) == 1, $sformatf("%s: L fetched once, at %s", what,
+                                                     fetch_cycles(line, t0)));
+        check(second >= 0 && u_mem.write_log[second].aw_cycle > b_cycle, $sformatf(
+              "%s: C's write-around goes out after W's B", what));
+      end else
+        check(line_fetches(line, t0) == 2 && fetch_start(line, t0, 1) > b_cycle, $sformatf(
+              "%s: L fetched again after W's B (fetches at %s, B at %0d)", what,
+              fetch_cycles(line, t0), b_cycle));
+      round++;
+    end
+    $display("replay_b_edge: C a %s, W's B at%s cycles after W's commit, C's commit at most %0d cycles after the B",
+             (kind == 0) ? "read" : (kind == 1) ? "partial write" : "atomic",
+             edge_offsets_text(seen), late_max);
+  end
+  u_mem.write_latency = 10;
+  reg_write(reg_part(1), 32'hffff);
+  bypass_all(0);
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_edge_test(string name, output bit found);
   found = 1;
@@ -707,6 +810,7 @@ task automatic run_edge_test(string name, output bit found);
     "mshr_free":        test_mshr_free();
     "same_id_line":     test_same_id_line();
     "steal_edge":       test_steal_edge();
+    "replay_b_edge":    test_replay_b_edge();
     default:            found = 0;
   endcase
 endtask
