@@ -800,6 +800,116 @@ task automatic test_replay_b_edge();
   check_counters();
 endtask
 
+// Twelve reads and writes of warm and fresh lines, queued at once so that
+// they go out back to back
+task automatic reseed_burst(int round, int part, hs_addr_t warm[8]);
+  for (int i = 0; i < 12; i++) begin
+    sid_t id = sid_t'(12'ha10 + i % 4);
+    hs_addr_t addr = (i % 3 == 2) ? make_addr(3000 + 16 * round + i + 8 * part,
+                                              (2100 + i) % NUM_SETS) : warm[i % 8];
+    bit [S_USER_W-1:0] user = make_user(16'ha100 + 16'(i % 4));
+    if (i % 4 == 3) void'(write_bytes(addr + 8 * (i % 8), 3, id, user));
+    else if (i % 4 == 1) void'(u_req.read(id, addr + 32, 0, 5, BURST_INCR, user));
+    else void'(read_line(addr, id, user));
+  end
+endtask
+
+// A re-seed walk holds the address channels and issue. A burst of traffic
+// is sent from 6 cycles before the access phase of the CTRL.RESEED write to
+// 6 after it, and in other rounds from 6 cycles before the walk's end to 6
+// after it. The second kind of round sends nothing before the write, so
+// that the drain ahead of the walk takes the same time as in the first round,
+// which measures the walk. Every request must complete with the right data, and a commit
+// in the old epoch must have issued by the RESEED write's access phase.
+task automatic test_reseed_edge();
+  hs_addr_t warm[8];
+  int walk_length = 0;
+  bit [31:0] ctrl;
+  edge_offsets_t at_start = '0;
+  edge_offsets_t at_end = '0;
+  for (int i = 0; i < 8; i++) begin
+    warm[i] = make_addr(2900 + i, (2100 + i) % NUM_SETS);
+    void'(read_line(warm[i], sid_t'(i), make_user(16'ha100)));
+  end
+  wait_idle();
+  for (int round = -1; round <= 25; round++) begin
+    int offset = (round % 13) - 6;
+    bit at_walk_end = round >= 13;
+    string what = $sformatf("reseed_edge: a burst %0d cycles from the %s", offset,
+                            at_walk_end ? "walk's end" : "RESEED write");
+    int start = commit_log.size();
+    longint reseed_edge;
+    longint walk_end = -1;
+    longint first_sent;
+    longint second_sent;
+    bit [31:0] epoch;
+    bit [31:0] status;
+    ctrl = (32'(model.shadow.force_lru) << CTRL_FORCE_LRU) | (32'h1 << CTRL_RESEED);
+    reg_read(REG_EPOCH, epoch);
+    start = commit_log.size();
+    reseed_edge = -1;
+    fork
+      begin
+        // The write's access phase falls two cycles after the call
+        cycles(8);
+        u_apb.write(REG_CTRL, ctrl);
+        reseed_edge = cycle - 1;
+        model.reg_write(REG_CTRL, ctrl);
+      end
+      begin
+        if (round >= 0 && !at_walk_end) begin
+          cycles(9 + offset);
+          first_sent = cycle + 1;
+          reseed_burst(2 * round, 0, warm);
+        end
+      end
+      begin
+        // The walk is the first run of ARREADY low longer than 100 cycles
+        // after the write, since a burst can hold ARREADY low for a while
+        int low = 0;
+        while (reseed_edge < 0) @(posedge clk);
+        while (walk_end < 0) begin
+          @(posedge clk);
+          if (s_arready !== 1'b1) low++;
+          else if (low > 100) walk_end = cycle;
+          else low = 0;
+        end
+      end
+      begin
+        if (at_walk_end) begin
+          while (reseed_edge < 0) @(posedge clk);
+          while (cycle < reseed_edge + walk_length + offset - 1) @(posedge clk);
+          second_sent = cycle + 1;
+          reseed_burst(2 * round + 1, 1, warm);
+        end
+      end
+    join
+    wait_idle();
+    do reg_read(REG_STATUS, status); while (status[STATUS_DRAIN] || !status[STATUS_INIT_DONE]);
+    if (round < 0) begin
+      walk_length = int'(walk_end - reseed_edge);
+      $display("reseed_edge: the walk ends %0d cycles after the RESEED write", walk_length);
+      continue;
+    end
+    for (int i = start; i < commit_log.size(); i++)
+    if (commit_log[i].epoch == hs_epoch_t'(epoch))
+      check(commit_cycle[i] - 4 <= reseed_edge, $sformatf(
+            "%s: %s of line %h issues at %0d in the old epoch, after the access phase at %0d", what,
+            commit_log[i].op.name(), commit_log[i].line, commit_cycle[i] - 4, reseed_edge));
+    if (at_walk_end) edge_offset_mark(at_end, int'(second_sent - walk_end));
+    else edge_offset_mark(at_start, int'(first_sent - reseed_edge));
+    if (verbose)
+      $display("%s: RESEED at %0d, walk end at %0d", what, reseed_edge, walk_end);
+  end
+  $display("reseed_edge: first ARVALID of a burst at%s cycles from the RESEED access phase",
+           edge_offsets_text(at_start));
+  $display("reseed_edge: and at%s cycles from the first ARREADY after the walk",
+           edge_offsets_text(at_end));
+  check(edge_offsets_cover(at_start, -4, 4) && edge_offsets_cover(at_end, -4, 4),
+        "reseed_edge: the bursts start at every cycle from -4 to +4 around both edges");
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_edge_test(string name, output bit found);
   found = 1;
@@ -811,6 +921,7 @@ task automatic run_edge_test(string name, output bit found);
     "same_id_line":     test_same_id_line();
     "steal_edge":       test_steal_edge();
     "replay_b_edge":    test_replay_b_edge();
+    "reseed_edge":      test_reseed_edge();
     default:            found = 0;
   endcase
 endtask
