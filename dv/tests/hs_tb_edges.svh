@@ -57,8 +57,8 @@ endtask
 // which has no ways. The access then comes from partition 1 (variants 0 and
 // 2) or from partition 4 (variant 1). Memory holds the B until the sweep lets
 // it go, lead cycles after the access is sent (or -lead cycles before).
-task automatic b_edge_round(int variant, int kind, int lead, int round, ref edge_offsets_t seen,
-                            ref int unsigned issue_gap_min);
+task automatic b_edge_round(int variant, int kind, int lead, int round, inout edge_offsets_t seen,
+                            inout int unsigned issue_gap_min);
   int unsigned set = (1100 + 3 * round) % NUM_SETS;
   hs_addr_t l = make_addr(400 + round, set);
   hs_addr_t other = make_addr(1400 + round, set);
@@ -458,7 +458,7 @@ endtask
 // after W, hits, and L is fetched once. A clean never appends, so it commits
 // after W and writes L back.
 task automatic mshr_free_round(int kind, int aim, int round, longint replay_time,
-                               ref edge_offsets_t seen, ref int unsigned appended);
+                               inout edge_offsets_t seen, inout int unsigned appended);
   hs_addr_t l = make_addr(800 + round, (1500 + 3 * round) % NUM_SETS);
   hs_line_t line = line_at(l);
   string what = $sformatf("mshr_free %s, aim %0d", edge_kind_name(kind), aim);
