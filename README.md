@@ -221,7 +221,7 @@ grown since they were taken.
 | Lint, three builds | `make lint` | 1.2 | 5 with elab |
 | Elaboration | `make elab` | under 0.1 | |
 | Unit testbenches, 28 runs | `make test` | 2.2 | 25 |
-| Full build, top-level list | `make test` | 27.1 (102 runs, now 127) | |
+| Full build, top-level list | `make test` | 27.1 (102 runs, now 129) | |
 | 256-set build, top-level list | `make test` | 2.7 (8 runs, now 9) | |
 | Mutants | `make mutants` | 14.2 (59 rows, now 61) | 15 |
 | Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests, 101.2 MB of C++) | 25 |
