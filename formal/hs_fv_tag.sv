@@ -69,6 +69,8 @@ module hs_fv_tag
   hs_req_t                            replay;
   logic                               replay_ready;
   logic                               replay_wait;
+  logic           [      NUM_WBB-1:0] replay_wbb;
+  logic           [      NUM_OWT-1:0] replay_owt;
   logic           [    NUM_MSHRS-1:0] mshr_valid;
   hs_line_t       [    NUM_MSHRS-1:0] mshr_line;
   logic           [    NUM_MSHRS-1:0] mshr_holds_way;
@@ -153,6 +155,8 @@ module hs_fv_tag
       .replay_i           (replay_req),
       .replay_ready_o     (replay_ready),
       .replay_wait_o      (replay_wait),
+      .replay_wbb_i       (replay_wbb),
+      .replay_owt_i       (replay_owt),
       .maint_valid_i      (maint_valid_i),
       .maint_i            (maint_i),
       .maint_hold_i       (maint_hold_i),
@@ -225,6 +229,16 @@ module hs_fv_tag
   assign mshr_rsv_idx   = mshr_rsv_idx_i;
   assign replay_valid   = replay_valid_i;
   assign replay         = replay_i;
+
+  // A free replay's WBB and OWT entries are searched in full
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      replay_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_i.line);
+    end
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      replay_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_i.line);
+    end
+  end
 `else
   // MSHR file
   logic        fetch_valid;
@@ -238,43 +252,52 @@ module hs_fv_tag
   hs_err_evt_t mshr_err;
 
   hs_mshr_file u_mshr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .mshr_valid_o    (mshr_valid),
-      .mshr_line_o     (mshr_line),
-      .mshr_holds_way_o(mshr_holds_way),
-      .mshr_way_o      (mshr_way),
-      .mshr_full_o     (mshr_full),
-      .rsv_valid_o     (mshr_rsv_valid),
-      .rsv_idx_o       (mshr_rsv_idx),
-      .take_i          (mshr_take),
-      .alloc_valid_i   (mshr_alloc_valid),
-      .alloc_i         (mshr_alloc),
-      .unrsv_valid_i   (mshr_unrsv_valid),
-      .unrsv_i         (mshr_unrsv),
-      .append_valid_i  (mshr_append_valid),
-      .append_i        (mshr_append),
-      .commit_valid_i  (commit_valid),
-      .commit_i        (commit),
-      .fetch_valid_o   (fetch_valid),
-      .fetch_o         (fetch),
-      .fetch_ready_i   (fetch_ready_i),
-      .fill_valid_i    (fill_valid_i),
-      .fill_i          (fill_i),
-      .fill_ready_o    (fill_ready),
-      .fill_op_valid_o (fill_op_valid),
-      .fill_op_o       (fill_op),
-      .fill_op_ready_i (fill_op_ready_i),
-      .replay_valid_o  (replay_valid),
-      .replay_o        (replay),
-      .replay_ready_i  (replay_ready),
-      .replay_wait_i   (replay_wait),
-      .owt_valid_i     (owt_valid_i),
-      .owt_line_i      (owt_line_i),
-      .bresp_valid_o   (mshr_bresp_valid),
-      .bresp_o         (mshr_bresp),
-      .err_valid_o     (mshr_err_valid),
-      .err_o           (mshr_err)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mshr_valid_o     (mshr_valid),
+      .mshr_line_o      (mshr_line),
+      .mshr_holds_way_o (mshr_holds_way),
+      .mshr_way_o       (mshr_way),
+      .mshr_full_o      (mshr_full),
+      .rsv_valid_o      (mshr_rsv_valid),
+      .rsv_idx_o        (mshr_rsv_idx),
+      .take_i           (mshr_take),
+      .alloc_valid_i    (mshr_alloc_valid),
+      .alloc_i          (mshr_alloc),
+      .unrsv_valid_i    (mshr_unrsv_valid),
+      .unrsv_i          (mshr_unrsv),
+      .append_valid_i   (mshr_append_valid),
+      .append_i         (mshr_append),
+      .commit_valid_i   (commit_valid),
+      .commit_i         (commit),
+      .fetch_valid_o    (fetch_valid),
+      .fetch_o          (fetch),
+      .fetch_ready_i    (fetch_ready_i),
+      .fill_valid_i     (fill_valid_i),
+      .fill_i           (fill_i),
+      .fill_ready_o     (fill_ready),
+      .fill_op_valid_o  (fill_op_valid),
+      .fill_op_o        (fill_op),
+      .fill_op_ready_i  (fill_op_ready_i),
+      .replay_valid_o   (replay_valid),
+      .replay_o         (replay),
+      .replay_ready_i   (replay_ready),
+      .replay_wait_i    (replay_wait),
+      .owt_valid_i      (owt_valid_i),
+      .owt_line_i       (owt_line_i),
+      .wbb_valid_i      (wbb_valid_i),
+      .wbb_line_i       (wbb_line_i),
+      .wbb_alloc_valid_i(wbb_alloc_valid),
+      .wbb_alloc_i      (wbb_alloc),
+      .owt_alloc_valid_i(owt_alloc_valid_i),
+      .owt_alloc_wbb_i  (owt_alloc_wbb_i),
+      .owt_alloc_idx_i  (owt_alloc_idx_i),
+      .replay_wbb_o     (replay_wbb),
+      .replay_owt_o     (replay_owt),
+      .bresp_valid_o    (mshr_bresp_valid),
+      .bresp_o          (mshr_bresp),
+      .err_valid_o      (mshr_err_valid),
+      .err_o            (mshr_err)
   );
 
 `endif

@@ -154,6 +154,8 @@ module hs_llc
   logic                              fill_op_valid;
   hs_fill_op_t                       fill_op;
   logic                              fill_op_ready;
+  logic [NUM_WBB-1:0]                replay_wbb;
+  logic [NUM_OWT-1:0]                replay_owt;
 
   // Writeback buffer and outstanding writes
   logic [NUM_WBB-1:0]                wbb_valid;
@@ -283,6 +285,8 @@ module hs_llc
     .replay_i            (replay),
     .replay_ready_o      (replay_ready),
     .replay_wait_o       (replay_wait),
+    .replay_wbb_i        (replay_wbb),
+    .replay_owt_i        (replay_owt),
     .maint_valid_i       (maint_valid),
     .maint_i             (maint_req),
     .maint_hold_i        (maint_hold),
@@ -378,6 +382,15 @@ module hs_llc
     .replay_wait_i       (replay_wait),
     .owt_valid_i         (owt_valid),
     .owt_line_i          (owt_line),
+    .wbb_valid_i         (wbb_valid),
+    .wbb_line_i          (wbb_line),
+    .wbb_alloc_valid_i   (wbb_alloc_valid),
+    .wbb_alloc_i         (wbb_alloc),
+    .owt_alloc_valid_i   (owt_alloc_valid),
+    .owt_alloc_wbb_i     (owt_alloc_wbb),
+    .owt_alloc_idx_i     (owt_alloc_idx),
+    .replay_wbb_o        (replay_wbb),
+    .replay_owt_o        (replay_owt),
     .bresp_valid_o       (bresp_valid[3]),
     .bresp_o             (bresp[3]),
     .err_valid_o         (err_valid[NUM_TAG_BANKS+1]),

@@ -7,7 +7,10 @@
 // then built into the replay register. A replay that the tag pipeline reports
 // waiting is dropped here with every later target of its MSHR, which are all
 // still on their list, and its MSHR is released when an OWT entry of its line
-// retires.
+// retires. The WBB and OWT entries that hold the replay register's line are
+// searched when the register loads and then follow the tables' valid bits and
+// allocations, so the tag pipeline checks the replay's hazards without a line
+// compare.
 
 module hs_mshr_replay
   import hs_pkg::*;
@@ -52,7 +55,19 @@ module hs_mshr_replay
     // Outstanding writes, and the waiting MSHRs that a retired one releases
     input  logic     [  NUM_OWT-1:0] owt_valid_i,
     input  hs_line_t [  NUM_OWT-1:0] owt_line_i,
-    output logic     [NUM_MSHRS-1:0] release_o
+    output logic     [NUM_MSHRS-1:0] release_o,
+
+    // WBB entries and their allocations, the memory port's AW of this cycle,
+    // and the entries of both tables that hold the replay register's line
+    input  logic          [      NUM_WBB-1:0] wbb_valid_i,
+    input  hs_line_t      [      NUM_WBB-1:0] wbb_line_i,
+    input  logic          [NUM_TAG_BANKS-1:0] wbb_alloc_valid_i,
+    input  hs_wbb_alloc_t [NUM_TAG_BANKS-1:0] wbb_alloc_i,
+    input  logic                              owt_alloc_valid_i,
+    input  hs_wbb_idx_t                       owt_alloc_wbb_i,
+    input  hs_owt_idx_t                       owt_alloc_idx_i,
+    output logic          [      NUM_WBB-1:0] replay_wbb_o,
+    output logic          [      NUM_OWT-1:0] replay_owt_o
 );
 
   `include "hs_assert.svh"
@@ -246,6 +261,71 @@ module hs_mshr_replay
     end
   end
 
+  // Hazard entries of the replay register. A line that enters the register
+  // is searched in full here, one cycle ahead of its check in the tag
+  // pipeline. While it waits there, its entries keep only those still valid
+  // and add those allocated for its line, like the request queues' flags.
+  // The pipeline masks them with the valid bits of the cycle it checks in.
+  logic [NUM_WBB-1:0] replay_wbb_q;
+  logic [NUM_OWT-1:0] replay_owt_q;
+  logic [NUM_WBB-1:0] fresh_wbb_now;
+  logic [NUM_WBB-1:0] fresh_wbb;
+  logic [NUM_OWT-1:0] fresh_owt;
+  logic [NUM_WBB-1:0] held_wbb_now;
+  logic [NUM_WBB-1:0] held_wbb;
+  logic [NUM_OWT-1:0] held_owt;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      fresh_wbb_now[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_next.line);
+    end
+    held_wbb_now = replay_wbb_q & wbb_valid_i;
+    fresh_wbb    = fresh_wbb_now;
+    held_wbb     = held_wbb_now;
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (wbb_alloc_valid_i[b] && (wbb_alloc_i[b].line == replay_next.line)) begin
+        fresh_wbb[wbb_alloc_i[b].idx] = 1'b1;
+      end
+      if (wbb_alloc_valid_i[b] && (wbb_alloc_i[b].line == replay_q.line)) begin
+        held_wbb[wbb_alloc_i[b].idx] = 1'b1;
+      end
+    end
+
+    // A WBB entry whose AW goes out now holds its line in the OWT from the
+    // next cycle on
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      fresh_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_next.line);
+    end
+    held_owt = replay_owt_q & owt_valid_i;
+    if (owt_alloc_valid_i && fresh_wbb_now[owt_alloc_wbb_i]) begin
+      fresh_owt[owt_alloc_idx_i] = 1'b1;
+    end
+    if (owt_alloc_valid_i && held_wbb_now[owt_alloc_wbb_i]) begin
+      held_owt[owt_alloc_idx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_wbb_q <= '0;
+      replay_owt_q <= '0;
+    end else begin
+      if (copy_move) begin
+        replay_wbb_q <= fresh_wbb;
+        replay_owt_q <= fresh_owt;
+      end else if (replay_free) begin
+        replay_wbb_q <= '0;
+        replay_owt_q <= '0;
+      end else begin
+        replay_wbb_q <= held_wbb;
+        replay_owt_q <= held_owt;
+      end
+    end
+  end
+
+  assign replay_wbb_o   = replay_wbb_q;
+  assign replay_owt_o   = replay_owt_q;
+
   assign replay_valid_o = replay_valid_q;
   assign replay_o       = replay_q;
   assign fire_o         = fire;
@@ -291,6 +371,8 @@ module hs_mshr_replay
   end
 
   `HS_ASSERT(one_retire, $onehot0(owt_fallen))
+  `HS_ASSERT(replay_owt_one, $onehot0(replay_owt_q & owt_valid_i))
+  `HS_ASSERT(replay_flags_clear, !replay_valid_q |-> (replay_wbb_q == '0) && (replay_owt_q == '0))
   `HS_ASSERT(pick_requested, pick_o |-> req_i[grant_idx])
   `HS_ASSERT(fresh_copy_valid, copy_fresh_q |-> copy_valid_q)
   `HS_ASSERT(issue_or_wait, !(fire && wait_now))
@@ -300,6 +382,24 @@ module hs_mshr_replay
              (replay_o)))
   `HS_ASSERT_KNOWN(replay_ready_known, replay_ready_i)
   `HS_ASSERT_KNOWN(replay_wait_known, replay_wait_i)
+
+`ifndef HS_NO_ASSERT
+  // The kept entries give what a full search in the checking cycle would
+  logic [NUM_WBB-1:0] search_wbb;
+  logic [NUM_OWT-1:0] search_owt;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      search_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_q.line);
+    end
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      search_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_q.line);
+    end
+  end
+
+  `HS_ASSERT(replay_wbb_exact, replay_valid_q |-> ((replay_wbb_q & wbb_valid_i) == search_wbb))
+  `HS_ASSERT(replay_owt_exact, replay_valid_q |-> ((replay_owt_q & owt_valid_i) == search_owt))
+`endif
 
   // A waiting report leaves nothing of its MSHR behind it
   `HS_ASSERT(wait_drops_all, wait_now |=> !(pick_valid_q && (pick_mshr_q == $past(replay_q.mshr)

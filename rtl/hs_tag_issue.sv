@@ -1,7 +1,7 @@
 // Replay hazards and the one-prediction-per-cycle rule across the two banks
 //
-// A replay has no registered hazard flags, so its WBB and OWT matches are
-// searched here in full. Each bank offers its best candidate and its best
+// The MSHR file keeps the WBB and OWT entries that hold the replay's line,
+// and here they are masked with the valid bits of this cycle. Each bank offers its best candidate and its best
 // unpredicted one. The bank with priority issues its best, and when that is
 // predicted the other bank may issue only an unpredicted one. A bank offering
 // a predicted replay gets priority; otherwise priority alternates every cycle.
@@ -13,13 +13,12 @@ module hs_tag_issue
     input logic clk_i,
     input logic rst_ni,
 
-    input  hs_line_t                  replay_line_i,
+    input  logic        [NUM_WBB-1:0] replay_wbb_i,
+    input  logic        [NUM_OWT-1:0] replay_owt_i,
     input  logic        [NUM_WBB-1:0] wbb_valid_i,
-    input  hs_line_t    [NUM_WBB-1:0] wbb_line_i,
     input  logic        [NUM_WBB-1:0] wbb_around_i,
     input  logic        [NUM_WBB-1:0] wbb_newest_i,
     input  logic        [NUM_OWT-1:0] owt_valid_i,
-    input  hs_line_t    [NUM_OWT-1:0] owt_line_i,
     output logic                      replay_hold_o,
     output logic                      replay_pin_valid_o,
     output hs_wbb_idx_t               replay_pin_o,
@@ -39,13 +38,10 @@ module hs_tag_issue
   logic [NUM_WBB-1:0] replay_pin_vec;
   logic [NUM_OWT-1:0] replay_owt;
 
+  assign replay_wbb = replay_wbb_i & wbb_valid_i;
+  assign replay_owt = replay_owt_i & owt_valid_i;
+
   always_comb begin
-    for (int e = 0; e < NUM_WBB; e++) begin
-      replay_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_line_i);
-    end
-    for (int o = 0; o < NUM_OWT; o++) begin
-      replay_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_line_i);
-    end
     replay_pin_vec = replay_wbb & ~wbb_around_i & wbb_newest_i;
     replay_pin_o   = '0;
     for (int e = 0; e < NUM_WBB; e++) begin

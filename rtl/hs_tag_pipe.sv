@@ -26,6 +26,10 @@ module hs_tag_pipe
     output logic    replay_ready_o,
     output logic    replay_wait_o,
 
+    // WBB and OWT entries that hold the replay's line, kept by the MSHR file
+    input logic [NUM_WBB-1:0] replay_wbb_i,
+    input logic [NUM_OWT-1:0] replay_owt_i,
+
     // Maintenance operations, one offer per bank
     input  logic    [NUM_TAG_BANKS-1:0] maint_valid_i,
     input  hs_req_t [NUM_TAG_BANKS-1:0] maint_i,
@@ -136,13 +140,12 @@ module hs_tag_pipe
   hs_tag_issue u_issue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .replay_line_i     (replay_i.line),
+      .replay_wbb_i      (replay_wbb_i),
+      .replay_owt_i      (replay_owt_i),
       .wbb_valid_i       (wbb_valid_i),
-      .wbb_line_i        (wbb_line_i),
       .wbb_around_i      (wbb_around_i),
       .wbb_newest_i      (wbb_newest_i),
       .owt_valid_i       (owt_valid_i),
-      .owt_line_i        (owt_line_i),
       .replay_hold_o     (replay_hold),
       .replay_pin_valid_o(replay_pin_valid),
       .replay_pin_o      (replay_pin),
@@ -158,6 +161,26 @@ module hs_tag_pipe
 
   // A replay held by a write of its line gives way at the port
   assign replay_wait_o  = replay_valid_i && replay_hold;
+
+`ifndef HS_NO_ASSERT
+  // The replay's kept entries give what a full search now would
+  logic [NUM_WBB-1:0] replay_search_wbb;
+  logic [NUM_OWT-1:0] replay_search_owt;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      replay_search_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_i.line);
+    end
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      replay_search_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_i.line);
+    end
+  end
+
+  `HS_ASSERT(replay_wbb_exact,
+             replay_valid_i |-> ((replay_wbb_i & wbb_valid_i) == replay_search_wbb))
+  `HS_ASSERT(replay_owt_exact,
+             replay_valid_i |-> ((replay_owt_i & owt_valid_i) == replay_search_owt))
+`endif
 
   // Banks
   logic          [NUM_TAG_BANKS-1:0] train_valid;

@@ -140,6 +140,9 @@ module tb;
   logic           [      NUM_WBB-1:0] wbb_newest;
   logic           [      NUM_OWT-1:0] owt_valid;
   hs_line_t       [      NUM_OWT-1:0] owt_line;
+  logic                               owt_alloc_valid;
+  hs_wbb_idx_t                        owt_alloc_wbb;
+  hs_owt_idx_t                        owt_alloc_idx;
   logic           [NUM_TAG_BANKS-1:0] wbb_rsv_valid;
   hs_wbb_idx_t    [NUM_TAG_BANKS-1:0] wbb_rsv_idx;
   logic           [NUM_TAG_BANKS-1:0] wbb_take = '0;
@@ -190,6 +193,15 @@ module tb;
       .replay_wait_i   (replay_wait),
       .owt_valid_i     (owt_valid),
       .owt_line_i      (owt_line),
+      .wbb_valid_i      (wbb_valid),
+      .wbb_line_i       (wbb_line),
+      .wbb_alloc_valid_i(wbb_alloc_valid),
+      .wbb_alloc_i      (wbb_alloc),
+      .owt_alloc_valid_i(owt_alloc_valid),
+      .owt_alloc_wbb_i  (owt_alloc_wbb),
+      .owt_alloc_idx_i  (owt_alloc_idx),
+      .replay_wbb_o     (),
+      .replay_owt_o     (),
       .bresp_valid_o   (bresp_valid),
       .bresp_o         (bresp),
       .err_valid_o     (mshr_err_valid),
@@ -234,6 +246,9 @@ module tb;
       .wbb_newest_o  (wbb_newest),
       .owt_valid_o   (owt_valid),
       .owt_line_o    (owt_line),
+      .owt_alloc_valid_o(owt_alloc_valid),
+      .owt_alloc_wbb_o  (owt_alloc_wbb),
+      .owt_alloc_idx_o  (owt_alloc_idx),
       .rsv_valid_o   (wbb_rsv_valid),
       .rsv_idx_o     (wbb_rsv_idx),
       .take_i        (wbb_take),

@@ -100,6 +100,20 @@ module tb;
   logic             [               1:0] commit_valid;
   hs_commit_t       [               1:0] commit;
 
+  // The replay's WBB and OWT entries, which the MSHR file keeps, searched
+  // here in full
+  logic             [       NUM_WBB-1:0] replay_wbb;
+  logic             [       NUM_OWT-1:0] replay_owt;
+
+  always_comb begin
+    for (int e = 0; e < NUM_WBB; e++) begin
+      replay_wbb[e] = wbb_valid[e] && (wbb_line[e] == replay.line);
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      replay_owt[o] = owt_valid[o] && (owt_line[o] == replay.line);
+    end
+  end
+
   hs_tag_pipe dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -114,6 +128,8 @@ module tb;
       .replay_i           (replay),
       .replay_ready_o     (replay_ready),
       .replay_wait_o      (),
+      .replay_wbb_i       (replay_wbb),
+      .replay_owt_i       (replay_owt),
       .maint_valid_i      ('0),
       .maint_i            ('0),
       .maint_hold_i       ('0),
