@@ -352,7 +352,8 @@ that it had to survive. Row L1 was worked through by the designer. Rows L2
 to L6 are the findings of a review of the registered maintenance offer by a
 reviewer who read only the specification and the change. Row L7 was found by
 a bounded run of the bank queue proof, and its fix has had no review of its
-own.
+own. Row L8, the replay's kept hazard entries, was worked through by the
+designer and has had no review of its own.
 
 .. list-table::
    :header-rows: 1
@@ -446,3 +447,21 @@ own.
      - ``queue_starve`` (6 of its 76 rounds over its limit before the fix,
        none after); the ``queue`` task of ``formal/tag.sby``, bounded at 16
        cycles; the queue budget's assertion in every top-level test
+   * - L8
+     - The replay's WBB and OWT entries are searched when the replay register
+       loads, a cycle before the tag pipeline checks them. A write-around of
+       the line whose AW goes out in that cycle takes an OWT entry that the
+       search does not see, and a dirty victim of the line allocated by a
+       commit of that cycle is not valid yet, so the replay would pass the
+       write or miss its pin. An OWT entry that retires while the replay
+       waits at the port would hold it for a write that is gone.
+     - high
+     - The kept entries add the OWT entry of an AW given to one of their WBB
+       entries and a WBB allocation for their line, as the queue flags do,
+       and drop entries whose valid bit has fallen. The tag pipeline masks
+       them with the valid bits of the checking cycle. The MSHR file and the
+       tag pipeline assert that the masked entries equal a full search
+       (``replay_wbb_exact``, ``replay_owt_exact``).
+     - built
+     - the two assertions in ``dv/unit/mshr`` and every top-level test;
+       ``replay_giveway``, ``giveway_b_cycle``, ``merge_around``

@@ -1134,6 +1134,20 @@ that serves reads holds the RAM's read port, if its kind needs the RAM. The
 read copy keeps the RAM data of its first cycle, because a later read
 replaces it on the port.
 
+The replay register also keeps the WBB and OWT entries that hold its line,
+for hold rule 4 and the WBB pin, so the tag pipeline checks a replay without
+a line compare. When a request is loaded, its line is searched against both
+tables in that cycle. A WBB entry allocated for the line by a commit of that
+cycle is added, and so is the OWT entry given to a WBB entry of the line
+whose AW goes out in that cycle, because neither is valid until the next
+cycle. While the replay waits in the register, the kept entries follow the
+same two rules and drop every entry whose valid bit has fallen. The tag
+pipeline masks them with the valid bits of the cycle it checks in, so the
+check is the one a full search in that cycle would give. For example, a
+replay loaded in the cycle in which the AW of its line's write-around goes
+out waits for that write in its first cycle at the port, although the OWT
+shows the entry only from then on.
+
 An append writes its target into the RAM in its own cycle, and the request
 bits see it one cycle after its count does, so the target is picked two
 cycles after the append and read three cycles after it at the earliest. A
