@@ -167,6 +167,7 @@ module hs_llc
   logic                              owt_alloc_valid;
   hs_wbb_idx_t                       owt_alloc_wbb;
   hs_owt_idx_t                       owt_alloc_idx;
+  logic [NUM_OWT-1:0]                owt_retire;
   logic [NUM_TAG_BANKS-1:0]          wbb_rsv_valid;
   hs_wbb_idx_t [NUM_TAG_BANKS-1:0]   wbb_rsv_idx;
   logic [NUM_TAG_BANKS-1:0]          wbb_take;
@@ -314,6 +315,7 @@ module hs_llc
     .owt_alloc_valid_i   (owt_alloc_valid),
     .owt_alloc_wbb_i     (owt_alloc_wbb),
     .owt_alloc_idx_i     (owt_alloc_idx),
+    .owt_retire_i        (owt_retire),
     .wbb_rsv_valid_i     (wbb_rsv_valid),
     .wbb_rsv_idx_i       (wbb_rsv_idx),
     .wbb_take_o          (wbb_take),
@@ -460,6 +462,7 @@ module hs_llc
     .owt_alloc_valid_o   (owt_alloc_valid),
     .owt_alloc_wbb_o     (owt_alloc_wbb),
     .owt_alloc_idx_o     (owt_alloc_idx),
+    .owt_retire_o        (owt_retire),
     .rsv_valid_o         (wbb_rsv_valid),
     .rsv_idx_o           (wbb_rsv_idx),
     .take_i              (wbb_take),

@@ -66,6 +66,7 @@ module hs_tag_pipe
     input logic                      owt_alloc_valid_i,
     input hs_wbb_idx_t               owt_alloc_wbb_i,
     input hs_owt_idx_t               owt_alloc_idx_i,
+    input logic        [NUM_OWT-1:0] owt_retire_i,
 
     // WBB reservation, allocation, forward pins
     input logic [NUM_TAG_BANKS-1:0] wbb_rsv_valid_i,
@@ -252,6 +253,7 @@ module hs_tag_pipe
         .owt_alloc_valid_i  (owt_alloc_valid_i),
         .owt_alloc_wbb_i    (owt_alloc_wbb_i),
         .owt_alloc_idx_i    (owt_alloc_idx_i),
+        .owt_retire_i       (owt_retire_i),
         .mshr_rsv_valid_i   (mshr_rsv_valid_i[b]),
         .mshr_rsv_idx_i     (mshr_rsv_idx_i[b]),
         .mshr_take_o        (mshr_take_o[b]),

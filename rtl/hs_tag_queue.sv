@@ -8,6 +8,8 @@
 // the memory port's AWs and the tables' valid bits, so at issue they are
 // exact without a line or set compare on the issue path. An entry whose line
 // has a live MSHR is appended to that MSHR instead of entering lookup.
+// The OWT flag is cleared by the B response that retires its entry, so the
+// OWT's valid bits are not on the issue path either.
 
 module hs_tag_queue
   import hs_pkg::*;
@@ -34,10 +36,12 @@ module hs_tag_queue
     input hs_line_t [  NUM_OWT-1:0] owt_line_i,
     input logic     [NUM_MSHRS-1:0] mshr_full_i,
 
-    // OWT allocation by the memory port's AW of this cycle
-    input logic        owt_alloc_valid_i,
-    input hs_wbb_idx_t owt_alloc_wbb_i,
-    input hs_owt_idx_t owt_alloc_idx_i,
+    // OWT allocation by the memory port's AW of this cycle, and the entries
+    // that a B response retires in this cycle
+    input logic                      owt_alloc_valid_i,
+    input hs_wbb_idx_t               owt_alloc_wbb_i,
+    input hs_owt_idx_t               owt_alloc_idx_i,
+    input logic        [NUM_OWT-1:0] owt_retire_i,
 
     // This bank's allocations in the current commit
     input logic         mshr_alloc_valid_i,
@@ -158,7 +162,7 @@ module hs_tag_queue
     end
     push_owt_idx = '0;
     for (int o = 0; o < NUM_OWT; o++) begin
-      push_owt[o] = owt_valid_i[o] && (owt_line_i[o] == push_i.line);
+      push_owt[o] = owt_valid_i[o] && !owt_retire_i[o] && (owt_line_i[o] == push_i.line);
       if (push_owt[o]) begin
         push_owt_idx |= hs_owt_idx_t'(o);
       end
@@ -207,7 +211,7 @@ module hs_tag_queue
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       mshr_live[i] = (mshr_vec_q[i] & mshr_valid_i) != '0;
-      owt_live[i] = owt_hit_q[i] && owt_valid_i[owt_idx_q[i]];
+      owt_live[i] = owt_hit_q[i];
       wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
       owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
       pin_vec[i] = wbb_live[i] & ~wbb_around_i & wbb_newest_i & {NUM_WBB{!mshr_live[i]}};
@@ -430,7 +434,7 @@ module hs_tag_queue
         mshr_vec_d[i] = NUM_MSHRS'(1) << mshr_alloc_idx_i;
         mshr_idx_d[i] = mshr_alloc_idx_i;
       end
-      owt_hit_d[i] = owt_live[i] || owt_from_aw[i];
+      owt_hit_d[i] = (owt_hit_q[i] && !owt_retire_i[owt_idx_q[i]]) || owt_from_aw[i];
       if (owt_from_aw[i]) begin
         owt_idx_d[i] = owt_alloc_idx_i;
       end
@@ -527,6 +531,7 @@ module hs_tag_queue
   `HS_ASSERT(one_owt_per_line, push_valid_i |-> $onehot0(push_owt))
   `HS_ASSERT(aw_from_valid_wbb, owt_alloc_valid_i |-> wbb_valid_i[owt_alloc_wbb_i])
   `HS_ASSERT(push_aw_no_owt, push_valid_i && push_aw |-> (push_owt == '0))
+  `HS_ASSERT(retire_valid_owt, (owt_retire_i & ~owt_valid_i) == '0)
   `HS_ASSERT(pop_one_kind, !(pop_any_i && pop_np_i))
   `HS_ASSERT(pop_any_ready, pop_any_i |-> any_valid_o)
   `HS_ASSERT(pop_np_ready, pop_np_i |-> np_found_o)

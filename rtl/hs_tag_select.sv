@@ -60,10 +60,12 @@ module hs_tag_select
     input logic     [  NUM_OWT-1:0] owt_valid_i,
     input hs_line_t [  NUM_OWT-1:0] owt_line_i,
 
-    // OWT allocation by the memory port's AW of this cycle
-    input logic        owt_alloc_valid_i,
-    input hs_wbb_idx_t owt_alloc_wbb_i,
-    input hs_owt_idx_t owt_alloc_idx_i,
+    // OWT allocation by the memory port's AW of this cycle, and the entries
+    // that a B response retires in this cycle
+    input logic                      owt_alloc_valid_i,
+    input hs_wbb_idx_t               owt_alloc_wbb_i,
+    input hs_owt_idx_t               owt_alloc_idx_i,
+    input logic        [NUM_OWT-1:0] owt_retire_i,
 
     // This bank's allocations in the current commit
     input logic         mshr_alloc_valid_i,
@@ -144,6 +146,7 @@ module hs_tag_select
       .owt_alloc_valid_i (owt_alloc_valid_i),
       .owt_alloc_wbb_i   (owt_alloc_wbb_i),
       .owt_alloc_idx_i   (owt_alloc_idx_i),
+      .owt_retire_i      (owt_retire_i),
       .mshr_alloc_valid_i(mshr_alloc_valid_i),
       .mshr_alloc_idx_i  (mshr_alloc_idx_i),
       .mshr_alloc_line_i (mshr_alloc_line_i),

@@ -67,6 +67,7 @@ module tb;
   logic                                  owt_alloc_valid;
   hs_wbb_idx_t                           owt_alloc_wbb;
   hs_owt_idx_t                           owt_alloc_idx;
+  logic             [       NUM_OWT-1:0] owt_retire;
   logic             [               1:0] wbb_rsv_valid;
   hs_wbb_idx_t      [               1:0] wbb_rsv_idx;
   logic             [               1:0] wbb_take;
@@ -157,6 +158,7 @@ module tb;
       .owt_alloc_valid_i  (owt_alloc_valid),
       .owt_alloc_wbb_i    (owt_alloc_wbb),
       .owt_alloc_idx_i    (owt_alloc_idx),
+      .owt_retire_i       (owt_retire),
       .wbb_rsv_valid_i    (wbb_rsv_valid),
       .wbb_rsv_idx_i      (wbb_rsv_idx),
       .wbb_take_o         (wbb_take),
@@ -412,6 +414,8 @@ module tb;
     for (int o = 0; o < NUM_OWT; o++) begin
       owt_valid[o] = o_valid[o];
       owt_line[o]  = o_line[o];
+      // An entry at the end of its timer is cleared by this cycle's update
+      owt_retire[o] = o_valid[o] && (o_timer[o] == 0);
     end
     owt_alloc_valid = aw_pend;
     owt_alloc_wbb   = hs_wbb_idx_t'(aw_pend_wbb);
