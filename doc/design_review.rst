@@ -352,8 +352,9 @@ that it had to survive. Row L1 was worked through by the designer. Rows L2
 to L6 are the findings of a review of the registered maintenance offer by a
 reviewer who read only the specification and the change. Row L7 was found by
 a bounded run of the bank queue proof, and its fix has had no review of its
-own. Row L8, the replay's kept hazard entries, was worked through by the
-designer and has had no review of its own.
+own. Rows L8 and L9, the replay's kept hazard entries and the queue's OWT
+flag cleared by the B response, were worked through by the designer and have
+had no review of their own.
 
 .. list-table::
    :header-rows: 1
@@ -465,3 +466,19 @@ designer and has had no review of its own.
      - built
      - the two assertions in ``dv/unit/mshr`` and every top-level test;
        ``replay_giveway``, ``giveway_b_cycle``, ``merge_around``
+   * - L9
+     - The queue's OWT flag is cleared by the B that retires its entry rather
+       than masked with the OWT's valid bits at issue. A request to line L
+       pushed in the cycle of the B of L's only write finds the entry still
+       valid, keeps the flag after the entry has gone and waits until that
+       OWT index is used and retired again, for good if no other write
+       comes.
+     - high
+     - The search at push leaves out the entry whose B arrives in that
+       cycle, as the OWT's own search for new WBB entries does. The queue
+       asserts that its flag equals a full search of the OWT
+       (``owt_flag_exact``) and that a retired entry was valid
+       (``retire_valid_owt``).
+     - built
+     - the two assertions in ``dv/unit/tag_pipe`` and every top-level test;
+       ``writeback_race``, ``seq_around_read``

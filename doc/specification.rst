@@ -223,6 +223,15 @@ cycle before issue.
    in check will rewrite its set row at commit, the issue stage leaves empty
    the lookup slot that falls in that commit cycle.
 
+Each queue entry keeps the WBB and OWT entries that hold its line, found by
+a full search when the entry is pushed and then updated, so that rules 3 and
+4 need no line compare at issue. A WBB entry is added when a commit of the
+bank allocates it for the line and counts only while its valid bit is set.
+An OWT entry is added when the memory port sends the AW of one of the kept
+WBB entries, and it is dropped in the cycle of the B response that retires
+it, because its valid bit falls in the next cycle. For the same reason the
+search at push leaves out an OWT entry whose B arrives in that cycle.
+
 Maintenance operations follow these rules with the differences given in
 "Maintenance".
 
