@@ -51,12 +51,10 @@ module hs_evict
     output logic     [NUM_OWT-1:0] owt_valid_o,
     output hs_line_t [NUM_OWT-1:0] owt_line_o,
 
-    // AW taken this cycle: its WBB entry and the OWT entry it allocates. B
-    // taken this cycle: the OWT entry it retires.
-    output logic                      owt_alloc_valid_o,
-    output hs_wbb_idx_t               owt_alloc_wbb_o,
-    output hs_owt_idx_t               owt_alloc_idx_o,
-    output logic        [NUM_OWT-1:0] owt_retire_o,
+    // AW taken this cycle: its WBB entry and the OWT entry it allocates
+    output logic        owt_alloc_valid_o,
+    output hs_wbb_idx_t owt_alloc_wbb_o,
+    output hs_owt_idx_t owt_alloc_idx_o,
 
     // Reservation per tag bank, allocation or return at commit, forward pins
     output logic [NUM_TAG_BANKS-1:0] rsv_valid_o,
@@ -191,7 +189,6 @@ module hs_evict
       .b_resp_i     (hs_resp_e'(m_bresp_i)),
       .retire_o     (retire),
       .retire_idx_o (retire_idx),
-      .retire_vec_o (owt_retire_o),
       .err_valid_o  (err_valid_o),
       .err_o        (err_o)
   );

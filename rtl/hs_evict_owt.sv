@@ -21,12 +21,11 @@ module hs_evict_owt
     output hs_owt_idx_t [NUM_TAG_BANKS-1:0] search_idx_o,
 
     // Write responses
-    input  logic                      b_valid_i,
-    input  hs_owt_idx_t               b_idx_i,
-    input  hs_resp_e                  b_resp_i,
-    output logic                      retire_o,
-    output hs_owt_idx_t               retire_idx_o,
-    output logic        [NUM_OWT-1:0] retire_vec_o,
+    input  logic        b_valid_i,
+    input  hs_owt_idx_t b_idx_i,
+    input  hs_resp_e    b_resp_i,
+    output logic        retire_o,
+    output hs_owt_idx_t retire_idx_o,
 
     output logic        err_valid_o,
     output hs_err_evt_t err_o
@@ -75,7 +74,6 @@ module hs_evict_owt
   assign line_o       = line_q;
   assign retire_o     = b_valid_i;
   assign retire_idx_o = b_idx_i;
-  assign retire_vec_o = retire_onehot;
 
   // Line search, without the entry that retires this cycle. A line has at
   // most one write outstanding, so at most one entry matches.

@@ -462,7 +462,6 @@ module hs_llc
     .owt_alloc_valid_o   (owt_alloc_valid),
     .owt_alloc_wbb_o     (owt_alloc_wbb),
     .owt_alloc_idx_o     (owt_alloc_idx),
-    .owt_retire_o        (owt_retire),
     .rsv_valid_o         (wbb_rsv_valid),
     .rsv_idx_o           (wbb_rsv_idx),
     .take_i              (wbb_take),
@@ -546,8 +545,16 @@ module hs_llc
     .irq_o               (irq_o)
   );
 
-  // B responses as the OWT retires them
+  // B responses as the OWT retires them. The tag pipeline takes them from the
+  // port, so that no path runs through the memory port unit into its queues.
   assign m_b_take = m_bvalid_i && m_bready_o;
+
+  always_comb begin
+    owt_retire = '0;
+    if (m_b_take) begin
+      owt_retire[hs_owt_idx_t'(m_bid_i)] = 1'b1;
+    end
+  end
 
   hs_maint u_maint (
     .clk_i               (clk_i),
