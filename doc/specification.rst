@@ -1129,7 +1129,8 @@ sits in front of the target RAMs' addresses:
    * - Read copy
      - t + 1
      - the bank's target RAM is read at row ``{mshr, slot}`` from the pick
-       register alone, for the kinds that come from the list
+       register alone, for the kinds that come from the list, and the MSHR's
+       line is loaded
    * - Replay register
      - t + 2
      - the request is formed from the RAM data on the port, or from the
@@ -1146,7 +1147,7 @@ replaces it on the port.
 The replay register also keeps the WBB and OWT entries that hold its line,
 for hold rule 4 and the WBB pin, so the tag pipeline checks a replay without
 a line compare. When a request is loaded, its line is searched against both
-tables in that cycle. A WBB entry allocated for the line by a commit of that
+tables in that cycle, from the line in the read copy. A WBB entry allocated for the line by a commit of that
 cycle is added, and so is the OWT entry given to a WBB entry of the line
 whose AW goes out in that cycle, because neither is valid until the next
 cycle. While the replay waits in the register, the kept entries follow the

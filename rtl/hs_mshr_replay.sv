@@ -3,7 +3,8 @@
 // Three registers in a row. The round-robin pick over the registered request
 // bits loads the pick register with the MSHR, its kind, its bank and the ring
 // slot of its target. The next cycle reads the target RAM from that register
-// alone, and the read copy keeps the RAM data while it waits. The request is
+// alone, and the read copy takes the MSHR's line and keeps the RAM data while
+// it waits. The request is
 // then built into the replay register. A replay that the tag pipeline reports
 // waiting is dropped here with every later target of its MSHR, which are all
 // still on their list, and its MSHR is released when an OWT entry of its line
@@ -91,6 +92,7 @@ module hs_mshr_replay
   hs_mshr_idx_t    copy_mshr_q;
   hs_replay_kind_e copy_kind_q;
   bank_t           copy_bank_q;
+  hs_line_t        copy_line_q;
   logic            copy_fresh_q;
   hs_target_t      copy_target_q;
   hs_target_t      copy_target;
@@ -187,12 +189,14 @@ module hs_mshr_replay
       copy_mshr_q  <= '0;
       copy_kind_q  <= KIND_PRIMARY;
       copy_bank_q  <= '0;
+      copy_line_q  <= '0;
     end else begin
       if (pick_move) begin
         copy_valid_q <= 1'b1;
         copy_mshr_q  <= pick_mshr_q;
         copy_kind_q  <= pick_kind_q;
         copy_bank_q  <= pick_bank_q;
+        copy_line_q  <= line_i[pick_mshr_q];
       end else if (copy_move || copy_drop) begin
         copy_valid_q <= 1'b0;
       end
@@ -231,7 +235,7 @@ module hs_mshr_replay
       replay_next.part      = copy_target.part;
       replay_next.atomic    = copy_target.atomic;
     end
-    replay_next.line       = line_i[copy_mshr_q];
+    replay_next.line       = copy_line_q;
     replay_next.replay     = 1'b1;
     replay_next.mshr       = copy_mshr_q;
     replay_next.merged     = from_list(copy_kind_q);
@@ -375,6 +379,7 @@ module hs_mshr_replay
   `HS_ASSERT(replay_flags_clear, !replay_valid_q |-> (replay_wbb_q == '0) && (replay_owt_q == '0))
   `HS_ASSERT(pick_requested, pick_o |-> req_i[grant_idx])
   `HS_ASSERT(fresh_copy_valid, copy_fresh_q |-> copy_valid_q)
+  `HS_ASSERT(copy_line_kept, copy_valid_q |-> (copy_line_q == line_i[copy_mshr_q]))
   `HS_ASSERT(issue_or_wait, !(fire && wait_now))
   `HS_ASSERT(read_not_held, read_o |-> !walk_hold_i)
   `HS_ASSERT(replay_held,
