@@ -165,10 +165,13 @@ At most two rows may be waived, each with its reason in the status column.
 
 Results
 -------
-The table below is the run of ``make mutants`` on the committed tree: 57 rows
-killed, the two waived rows surviving as their status says, m52 surviving as
-proved equivalent by ``prove_reset.sh`` and m74 as proved equivalent by
-``prove_harness.sh``.
+The table below is the run of ``make mutants`` on the committed tree before
+rows m78 to m81 were drawn: 57 rows killed, the two waived rows surviving as
+their status says, m52 surviving as proved equivalent by ``prove_reset.sh``
+and m74 as proved equivalent by ``prove_harness.sh``. The rows of the files
+changed since, and m78 to m81, come from runs of ``run.sh`` with their ids,
+described below. A full ``make mutants`` has not been run on the present
+tree.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
@@ -204,6 +207,18 @@ m73 to m77 were drawn by ``draw.sh 6 BASE`` from the lines added for the
 retimed MSHR state, data bank pick, stealing scores and register setup and
 for the issue rule of the bank queue, which gave five rows. Row m46 left when
 the counter carry hold register went with the register setup change.
+Rows m78 to m80 were drawn by ``draw.sh 3 BASE`` from the lines added for
+the replay register's kept hazard entries, and m81 by ``draw.sh 2 BASE`` from
+the lines added for the bank queue's OWT flag cleared by the B response,
+which gave one row. With those changes the rows of every changed file were
+run again (m06, m25, m27, m30, m38, m39, m50, m54, m58, m60 to m64, m69 to
+m72, m75, m76 and the new rows). All were killed but m78, which drops the
+WBB allocation that the replay register adds when a commit of the same cycle
+allocates a WBB entry for the line it loads. The MSHR unit test never
+allocates a WBB entry for the line of an MSHR, and in the slice only a write
+around of the MSHR's own line can, in the cycle its next target loads. The
+row also survived ``merge_around`` and ``random``, so it is a survivor without
+a catching test, and it has not been proved equivalent.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -269,6 +284,10 @@ m74   rtl/hs_mshr_file.sv     465   data     unit_mshr           equivalent
 m75   rtl/hs_mshr_file.sv     551   control  unit_mshr           killed
 m76   rtl/hs_mshr_file.sv     800   control  unit_mshr           killed
 m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
+m78   rtl/hs_mshr_replay.sv   287   control  unit_mshr           survived
+m79   rtl/hs_mshr_replay.sv   299   data     unit_mshr           killed
+m80   rtl/hs_mshr_replay.sv   301   control  unit_mshr           killed
+m81   rtl/hs_tag_queue.sv     165   control  unit_tag_pipe       killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
