@@ -241,6 +241,15 @@ cycle before issue.
    in check will rewrite its set row at commit, the issue stage leaves empty
    the lookup slot that falls in that commit cycle.
 
+Each queue entry keeps the WBB and OWT entries that hold its line, found by
+a full search when the entry is pushed and then updated, so that rules 3 and
+4 need no line compare at issue. A WBB entry is added when a commit of the
+bank allocates it for the line and counts only while its valid bit is set.
+An OWT entry is added when the memory port sends the AW of one of the kept
+WBB entries, and it is dropped in the cycle of the B response that retires
+it, because its valid bit falls in the next cycle. For the same reason the
+search at push leaves out an OWT entry whose B arrives in that cycle.
+
 Maintenance operations follow these rules with the differences given in
 "Maintenance".
 
@@ -1138,7 +1147,8 @@ sits in front of the target RAMs' addresses:
    * - Read copy
      - t + 1
      - the bank's target RAM is read at row ``{mshr, slot}`` from the pick
-       register alone, for the kinds that come from the list
+       register alone, for the kinds that come from the list, and the MSHR's
+       line is loaded
    * - Replay register
      - t + 2
      - the request is formed from the RAM data on the port, or from the
@@ -1151,6 +1161,20 @@ cycle. The pick register does not move on while the copy walk of a fill
 that serves reads holds the RAM's read port, if its kind needs the RAM. The
 read copy keeps the RAM data of its first cycle, because a later read
 replaces it on the port.
+
+The replay register also keeps the WBB and OWT entries that hold its line,
+for hold rule 4 and the WBB pin, so the tag pipeline checks a replay without
+a line compare. When a request is loaded, its line is searched against both
+tables in that cycle, from the line in the read copy. A WBB entry allocated for the line by a commit of that
+cycle is added, and so is the OWT entry given to a WBB entry of the line
+whose AW goes out in that cycle, because neither is valid until the next
+cycle. While the replay waits in the register, the kept entries follow the
+same two rules and drop every entry whose valid bit has fallen. The tag
+pipeline masks them with the valid bits of the cycle it checks in, so the
+check is the one a full search in that cycle would give. For example, a
+replay loaded in the cycle in which the AW of its line's write-around goes
+out waits for that write in its first cycle at the port, although the OWT
+shows the entry only from then on.
 
 An append writes its target into the RAM in its own cycle, and the request
 bits see it one cycle after its count does, so the target is picked two

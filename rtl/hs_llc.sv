@@ -154,6 +154,8 @@ module hs_llc
   logic                              fill_op_valid;
   hs_fill_op_t                       fill_op;
   logic                              fill_op_ready;
+  logic [NUM_WBB-1:0]                replay_wbb;
+  logic [NUM_OWT-1:0]                replay_owt;
 
   // Writeback buffer and outstanding writes
   logic [NUM_WBB-1:0]                wbb_valid;
@@ -165,6 +167,7 @@ module hs_llc
   logic                              owt_alloc_valid;
   hs_wbb_idx_t                       owt_alloc_wbb;
   hs_owt_idx_t                       owt_alloc_idx;
+  logic [NUM_OWT-1:0]                owt_retire;
   logic [NUM_TAG_BANKS-1:0]          wbb_rsv_valid;
   hs_wbb_idx_t [NUM_TAG_BANKS-1:0]   wbb_rsv_idx;
   logic [NUM_TAG_BANKS-1:0]          wbb_take;
@@ -283,6 +286,8 @@ module hs_llc
     .replay_i            (replay),
     .replay_ready_o      (replay_ready),
     .replay_wait_o       (replay_wait),
+    .replay_wbb_i        (replay_wbb),
+    .replay_owt_i        (replay_owt),
     .maint_valid_i       (maint_valid),
     .maint_i             (maint_req),
     .maint_hold_i        (maint_hold),
@@ -310,6 +315,7 @@ module hs_llc
     .owt_alloc_valid_i   (owt_alloc_valid),
     .owt_alloc_wbb_i     (owt_alloc_wbb),
     .owt_alloc_idx_i     (owt_alloc_idx),
+    .owt_retire_i        (owt_retire),
     .wbb_rsv_valid_i     (wbb_rsv_valid),
     .wbb_rsv_idx_i       (wbb_rsv_idx),
     .wbb_take_o          (wbb_take),
@@ -378,6 +384,15 @@ module hs_llc
     .replay_wait_i       (replay_wait),
     .owt_valid_i         (owt_valid),
     .owt_line_i          (owt_line),
+    .wbb_valid_i         (wbb_valid),
+    .wbb_line_i          (wbb_line),
+    .wbb_alloc_valid_i   (wbb_alloc_valid),
+    .wbb_alloc_i         (wbb_alloc),
+    .owt_alloc_valid_i   (owt_alloc_valid),
+    .owt_alloc_wbb_i     (owt_alloc_wbb),
+    .owt_alloc_idx_i     (owt_alloc_idx),
+    .replay_wbb_o        (replay_wbb),
+    .replay_owt_o        (replay_owt),
     .bresp_valid_o       (bresp_valid[3]),
     .bresp_o             (bresp[3]),
     .err_valid_o         (err_valid[NUM_TAG_BANKS+1]),
@@ -530,8 +545,16 @@ module hs_llc
     .irq_o               (irq_o)
   );
 
-  // B responses as the OWT retires them
+  // B responses as the OWT retires them. The tag pipeline takes them from the
+  // port, so that no path runs through the memory port unit into its queues.
   assign m_b_take = m_bvalid_i && m_bready_o;
+
+  always_comb begin
+    owt_retire = '0;
+    if (m_b_take) begin
+      owt_retire[hs_owt_idx_t'(m_bid_i)] = 1'b1;
+    end
+  end
 
   hs_maint u_maint (
     .clk_i               (clk_i),

@@ -3,11 +3,15 @@
 // Three registers in a row. The round-robin pick over the registered request
 // bits loads the pick register with the MSHR, its kind, its bank and the ring
 // slot of its target. The next cycle reads the target RAM from that register
-// alone, and the read copy keeps the RAM data while it waits. The request is
+// alone, and the read copy takes the MSHR's line and keeps the RAM data while
+// it waits. The request is
 // then built into the replay register. A replay that the tag pipeline reports
 // waiting is dropped here with every later target of its MSHR, which are all
 // still on their list, and its MSHR is released when an OWT entry of its line
-// retires.
+// retires. The WBB and OWT entries that hold the replay register's line are
+// searched when the register loads and then follow the tables' valid bits and
+// allocations, so the tag pipeline checks the replay's hazards without a line
+// compare.
 
 module hs_mshr_replay
   import hs_pkg::*;
@@ -52,7 +56,19 @@ module hs_mshr_replay
     // Outstanding writes, and the waiting MSHRs that a retired one releases
     input  logic     [  NUM_OWT-1:0] owt_valid_i,
     input  hs_line_t [  NUM_OWT-1:0] owt_line_i,
-    output logic     [NUM_MSHRS-1:0] release_o
+    output logic     [NUM_MSHRS-1:0] release_o,
+
+    // WBB entries and their allocations, the memory port's AW of this cycle,
+    // and the entries of both tables that hold the replay register's line
+    input  logic          [      NUM_WBB-1:0] wbb_valid_i,
+    input  hs_line_t      [      NUM_WBB-1:0] wbb_line_i,
+    input  logic          [NUM_TAG_BANKS-1:0] wbb_alloc_valid_i,
+    input  hs_wbb_alloc_t [NUM_TAG_BANKS-1:0] wbb_alloc_i,
+    input  logic                              owt_alloc_valid_i,
+    input  hs_wbb_idx_t                       owt_alloc_wbb_i,
+    input  hs_owt_idx_t                       owt_alloc_idx_i,
+    output logic          [      NUM_WBB-1:0] replay_wbb_o,
+    output logic          [      NUM_OWT-1:0] replay_owt_o
 );
 
   `include "hs_assert.svh"
@@ -76,6 +92,7 @@ module hs_mshr_replay
   hs_mshr_idx_t    copy_mshr_q;
   hs_replay_kind_e copy_kind_q;
   bank_t           copy_bank_q;
+  hs_line_t        copy_line_q;
   logic            copy_fresh_q;
   hs_target_t      copy_target_q;
   hs_target_t      copy_target;
@@ -172,12 +189,14 @@ module hs_mshr_replay
       copy_mshr_q  <= '0;
       copy_kind_q  <= KIND_PRIMARY;
       copy_bank_q  <= '0;
+      copy_line_q  <= '0;
     end else begin
       if (pick_move) begin
         copy_valid_q <= 1'b1;
         copy_mshr_q  <= pick_mshr_q;
         copy_kind_q  <= pick_kind_q;
         copy_bank_q  <= pick_bank_q;
+        copy_line_q  <= line_i[pick_mshr_q];
       end else if (copy_move || copy_drop) begin
         copy_valid_q <= 1'b0;
       end
@@ -216,7 +235,7 @@ module hs_mshr_replay
       replay_next.part      = copy_target.part;
       replay_next.atomic    = copy_target.atomic;
     end
-    replay_next.line       = line_i[copy_mshr_q];
+    replay_next.line       = copy_line_q;
     replay_next.replay     = 1'b1;
     replay_next.mshr       = copy_mshr_q;
     replay_next.merged     = from_list(copy_kind_q);
@@ -245,6 +264,71 @@ module hs_mshr_replay
       end
     end
   end
+
+  // Hazard entries of the replay register. A line that enters the register
+  // is searched in full here, one cycle ahead of its check in the tag
+  // pipeline. While it waits there, its entries keep only those still valid
+  // and add those allocated for its line, like the request queues' flags.
+  // The pipeline masks them with the valid bits of the cycle it checks in.
+  logic [NUM_WBB-1:0] replay_wbb_q;
+  logic [NUM_OWT-1:0] replay_owt_q;
+  logic [NUM_WBB-1:0] fresh_wbb_now;
+  logic [NUM_WBB-1:0] fresh_wbb;
+  logic [NUM_OWT-1:0] fresh_owt;
+  logic [NUM_WBB-1:0] held_wbb_now;
+  logic [NUM_WBB-1:0] held_wbb;
+  logic [NUM_OWT-1:0] held_owt;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      fresh_wbb_now[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_next.line);
+    end
+    held_wbb_now = replay_wbb_q & wbb_valid_i;
+    fresh_wbb    = fresh_wbb_now;
+    held_wbb     = held_wbb_now;
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (wbb_alloc_valid_i[b] && (wbb_alloc_i[b].line == replay_next.line)) begin
+        fresh_wbb[wbb_alloc_i[b].idx] = 1'b1;
+      end
+      if (wbb_alloc_valid_i[b] && (wbb_alloc_i[b].line == replay_q.line)) begin
+        held_wbb[wbb_alloc_i[b].idx] = 1'b1;
+      end
+    end
+
+    // A WBB entry whose AW goes out now holds its line in the OWT from the
+    // next cycle on
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      fresh_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_next.line);
+    end
+    held_owt = replay_owt_q & owt_valid_i;
+    if (owt_alloc_valid_i && fresh_wbb_now[owt_alloc_wbb_i]) begin
+      fresh_owt[owt_alloc_idx_i] = 1'b1;
+    end
+    if (owt_alloc_valid_i && held_wbb_now[owt_alloc_wbb_i]) begin
+      held_owt[owt_alloc_idx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_wbb_q <= '0;
+      replay_owt_q <= '0;
+    end else begin
+      if (copy_move) begin
+        replay_wbb_q <= fresh_wbb;
+        replay_owt_q <= fresh_owt;
+      end else if (replay_free) begin
+        replay_wbb_q <= '0;
+        replay_owt_q <= '0;
+      end else begin
+        replay_wbb_q <= held_wbb;
+        replay_owt_q <= held_owt;
+      end
+    end
+  end
+
+  assign replay_wbb_o   = replay_wbb_q;
+  assign replay_owt_o   = replay_owt_q;
 
   assign replay_valid_o = replay_valid_q;
   assign replay_o       = replay_q;
@@ -291,8 +375,11 @@ module hs_mshr_replay
   end
 
   `HS_ASSERT(one_retire, $onehot0(owt_fallen))
+  `HS_ASSERT(replay_owt_one, $onehot0(replay_owt_q & owt_valid_i))
+  `HS_ASSERT(replay_flags_clear, !replay_valid_q |-> (replay_wbb_q == '0) && (replay_owt_q == '0))
   `HS_ASSERT(pick_requested, pick_o |-> req_i[grant_idx])
   `HS_ASSERT(fresh_copy_valid, copy_fresh_q |-> copy_valid_q)
+  `HS_ASSERT(copy_line_kept, copy_valid_q |-> (copy_line_q == line_i[copy_mshr_q]))
   `HS_ASSERT(issue_or_wait, !(fire && wait_now))
   `HS_ASSERT(read_not_held, read_o |-> !walk_hold_i)
   `HS_ASSERT(replay_held,
@@ -300,6 +387,24 @@ module hs_mshr_replay
              (replay_o)))
   `HS_ASSERT_KNOWN(replay_ready_known, replay_ready_i)
   `HS_ASSERT_KNOWN(replay_wait_known, replay_wait_i)
+
+`ifndef HS_NO_ASSERT
+  // The kept entries give what a full search in the checking cycle would
+  logic [NUM_WBB-1:0] search_wbb;
+  logic [NUM_OWT-1:0] search_owt;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      search_wbb[e] = wbb_valid_i[e] && (wbb_line_i[e] == replay_q.line);
+    end
+    for (int unsigned o = 0; o < NUM_OWT; o++) begin
+      search_owt[o] = owt_valid_i[o] && (owt_line_i[o] == replay_q.line);
+    end
+  end
+
+  `HS_ASSERT(replay_wbb_exact, replay_valid_q |-> ((replay_wbb_q & wbb_valid_i) == search_wbb))
+  `HS_ASSERT(replay_owt_exact, replay_valid_q |-> ((replay_owt_q & owt_valid_i) == search_owt))
+`endif
 
   // A waiting report leaves nothing of its MSHR behind it
   `HS_ASSERT(wait_drops_all, wait_now |=> !(pick_valid_q && (pick_mshr_q == $past(replay_q.mshr)
