@@ -99,6 +99,8 @@ module tb;
   hs_req_t                            replay;
   logic                               replay_ready = 1'b0;
   logic                               replay_wait = 1'b0;
+  logic           [      NUM_WBB-1:0] replay_wbb;
+  logic           [      NUM_OWT-1:0] replay_owt;
   logic                               bresp_valid;
   hs_bresp_t                          bresp;
   logic                               mshr_err_valid;
@@ -200,8 +202,8 @@ module tb;
       .owt_alloc_valid_i(owt_alloc_valid),
       .owt_alloc_wbb_i  (owt_alloc_wbb),
       .owt_alloc_idx_i  (owt_alloc_idx),
-      .replay_wbb_o     (),
-      .replay_owt_o     (),
+      .replay_wbb_o     (replay_wbb),
+      .replay_owt_o     (replay_owt),
       .bresp_valid_o   (bresp_valid),
       .bresp_o         (bresp),
       .err_valid_o     (mshr_err_valid),
@@ -317,6 +319,9 @@ module tb;
   int                            hold_b_until = 0;
   int                            p_app_dir = 50;
   int                            p_rearm_fail = 5;
+  // Write replays into the filled way that find their line gone and are
+  // written around, which allocates a WBB entry for the line of a live MSHR
+  int                            p_replay_around = 0;
   int                            force_rerr_kind = -1;
   int                            app_left                    [    NUM_MSHRS];
   int                            app_last                    [    NUM_MSHRS];
@@ -508,6 +513,14 @@ module tb;
   int                            cov_alternate = 0;
   int                            cov_append_at_pick = 0;
   int                            cov_append_at_pop = 0;
+  int                            cov_around_replay = 0;
+  int                            cov_around_at_load = 0;
+  int                            cov_around_held = 0;
+  int                            cov_replay_hold = 0;
+  bit                            around_last = 1'b0;
+  hs_line_t                      around_last_line = '0;
+  bit                            load_free_last = 1'b0;
+  bit                            load_held_last = 1'b0;
   int                            last_fire_cycle = -10;
   int                            busy_since = 0;
   int                            last_fire_mshr = -1;
@@ -720,6 +733,22 @@ module tb;
     return 1'b0;
   endfunction
 
+  // A write of the line that memory has not answered, from the model alone:
+  // a write-around from its commit on, or any write from its AW on
+  function automatic bit write_pending(hs_line_t line);
+    if (around_pending(line)) return 1'b1;
+    for (int o = 0; o < NUM_OWT; o++) begin
+      if (o_busy[o] && (u_line[o_uid[o]] == line)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Hold rule 4 as the tag pipeline applies it to a replay: the kept WBB and
+  // OWT entries of the replay register, masked with this cycle's valid bits
+  function automatic bit replay_held();
+    return ((replay_wbb & wbb_valid & wbb_around) != '0) || ((replay_owt & owt_valid) != '0);
+  endfunction
+
   function automatic bit set_busy(int b, hs_set_t set);
     for (int s = 0; s < 4; s++) begin
       if (pipe[b][s].valid && (pipe[b][s].req.line[SET_W-1:0] == set)) return 1'b1;
@@ -903,11 +932,16 @@ module tb;
     end
 
     // Replays go ahead of new requests in their bank. Every replay waits for
-    // the write-arounds and outstanding writes of its line, and is reported
-    // waiting instead of being held.
+    // the write-arounds and outstanding writes of its line, which it finds
+    // through the port's kept entries like the tag pipeline, and is reported
+    // waiting instead of being held. The model checks both answers.
     replay_ready = 1'b0;
-    replay_wait = replay_valid && (take_all_mode == 0) &&
-        (around_pending(replay.line) || owt_has_line(replay.line));
+    replay_wait = replay_valid && (take_all_mode == 0) && replay_held();
+    if (replay_wait && !around_pending(replay.line) && !owt_has_line(replay.line)) begin
+      fail($sformatf("replay of line %h held with no write of its line in the WBB or OWT",
+                     replay.line));
+    end
+    if (replay_wait) cov_replay_hold++;
     append_valid = '0;
     if (replay_valid && !replay_wait && (take_all_mode == 0) && chance(p_replay_ready)) begin
       b = int'(replay.line[0]);
@@ -919,6 +953,17 @@ module tb;
         op.take_wbb = 1'b1;
         op.wbb_idx  = wbb_rsv_idx[b];
         if (replay.rearm) plan_rearm(op);
+        if ((replay.op == OP_WRITE) && !replay.rearm && !replay.from_fill
+            && (p_replay_around != 0) && chance(p_replay_around)) begin
+          op.wbb_alloc = 1'b1;
+          op.wbb_line  = replay.line;
+          op.around    = 1'b1;
+          op.strb      = around_strobes();
+        end
+        if (write_pending(replay.line)) begin
+          fail($sformatf("replay of line %h issued while a write of its line is outstanding",
+                         replay.line));
+        end
         pipe[b][0]   = op;
         used[b]      = 1'b1;
         replay_ready = 1'b1;
@@ -1639,6 +1684,25 @@ module tb;
         end
       end
     end
+  endtask
+
+  // A replay written around in the cycle that the replay register loads the
+  // next target of its line, or while such a target waits in the register
+  task automatic mon_around_load();
+    if (around_last && replay_valid && (replay.line == around_last_line)) begin
+      if (load_free_last) cov_around_at_load++;
+      else if (load_held_last) cov_around_held++;
+    end
+    around_last = 1'b0;
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (commit_valid[b] && (commit_now[b].kind == K_REPLAY) && commit_now[b].around) begin
+        around_last      = 1'b1;
+        around_last_line = commit_now[b].req.line;
+        if (!commit_now[b].req.rearm) cov_around_replay++;
+      end
+    end
+    load_free_last = !replay_valid || replay_ready || replay_wait;
+    load_held_last = replay_valid && !replay_ready && !replay_wait;
   endtask
 
   task automatic mon_append();
@@ -2368,6 +2432,7 @@ module tb;
     if (rst_n) begin
       cycle++;
       check_state();
+      mon_around_load();
       mon_append();
       mon_tag_pipe();
       mon_fetch();
@@ -2469,6 +2534,7 @@ module tb;
     p_rearm_alloc  = 70;
     w_read_miss    = 30;
     w_read_bypass  = 15;
+    p_replay_around = 0;
   endtask
 
   task automatic random_phase(string name, int cycles);
@@ -2843,6 +2909,51 @@ module tb;
     end
   endtask
 
+  // Write replays into the way written around while the MSHR's list is
+  // still replaying. A partial write miss replays its primary first, and the
+  // first target behind it can load into the replay register in the cycle
+  // the primary commits, unless the other list takes the port first. Read misses take write appends whose replays are written around.
+  // The append rate and the number of lists move the load against the commit.
+  task automatic around_replay_phase();
+    hs_line_t line [2];
+    int       x    [2];
+    int       lists;
+    for (int round = 0; round < 24; round++) begin
+      set_defaults();
+      p_rerr          = 0;
+      p_poison        = 0;
+      p_replay_around = 30 + 10 * (round % 5);
+      p_replay_ready  = (round % 3 == 0) ? 100 : 70;
+      p_app_dir       = 30 + 10 * (round % 6);
+      mem_lat_min     = 30;
+      mem_lat_max     = 60;
+      lists           = 1 + (round % 2);
+      for (int i = 0; i < lists; i++) begin
+        line[i] = make_line(170 + round, 60 + i + 2 * ((round / 2) % 2));
+        push_op((round % 4 == 3) ? K_READ_MISS : K_WRITE_PARTIAL, line[i], line[i], 0);
+      end
+      wait_directed();
+      for (int i = 0; i < lists; i++) begin
+        x[i] = mshr_of(line[i]);
+        if (x[i] < 0) begin
+          fail($sformatf("write-around replay phase: no MSHR for line %h", line[i]));
+        end else begin
+          app_left[x[i]] = 3 + $urandom_range(6);
+          for (int k = 0; k < 2; k++) begin
+            dir_app_mshr.push_back(x[i]);
+            dir_app_op.push_back(OP_WRITE);
+          end
+        end
+      end
+      for (int i = 0; i < lists; i++) begin
+        if (x[i] >= 0) wait_free(x[i], 4000);
+      end
+      dir_app_mshr.delete();
+      dir_app_op.delete();
+      drain("write-around replays");
+    end
+  endtask
+
   function automatic void require(string what, int count);
     if (count == 0) fail($sformatf("never seen: %s", what));
   endfunction
@@ -2931,6 +3042,8 @@ module tb;
     reset_mid_traffic();
     sweep_reservations();
 
+    around_replay_phase();
+
     require("memory fetch", cov_fetch_mem);
     require("forward", cov_fwd);
     require("forward waiting for its readout", cov_fwd_wait);
@@ -2975,6 +3088,10 @@ module tb;
     require("two lists alternating", cov_alternate);
     require("append in the pick cycle of its MSHR", cov_append_at_pick);
     require("append in the issue cycle of its MSHR", cov_append_at_pop);
+    require("replay held by its kept WBB or OWT entries", cov_replay_hold);
+    require("write replay into the way written around", cov_around_replay);
+    require("target loaded in the commit cycle of its line's write-around", cov_around_at_load);
+    require("target waiting in the port while its line is written around", cov_around_held);
 
     $display("cycles %0d, memory fetches %0d, forwards %0d (%0d waited for readout)", cycle,
              cov_fetch_mem, cov_fwd, cov_fwd_wait);
@@ -2990,6 +3107,9 @@ module tb;
         cov_back_to_back, cov_alternate, cov_append_at_pick, cov_append_at_pop);
     $display("re-arms: %0d, %0d fetching, %0d full-line, %0d written around", cov_rearm,
              cov_rearm_fetch, cov_rearm_full, cov_rearm_around);
+    $display(
+        "write replays written around: %0d, %0d in the load cycle of a target, %0d over a waiting one",
+        cov_around_replay, cov_around_at_load, cov_around_held);
     $display("writebacks: %0d victims, %0d write-arounds, %0d poisoned", cov_wb_victim,
              cov_wb_around, cov_wb_poison);
     $display("second writes of a line: %0d behind the WBB, %0d behind the OWT", cov_dep_unsent,
