@@ -465,7 +465,10 @@ had no review of their own.
        (``replay_wbb_exact``, ``replay_owt_exact``).
      - built
      - the two assertions in ``dv/unit/mshr`` and every top-level test;
-       ``replay_giveway``, ``giveway_b_cycle``, ``merge_around``
+       ``dv/unit/mshr`` (write-around replay phase, where a replay written
+       around commits as the next target loads, and the stand-in holds
+       replays by the kept entries); ``replay_giveway``,
+       ``giveway_b_cycle``, ``merge_around``
    * - L9
      - The queue's OWT flag is cleared by the B that retires its entry rather
        than masked with the OWT's valid bits at issue. A request to line L

@@ -221,11 +221,22 @@ which gave one row. With those changes the rows of every changed file were
 run again (m06, m25, m27, m30, m38, m39, m50, m54, m58, m60 to m64, m69 to
 m72, m75, m76 and the new rows). All were killed but m80, which drops the
 WBB allocation that the replay register adds when a commit of the same cycle
-allocates a WBB entry for the line it loads. The MSHR unit test never
-allocates a WBB entry for the line of an MSHR, and in the slice only a write
-around of the MSHR's own line can, in the cycle its next target loads. The
-row also survived ``merge_around`` and ``random``, so it is a survivor without
-a catching test, and it has not been proved equivalent.
+allocates a WBB entry for the line it loads. In the slice that takes a
+write replay into the filled way that finds its line gone and is written
+around, with the next target of its MSHR loading in the commit cycle. A
+re-arm written around cannot do it, because a re-arm keeps the rest of its
+list out of the port until it commits. The MSHR unit test never wrote a
+replay into the way around, and the row also survived
+``merge_around`` and ``random``. The unit test's tag pipeline stand-in now
+writes such replays around, holds each replay by the port's kept WBB and OWT
+entries as the tag pipeline does, and fails a replay that issues while its
+model holds a write of the replay's line. A last phase of partial write and
+read misses with appended targets makes the load and the commit meet (11 to
+16 times on each of the six seeds). Run again with ``run.sh m80``, the row
+was killed, first by the assertion ``replay_wbb_exact`` and then by the
+testbench's own check. The rows of ``unit_mshr`` were run again on the
+changed testbench (``run.sh mshr``) and all were killed except m52 and m74,
+which are proved equivalent.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -293,7 +304,7 @@ m76   rtl/hs_mshr_file.sv     800   control  unit_mshr           killed
 m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
 m78   rtl/hs_ingress_rd.sv    309   data     random              killed
 m79   rtl/hs_ingress_rd.sv    333   control  random              killed
-m80   rtl/hs_mshr_replay.sv   287   control  unit_mshr           survived
+m80   rtl/hs_mshr_replay.sv   287   control  unit_mshr           killed
 m81   rtl/hs_mshr_replay.sv   299   data     unit_mshr           killed
 m82   rtl/hs_mshr_replay.sv   301   control  unit_mshr           killed
 m83   rtl/hs_tag_queue.sv     165   control  unit_tag_pipe       killed
