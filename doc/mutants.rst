@@ -231,10 +231,12 @@ replay into the way around, and the row also survived
 writes such replays around, holds each replay by the port's kept WBB and OWT
 entries as the tag pipeline does, and fails a replay that issues while its
 model holds a write of the replay's line. A last phase of partial write and
-read misses with appended targets makes the load and the commit meet (11 to
-16 times on each of the six seeds). Run again with ``run.sh m80``, the row
-was killed, first by the assertion ``replay_wbb_exact`` and then by the
-testbench's own check. The rows of ``unit_mshr`` were run again on the
+read misses with appended targets makes the load and the commit meet 11 to
+16 times on each of the six seeds (``unit.mshr`` to ``unit.mshr.6`` of
+``make test``). Run again with ``run.sh m80``, the row was killed, first by
+the assertion ``replay_wbb_exact`` and then by the testbench's own check,
+and a build of the mutant without assertions fails on that check alone. The
+rows of ``unit_mshr`` were run again on the
 changed testbench (``run.sh mshr``) and all were killed except m52 and m74,
 which are proved equivalent.
 
