@@ -140,7 +140,7 @@ module hs_fv_ingress_rd
   assign pending_beats = pending_valid ? 32'(u_dut.pending_desc.walk.left) + 1 : 0;
   assign stall = s_rvalid ? 32'(r_stall_q) : 0;
   assign idle = 32'(!s_rvalid);
-  assign last_grant = hs_rdb_row_t'(ROWS - 1 - $countones(u_dut.pick_above_q));
+  assign last_grant = hs_rdb_row_t'(ROWS - 1 - $countones(u_dut.u_pick.above_q));
 
   // Cycles after this one until the given number of beats has left R, with
   // the output never running dry in between
@@ -212,7 +212,7 @@ module hs_fv_ingress_rd
   // Helper invariants
   for (genvar i = 0; i + 1 < ROWS; i++) begin : g_above
     grant_mask_upward :
-    assert property (@(posedge clk_i) !rst_ni || !u_dut.pick_above_q[i] || u_dut.pick_above_q[i+1]);
+    assert property (@(posedge clk_i) !rst_ni || !u_dut.u_pick.above_q[i] || u_dut.u_pick.above_q[i+1]);
   end
 
   pending_is_last_grant :

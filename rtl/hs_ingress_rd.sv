@@ -264,97 +264,22 @@ module hs_ingress_rd
   assign eligible   = valid_q & rows_ready & ~wait_q & ~active_q;
   assign pick_fire  = pick_valid && (!pending_valid_q || pending_take);
 
-  // Round robin over the entries: the lowest eligible entry above the last
-  // pick wins, else the lowest. Both candidate sets are laid side by side and
-  // searched in groups of 16, because one search over all of them becomes a
-  // ripple chain in synthesis.
-  localparam int unsigned PICK_GROUP = (ROWS < 16) ? ROWS : 16;
-  localparam int unsigned PICK_GROUPS = 2 * ROWS / PICK_GROUP;
-  localparam int unsigned PICK_HALF = PICK_GROUPS / 2;
-  localparam int unsigned PICK_LOCAL_W = $clog2(PICK_GROUP);
-  localparam int unsigned PICK_GROUP_W = $clog2(PICK_GROUPS);
-
-  logic [ROWS-1:0] pick_above_q;
-  logic [ROWS-1:0] pick_above_d;
-  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] pick_candidates;
-  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] pick_local_onehot;
-  logic [PICK_GROUPS-1:0][PICK_LOCAL_W-1:0] pick_local_index;
-  logic [PICK_GROUPS-1:0] pick_group_any;
-  logic [PICK_GROUPS-1:0] pick_group_below;
-  logic [PICK_GROUPS-1:0] pick_group_beyond;
-  logic [PICK_GROUPS-1:0] pick_group_onehot;
-  logic [PICK_GROUP_W-1:0] pick_group_index;
-  logic [PICK_LOCAL_W-1:0] pick_local;
-  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] pick_wide_onehot;
   logic [ROWS-1:0] pick_onehot;
 
-  assign pick_candidates = {eligible, eligible & pick_above_q};
-  assign pick_valid = |eligible;
-
-  for (genvar g = 0; g < PICK_GROUPS; g++) begin : g_pick
-    logic [PICK_GROUP-1:0] below;
-    logic [PICK_GROUP-1:0] beyond;
-    logic unused_beyond;
-
-    hs_prefix_or #(
-        .WIDTH(PICK_GROUP)
-    ) u_prefix (
-        .bits_i (pick_candidates[g]),
-        .below_o(below),
-        .above_o(beyond)
-    );
-
-    assign unused_beyond = ^beyond;
-    assign pick_group_any[g] = |pick_candidates[g];
-    assign pick_local_onehot[g] = pick_candidates[g] & ~below;
-  end
-
-  hs_prefix_or #(
-      .WIDTH(PICK_GROUPS)
-  ) u_pick_groups (
-      .bits_i (pick_group_any),
-      .below_o(pick_group_below),
-      .above_o(pick_group_beyond)
+  hs_rr_arb #(
+      .NUM_REQ(ROWS)
+  ) u_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (eligible),
+      .take_i (pick_fire),
+      .valid_o(pick_valid),
+      .idx_o  (pick_index)
   );
 
-  // Only the lower prefix of the groups is needed
-  logic unused_pick_group_beyond;
-  assign unused_pick_group_beyond = ^pick_group_beyond;
-
-  assign pick_group_onehot = pick_group_any & ~pick_group_below;
-
   always_comb begin
-    pick_local_index = '0;
-    pick_group_index = '0;
-    pick_local = '0;
-    for (int unsigned g = 0; g < PICK_GROUPS; g++) begin
-      for (int unsigned i = 0; i < PICK_GROUP; i++) begin
-        pick_local_index[g] |= pick_local_onehot[g][i] ? PICK_LOCAL_W'(i) : '0;
-        pick_wide_onehot[g][i] = pick_group_onehot[g] && pick_local_onehot[g][i];
-      end
-      pick_group_index |= pick_group_onehot[g] ? PICK_GROUP_W'(g) : '0;
-      pick_local |= pick_group_onehot[g] ? pick_local_index[g] : '0;
-    end
-  end
-
-  // The second copy of the entries lands on the same index
-  assign pick_onehot = pick_wide_onehot[PICK_HALF-1:0] | pick_wide_onehot[PICK_GROUPS-1:PICK_HALF];
-  assign pick_index  = hs_rdb_row_t'({pick_group_index, pick_local});
-
-  always_comb begin
-    pick_above_d = pick_above_q;
-    if (pick_fire) begin
-      for (int unsigned i = 0; i < ROWS; i++) begin
-        pick_above_d[i] = (i > 32'(pick_index));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_above_q <= '0;
-    end else begin
-      pick_above_q <= pick_above_d;
+    for (int unsigned e = 0; e < ROWS; e++) begin
+      pick_onehot[e] = (pick_index == hs_rdb_row_t'(e));
     end
   end
 
@@ -677,8 +602,6 @@ module hs_ingress_rd
   `HS_ASSERT(rdb_write_held_row,
              rdb_wr_valid_i |-> !free_q[rdb_wr_i.row] && !written_q[rdb_wr_i.row])
   `HS_ASSERT(pick_eligible, pick_fire |-> eligible[pick_index])
-  `HS_ASSERT(pick_one_winner, pick_valid |-> $onehot(pick_onehot) && pick_onehot[pick_index])
-  `HS_ASSERT(pick_mask_upward, pick_above_q[ROWS-1] || (pick_above_q == '0))
 
   // The burst fields that came with AR agree with its payload
   hs_burst_info_t ar_check;

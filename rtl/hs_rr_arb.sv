@@ -1,4 +1,9 @@
 // Round-robin arbiter: the lowest request above the last grant wins, else the lowest request
+//
+// The requests above the last grant and all requests are laid side by side, the
+// masked ones in the lower half, and the first set bit of the pair is found with
+// log-depth prefix ORs. A priority loop over the requests would become a ripple
+// chain in synthesis, which the 128-entry read pick of the ingress cannot afford.
 
 module hs_rr_arb #(
     parameter  int unsigned NUM_REQ = 64,
@@ -15,29 +20,39 @@ module hs_rr_arb #(
   `include "hs_assert.svh"
 
   // Requests above the last grant
-  logic [NUM_REQ-1:0] above_q;
-  logic [NUM_REQ-1:0] above_d;
-  logic [NUM_REQ-1:0] upper_req;
-  logic [  IDX_W-1:0] upper_idx;
-  logic [  IDX_W-1:0] any_idx;
+  logic [  NUM_REQ-1:0] above_q;
+  logic [  NUM_REQ-1:0] above_d;
+  logic [2*NUM_REQ-1:0] candidates;
+  logic [2*NUM_REQ-1:0] below;
+  logic [2*NUM_REQ-1:0] beyond;
+  logic [2*NUM_REQ-1:0] first;
+  logic [  NUM_REQ-1:0] grant;
+  logic                 unused_beyond;
 
-  assign upper_req = req_i & above_q;
+  assign candidates = {req_i, req_i & above_q};
+
+  hs_prefix_or #(
+      .WIDTH(2 * NUM_REQ)
+  ) u_prefix (
+      .bits_i (candidates),
+      .below_o(below),
+      .above_o(beyond)
+  );
+
+  assign unused_beyond = ^beyond;
+
+  // One-hot first candidate, folded onto the requests
+  assign first = candidates & ~below;
+  assign grant = first[NUM_REQ-1:0] | first[2*NUM_REQ-1:NUM_REQ];
 
   always_comb begin
-    upper_idx = '0;
-    any_idx   = '0;
-    for (int i = NUM_REQ - 1; i >= 0; i--) begin
-      if (upper_req[i]) begin
-        upper_idx = IDX_W'(i);
-      end
-      if (req_i[i]) begin
-        any_idx = IDX_W'(i);
-      end
+    idx_o = '0;
+    for (int unsigned i = 0; i < NUM_REQ; i++) begin
+      idx_o |= grant[i] ? IDX_W'(i) : '0;
     end
   end
 
   assign valid_o = |req_i;
-  assign idx_o   = (|upper_req) ? upper_idx : any_idx;
 
   // Grant mask update
   always_comb begin
@@ -59,5 +74,7 @@ module hs_rr_arb #(
 
   `HS_ASSERT(take_needs_grant, take_i |-> valid_o)
   `HS_ASSERT(grant_is_request, valid_o |-> req_i[idx_o])
+  `HS_ASSERT(one_grant, valid_o |-> $onehot(grant))
+  `HS_ASSERT(mask_upward, above_q[NUM_REQ-1] || (above_q == '0))
 
 endmodule
