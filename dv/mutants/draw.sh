@@ -15,7 +15,7 @@ unit_of() {
   case $1 in
     hs_ingress*) echo "ingress random" ;;
     hs_tag_*) echo "tag_pipe unit_tag_pipe" ;;
-    hs_mshr_* | hs_offer* | hs_prefix_or*) echo "mshr unit_mshr" ;;
+    hs_mshr_* | hs_offer* | hs_prefix_or* | hs_rr_arb*) echo "mshr unit_mshr" ;;
     hs_data_* | hs_secded_*) echo "data unit_data" ;;
     hs_evict*) echo "evict random" ;;
     hs_repl_* | hs_steal_*) echo "repl unit_repl" ;;
