@@ -839,7 +839,7 @@ the two ingress tasks add 12 s. The two read tasks of the ingress harness
 were measured the same way and add about 2 minutes (``ingress.read_prove``
 took 118 s and 128 s, and 107 s in an earlier run of SymbiYosys by hand), so the whole run should now take about 23
 minutes of processor time, which has not been measured as a whole. After
-the read push stage and the grouped read pick were added, the four ingress
+the read push stage and a grouped read pick were added, the four ingress
 tasks were run again on their own (``make formal-ingress.read_prove`` and the
 like, with a load average near 45). ``ingress.read_prove`` took 147 s, which
 leaves its limit of 420 s below three times the longest time seen, and the

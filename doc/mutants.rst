@@ -212,7 +212,12 @@ ingress read push stage, the registered open flag and the grouped read pick.
 Both fell on the pick, and they were run after the run above, on their own
 (``dv/mutants/run.sh m78 m79``). Both were killed by ``random`` through the
 pick's assertions, m78 by ``pick_eligible`` and m79 by ``pick_one_winner``.
-No row left with that change, because no drawn line was removed.
+No row left with that change, because no drawn line was removed. Both left
+when the read pick went back to the shared arbiter ``hs_rr_arb``, whose
+search now uses the same prefix ORs, and m84 and m85 were drawn by
+``draw.sh 2 BASE`` from the arbiter's new lines, against ``unit_mshr``, whose
+MSHR file holds two of the arbiters. Both were killed by the arbiter's own
+assertion ``grant_is_request`` (``dv/mutants/run.sh m84 m85``).
 Rows m80 to m82 were drawn by ``draw.sh 3 BASE`` from the lines added for
 the replay register's kept hazard entries (drawn beside m78 and m79 on
 another branch as m78 to m80, and renumbered when the two were merged), and m83 by ``draw.sh 2 BASE`` from
@@ -291,12 +296,12 @@ m74   rtl/hs_mshr_file.sv     465   data     unit_mshr           equivalent
 m75   rtl/hs_mshr_file.sv     551   control  unit_mshr           killed
 m76   rtl/hs_mshr_file.sv     800   control  unit_mshr           killed
 m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
-m78   rtl/hs_ingress_rd.sv    309   data     random              killed
-m79   rtl/hs_ingress_rd.sv    333   control  random              killed
 m80   rtl/hs_mshr_replay.sv   287   control  unit_mshr           survived
 m81   rtl/hs_mshr_replay.sv   299   data     unit_mshr           killed
 m82   rtl/hs_mshr_replay.sv   301   control  unit_mshr           killed
 m83   rtl/hs_tag_queue.sv     165   control  unit_tag_pipe       killed
+m84   rtl/hs_rr_arb.sv        32    data     unit_mshr           killed
+m85   rtl/hs_rr_arb.sv        45    control  unit_mshr           killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
