@@ -110,7 +110,9 @@ module hs_tag_bank_props
 endmodule
 
 // Queue wait of every entry that waits without a hazard or a missing
-// credit, counted from its push
+// credit, counted from its push. An older line-free entry that lacks a
+// reservation or credit can hold the entry back under the pass limit, so
+// that is excluded too.
 module hs_tag_queue_props
   import hs_pkg::*;
   import hs_tag_pkg::*;
@@ -130,7 +132,9 @@ module hs_tag_queue_props
     input logic [REQ_QUEUE_DEPTH-1:0] mshr_live,
     input logic [REQ_QUEUE_DEPTH-1:0] owt_live,
     input logic [REQ_QUEUE_DEPTH-1:0] around,
-    input logic [REQ_QUEUE_DEPTH-1:0] credit_ok
+    input logic [REQ_QUEUE_DEPTH-1:0] credit_ok,
+    input logic [REQ_QUEUE_DEPTH-1:0] line_free,
+    input logic [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] older_q
 );
 
   `include "hs_assert.svh"
@@ -141,12 +145,15 @@ module hs_tag_queue_props
   logic [REQ_QUEUE_DEPTH-1:0]            clean_q;
   logic [REQ_QUEUE_DEPTH-1:0][AGE_W-1:0] age_q;
   logic [REQ_QUEUE_DEPTH-1:0]            clean_now;
+  logic [REQ_QUEUE_DEPTH-1:0]            lacking;
+
+  assign lacking = line_free & ~(credit_ok & (~predicted | {REQ_QUEUE_DEPTH{pred_ready}}));
 
   always_comb begin
     for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
       clean_now[i] = clean_q[i] && issue_en && !replay_valid && !maint_valid &&
           !mshr_live[i] && !owt_live[i] && !around[i] && credit_ok[i] &&
-          (!predicted[i] || pred_ready);
+          (!predicted[i] || pred_ready) && ((older_q[i] & lacking) == '0);
     end
   end
 
@@ -907,7 +914,9 @@ bind hs_tag_select hs_tag_queue_props #(
     .mshr_live   (u_queue.mshr_live),
     .owt_live    (u_queue.owt_live),
     .around      (u_queue.around),
-    .credit_ok   (u_queue.credit_ok)
+    .credit_ok   (u_queue.credit_ok),
+    .line_free   (u_queue.line_free),
+    .older_q     (u_queue.older_q)
 );
 
 bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (

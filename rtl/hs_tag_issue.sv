@@ -100,4 +100,22 @@ module hs_tag_issue
   // At most one predicted operation issues in a cycle
   `HS_ASSERT(one_prediction, !(grant_any_o[0] && any_pred_i[0] && grant_any_o[1] && any_pred_i[1]))
 
+`ifndef HS_NO_ASSERT
+  // A bank that offers a predicted candidate in two cycles running, with no
+  // predicted replay in the other bank, is granted in one of them
+  logic [NUM_TAG_BANKS-1:0] pred_offer;
+
+  always_comb begin
+    for (int b = 0; b < NUM_TAG_BANKS; b++) begin
+      pred_offer[b] = any_valid_i[b] && any_pred_i[b] &&
+          !(any_replay_i[NUM_TAG_BANKS-1-b] && any_pred_i[NUM_TAG_BANKS-1-b]);
+    end
+  end
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_fair
+    `HS_ASSERT(pred_slot_fair,
+               (pred_offer[b] && $past(pred_offer[b] && !grant_any_o[b])) |-> grant_any_o[b])
+  end
+`endif
+
 endmodule

@@ -5,6 +5,7 @@ package hs_tag_pkg;
 
   localparam int unsigned QUEUE_IDX_W = $clog2(REQ_QUEUE_DEPTH);
   localparam int unsigned HOLD_STAGES = PIPE_STAGES - 1;
+  localparam int unsigned QUEUE_PASS_LIMIT = 4;
   localparam int unsigned CREDIT_W = $clog2(DATA_QUEUE_DEPTH + 1);
   localparam int unsigned BANK_DQ = NUM_DATA_BANKS / NUM_TAG_BANKS;
 

@@ -34,6 +34,9 @@ module hs_tag_queue
     input hs_line_t [  NUM_OWT-1:0] owt_line_i,
     input logic     [NUM_MSHRS-1:0] mshr_full_i,
 
+    // MSHRs that take no appends, because maintenance waits for them
+    input logic [NUM_MSHRS-1:0] append_stop_i,
+
     // OWT allocation by the memory port's AW of this cycle
     input logic        owt_alloc_valid_i,
     input hs_wbb_idx_t owt_alloc_wbb_i,
@@ -86,9 +89,11 @@ module hs_tag_queue
   `include "hs_assert.svh"
 
   localparam int unsigned DEPTH = REQ_QUEUE_DEPTH;
+  localparam int unsigned PASS_W = $clog2(QUEUE_PASS_LIMIT + 1);
 
   typedef logic [DEPTH-1:0] slot_mask_t;
   typedef logic [HOLD_STAGES-1:0] stage_mask_t;
+  typedef logic [DEPTH-1:0][PASS_W-1:0] pass_vec_t;
 
   // Entries. The MSHR of an entry's line is kept one-hot beside its index,
   // so its valid and full flags are picked at issue by an AND-OR rather than
@@ -252,11 +257,42 @@ module hs_tag_queue
   slot_mask_t any_sel;
   slot_mask_t np_sel;
 
+  // Pass guard. An entry whose line is free counts the younger lookups that
+  // issue ahead of it, and once QUEUE_PASS_LIMIT have passed it no younger
+  // lookup issues until it has gone. Otherwise younger requests could take
+  // its set, its reservations or its credits whenever it could use them,
+  // and keep it waiting for as long as they come.
+  slot_mask_t line_free;
+  slot_mask_t starved;
+  slot_mask_t guarded;
+  pass_vec_t  pass_q;
+  pass_vec_t  pass_d;
+
+  assign line_free = valid_q & ~same_wait & ~mshr_live & ~owt_live & ~around;
+
+  // Entries whose MSHR takes no appends while maintenance waits for it
+  slot_mask_t stopped;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      stopped[i] = (mshr_vec_q[i] & append_stop_i) != '0;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      starved[i] = pass_q[i] == PASS_W'(QUEUE_PASS_LIMIT);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      guarded[i] = (older_q[i] & starved & line_free) != '0;
+    end
+  end
+
   assign base_ready = valid_q & ~same_wait & ~set_busy;
   assign lookup_ready = base_ready & {DEPTH{lookup_open_i}} & ~mshr_live & ~owt_live & ~around &
-      credit_ok;
+      credit_ok & ~guarded;
   assign lookup_np_ready = lookup_ready & ~predicted;
-  assign append_ready = base_ready & append_ok;
+  assign append_ready = base_ready & append_ok & ~stopped;
   assign first_ready = lookup_ready | append_ready;
 
   // The oldest entry of each kind is found beside the others, and the
@@ -411,6 +447,22 @@ module hs_tag_queue
   assign pop_vec = pop_any_i ? any_sel : (pop_np_i ? np_sel : '0);
   assign stay    = valid_q & ~pop_vec;
 
+  // Lookups issued now, and the line-free entries that they pass
+  slot_mask_t lookup_pop;
+  slot_mask_t passed;
+
+  assign lookup_pop = pop_any_i ? any_enter : (pop_np_i ? np_enter : '0);
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      passed[i] = 1'b0;
+      for (int p = 0; p < DEPTH; p++) begin
+        passed[i] |= lookup_pop[p] && older_q[p][i];
+      end
+      passed[i] = passed[i] && line_free[i] && !starved[i];
+    end
+  end
+
   always_comb begin
     valid_d    = stay;
     req_d      = req_q;
@@ -441,6 +493,8 @@ module hs_tag_queue
 
       // Stage hold flags move down the pipeline with the operations
       held_d[i] = {held_q[i][HOLD_STAGES-2:0], issue_held[i]};
+
+      pass_d[i] = passed[i] ? pass_q[i] + 1'b1 : pass_q[i];
     end
 
     // A new entry is younger than every waiting one. It also marks the entry
@@ -458,6 +512,7 @@ module hs_tag_queue
       same_d[push_slot] = push_same;
       same_set_d[push_slot] = push_same_set;
       held_d[push_slot] = {push_held, push_issue_held};
+      pass_d[push_slot] = '0;
 
       mshr_vec_d[push_slot] = push_mshr_alloc ? (NUM_MSHRS'(1) << mshr_alloc_idx_i) : push_mshr;
       mshr_idx_d[push_slot] = push_mshr_alloc ? mshr_alloc_idx_i : push_mshr_idx;
@@ -506,6 +561,7 @@ module hs_tag_queue
       owt_hit_q  <= '0;
       owt_idx_q  <= '0;
       wbb_hit_q  <= '0;
+      pass_q     <= '0;
     end else begin
       valid_q    <= valid_d;
       req_q      <= req_d;
@@ -518,6 +574,7 @@ module hs_tag_queue
       owt_hit_q  <= owt_hit_d;
       owt_idx_q  <= owt_idx_d;
       wbb_hit_q  <= wbb_hit_d;
+      pass_q     <= pass_d;
     end
   end
 
@@ -547,6 +604,14 @@ module hs_tag_queue
                              any_req_o.op, any_req_o.replay, any_req_o.full_line))))
 
   `HS_ASSERT(np_one, $onehot0(np_sel))
+
+  // No lookup passes a line-free entry that has been passed its limit, and
+  // no append goes to an MSHR that maintenance waits for
+  `HS_ASSERT(starved_not_passed, (lookup_pop & guarded) == '0)
+  `HS_ASSERT(append_not_stopped, appended_now |-> !append_stop_i[append_mshr_o])
+  for (genvar i = 0; i < DEPTH; i++) begin : g_pass
+    `HS_ASSERT(pass_in_limit, 32'(pass_q[i]) <= QUEUE_PASS_LIMIT)
+  end
 
 `ifndef HS_NO_ASSERT
   // An unpredicted lookup never passes an older eligible predicted entry

@@ -101,6 +101,8 @@ module hs_tag_select
 
   `include "hs_assert.svh"
 
+  typedef logic [NUM_MSHRS-1:0] mshr_mask_t;
+
   // Request queue
   logic         side_issue;
   hs_line_t     side_line;
@@ -123,6 +125,7 @@ module hs_tag_select
   hs_mshr_idx_t q_append_mshr;
   logic         pop_any;
   logic         pop_np;
+  mshr_mask_t   append_stop;
 
   hs_tag_queue u_queue (
       .clk_i             (clk_i),
@@ -141,6 +144,7 @@ module hs_tag_select
       .owt_valid_i       (owt_valid_i),
       .owt_line_i        (owt_line_i),
       .mshr_full_i       (mshr_full_i),
+      .append_stop_i     (append_stop),
       .owt_alloc_valid_i (owt_alloc_valid_i),
       .owt_alloc_wbb_i   (owt_alloc_wbb_i),
       .owt_alloc_idx_i   (owt_alloc_idx_i),
@@ -290,26 +294,42 @@ module hs_tag_select
   logic unused_maint_hold;
   assign unused_maint_hold = maint_hold_i;
 
+  // An operation by address that waits for its line's MSHR stops appends to
+  // it, so the list drains and the MSHR frees even while requests of the
+  // line keep coming
+  logic maint_in_bank;
+
+  assign maint_in_bank = maint_valid_q && (maint_q.line[0] == 1'(BANK));
+  assign append_stop   = (maint_in_bank && maint_by_addr) ? (maint_mshr_q & mshr_valid_i) : '0;
+
   // Maintenance is never predicted. It takes turns with the queue, behind
   // the replays. The queue's eligibility of the cycle before picks between
   // them, and an eligible replay keeps maintenance out, so neither the grant
   // nor the queue's selection sits in front of the maintenance choice.
+  //
+  // A queue whose predicted candidate lost the prediction slot to the other
+  // bank keeps its turn until it issues. Otherwise a walk that closes the
+  // lookup slot in the cycles in which the bank has priority, and issues in
+  // the others, shuts such a read out for the whole walk.
   logic maint_ok;
   logic maint_cleans_req;
   logic maint_turn_q;
   logic q_any_valid_q;
   logic q_np_valid_q;
+  logic q_stand_q;
   logic maint_any;
   logic maint_np;
 
   assign maint_cleans_req = maint_cleans(maint_q.maint.kind);
-  assign maint_ok = maint_valid_q && !maint_hold && (maint_q.line[0] == 1'(BANK)) && !set_held(
+  assign maint_ok = maint_in_bank && !maint_hold && !set_held(
       line_set(maint_q.line), busy_valid_i, busy_set_i
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
       maint_q.line
   )]));
-  assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
-  assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
+  assign maint_any = maint_ok && lookup_open_i && !replay_ok &&
+      (maint_turn_q || (!q_any_valid_q && !q_stand_q));
+  assign maint_np = maint_ok && lookup_open_i && !replay_ok &&
+      (maint_turn_q || (!q_np_valid_q && !q_stand_q));
 
   assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
   assign any_pred_o = replay_any ? replay_pred : (!maint_any && q_any_pred);
@@ -390,6 +410,15 @@ module hs_tag_select
     end else begin
       q_any_valid_q <= q_any_valid;
       q_np_valid_q  <= q_np_found;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_stand_q <= 1'b0;
+    end else begin
+      q_stand_q <= !(pop_any || pop_np) && (q_stand_q || (issue_en_i && q_any_pred && !grant_any_i &&
+          !replay_any && !maint_any));
     end
   end
 
@@ -524,6 +553,10 @@ module hs_tag_select
   end
 
   `HS_ASSERT(maint_alternates, (maint_passed_q && maint_eligible) |-> !(pop_any || pop_np))
+
+  // Once a predicted candidate of the queue has lost the prediction slot,
+  // no maintenance operation issues on the queue's turn until the queue has
+  `HS_ASSERT(queue_turn_stands, (q_stand_q && !maint_turn_q) |-> !maint_issue_o)
 `endif
 
 endmodule
