@@ -13,6 +13,7 @@ module tb;
   localparam int signed T_BYPASS = 28;
   localparam int unsigned HOT_PERCENT = 15;
   localparam int unsigned ATOMIC_FROM = 92;
+  localparam int unsigned PASS_LIMIT = hs_tag_pkg::QUEUE_PASS_LIMIT;
 
   int unsigned errors;
   int unsigned cycle;
@@ -254,6 +255,16 @@ module tb;
   int unsigned  line_order   [     hs_line_t] [$];
   bit           outstanding  [int unsigned];
 
+  // Bank queues as pushed, for the pass limit
+  typedef struct {
+    int unsigned id;
+    hs_line_t    line;
+    int unsigned passes;
+  } queued_t;
+  queued_t     queued   [2][$];
+  int unsigned n_passed;
+  int unsigned n_starved;
+
   typedef struct packed {
     logic            replay;
     logic            merged;
@@ -484,6 +495,82 @@ module tb;
                           wbb_pin_valid[b],
                           wbb_pin[b]
                           });
+  endtask
+
+  // A queued request is line-free when no MSHR, write-around or outstanding
+  // write holds its line and no older request of its line is queued
+  function automatic logic line_free(int b, int k);
+    hs_line_t line;
+    line = queued[b][k].line;
+    for (int j = 0; j < k; j++) begin
+      if (queued[b][j].line == line) begin
+        return 1'b0;
+      end
+    end
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (mshr_valid[m] && (mshr_line[m] == line)) begin
+        return 1'b0;
+      end
+    end
+    for (int e = 0; e < NUM_WBB; e++) begin
+      if (wbb_valid[e] && wbb_around[e] && (wbb_line[e] == line)) begin
+        return 1'b0;
+      end
+    end
+    for (int o = 0; o < NUM_OWT; o++) begin
+      if (owt_valid[o] && (owt_line[o] == line)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Pass limit: a lookup that issues from the queue passes every older
+  // line-free request, and none is passed more than PASS_LIMIT times
+  task automatic check_passes(int b);
+    int k;
+    int unsigned id;
+    logic lookup;
+    lookup = issue[b] && !issue_req[b].replay;
+    if (lookup) begin
+      id = issue_req[b].pc;
+    end else if (append_valid[b]) begin
+      id = append[b].target.pc;
+    end else begin
+      return;
+    end
+    k = -1;
+    for (int j = 0; j < queued[b].size(); j++) begin
+      if (queued[b][j].id == id) begin
+        k = j;
+        break;
+      end
+    end
+    if (k < 0) begin
+      fail($sformatf("bank %0d issued request %0d that was never queued", b, id));
+      return;
+    end
+    if (lookup) begin
+      for (int j = 0; j < k; j++) begin
+        if (line_free(b, j)) begin
+          queued[b][j].passes++;
+          n_passed++;
+          if (queued[b][j].passes == PASS_LIMIT) begin
+            n_starved++;
+          end
+          if (queued[b][j].passes > PASS_LIMIT) begin
+            fail($sformatf(
+                 "bank %0d request %0d passed by %0d younger lookups, the last %0d",
+                 b,
+                 queued[b][j].id,
+                 queued[b][j].passes,
+                 id
+                 ));
+          end
+        end
+      end
+    end
+    queued[b].delete(k);
   endtask
 
   // Checks at append: a live MSHR of this bank with room, in line order
@@ -1209,6 +1296,8 @@ module tb;
     n_full_wait = 0;
     n_atomic = 0;
     n_atomic_around = 0;
+    n_passed = 0;
+    n_starved = 0;
 
     for (int m = 0; m < NUM_MSHRS; m++) begin
       m_state[m] = M_FREE;
@@ -1326,6 +1415,10 @@ module tb;
         if (issue[b] && append_valid[b]) begin
           fail($sformatf("bank %0d issued and appended in one cycle", b));
         end
+        check_passes(b);
+        if (req_valid[b] && req_ready[b]) begin
+          queued[b].push_back('{id: req[b].pc, line: req[b].line, passes: 0});
+        end
       end
       for (int m = 0; m < NUM_MSHRS; m++) begin
         if (mshr_full[m]) begin
@@ -1433,6 +1526,8 @@ module tb;
              n_append, n_merged, n_served, n_fill_failed, n_rearm);
     $display("MSHR cycles with a full target list %0d, atomics %0d, %0d of them written around",
              n_full_wait, n_atomic, n_atomic_around);
+    $display("lookups that passed a line-free request %0d, requests passed %0d times %0d",
+             n_passed, PASS_LIMIT, n_starved);
     $display("drains %0d, tag errors injected %0d CE %0d UE, reported %0d CE %0d UE, failed %0d",
              n_drain, n_ce_injected, n_ue_injected, n_ce_seen, n_ue_seen, n_tag_error);
     if (errors == 0) begin
