@@ -573,6 +573,40 @@ module tb;
     queued[b].delete(k);
   endtask
 
+  // The queue's own pass counts agree with ours, up to the limit
+  task automatic check_pass_counts();
+    for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+      logic        slot_valid [2];
+      int unsigned slot_id    [2];
+      int unsigned slot_count [2];
+      slot_valid[0] = dut.g_bank[0].u_bank.u_select.u_queue.valid_q[i];
+      slot_valid[1] = dut.g_bank[1].u_bank.u_select.u_queue.valid_q[i];
+      slot_id[0]    = dut.g_bank[0].u_bank.u_select.u_queue.req_q[i].pc;
+      slot_id[1]    = dut.g_bank[1].u_bank.u_select.u_queue.req_q[i].pc;
+      slot_count[0] = dut.g_bank[0].u_bank.u_select.u_queue.pass_q[i];
+      slot_count[1] = dut.g_bank[1].u_bank.u_select.u_queue.pass_q[i];
+      for (int b = 0; b < 2; b++) begin
+        if (slot_valid[b]) begin
+          foreach (queued[b][k]) begin
+            if (queued[b][k].id == slot_id[b]) begin
+              int unsigned expected;
+              expected = (queued[b][k].passes > PASS_LIMIT) ? PASS_LIMIT : queued[b][k].passes;
+              if (slot_count[b] != expected) begin
+                fail($sformatf(
+                     "bank %0d request %0d has a pass count of %0d, expected %0d",
+                     b,
+                     slot_id[b],
+                     slot_count[b],
+                     expected
+                     ));
+              end
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   // Checks at append: a live MSHR of this bank with room, in line order
   task automatic check_append(int b);
     int unsigned m;
@@ -1405,6 +1439,7 @@ module tb;
       drive();
       #1;
 
+      check_pass_counts();
       for (int b = 0; b < 2; b++) begin
         if (issue[b]) begin
           check_issue(b);
