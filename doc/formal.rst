@@ -547,9 +547,22 @@ The budget is conditional. While the request waits:
 * no MSHR, OWT entry or write-around WBB entry holds its line, as seen by
   it and by every older entry of its line. Otherwise the request appends or
   waits for T\ :sub:`M`, or waits for T\ :sub:`WB`;
-* its bank holds an MSHR and a WBB reservation and both data queue credits,
-  and the prediction engine is ready. These come back within T\ :sub:`M`,
-  T\ :sub:`WB`, the data array's queue and the engine's tracking FIFO.
+* the prediction engine is ready;
+* its bank holds an MSHR and a WBB reservation and both data queue credits.
+  This condition is the harness's only. The specification's budget drops
+  it and adds the wait W\ :sub:`Q` for them, which the pass limit bounds
+  (specification, "Pass limit" and "Completion bound of the proof build"),
+  because no younger lookup takes a reservation or credit once the request
+  has been passed ``QUEUE_PASS_LIMIT`` times. W\ :sub:`Q` is counted by
+  hand and not proved, so the harness keeps the condition and checks the
+  143 cycles.
+
+The simulation bind (``hs_tag_queue_props``) checks the same 143 cycles on
+every queue entry that has met these conditions in every cycle since its
+push, with the entry's own reservations and credits in place of the bank's.
+Under the pass limit an older line-free entry that lacks a reservation, a
+credit or the engine can hold the entry back, so the bind also leaves out an
+entry in any cycle in which such an older entry is queued.
 
 Later pushes to the bank are free. An earlier version of the budget also
 needed that no request join the bank queue of a waiting read or atomic,

@@ -553,6 +553,11 @@ the outcome wherever requests meet on one resource.
        holds fewer than 8. With 8 it waits at issue, and requests to other
        lines pass it. It takes effect at its own commit, in arrival order
        with every other access to the line.
+   * - Access held at issue by its set, a reservation or a credit while
+       younger accesses of its bank to other lines arrive
+     - Younger accesses may issue first, but at most 4 of them while it is
+       held this way. After that no younger access of the bank issues as a
+       lookup until it has issued.
    * - Access appended in the cycle its MSHR would free
      - The MSHR stays live, and the access is handled as one that arrived
        after the fill.
@@ -650,7 +655,16 @@ the outcome wherever requests meet on one resource.
      - Sent with every strobe low and logged as ``DATA_UE``. The operation
        completes with ``ERROR`` set.
    * - Maintenance operation and a queued request eligible in one bank
-     - The bank alternates between them. Replays go ahead of both.
+     - The bank alternates between them. Replays go ahead of both. Once a
+       read or atomic that met every hold rule has lost the prediction slot
+       to the other bank, no maintenance operation issues on the queue's
+       turn until the queue has issued, so a flush cannot shut a read out.
+   * - Maintenance operation by address waiting for the MSHR of its line
+       while accesses to that line keep arriving
+     - The MSHR takes no further appends. The accesses wait in the bank
+       queue and issue after the MSHR frees, and the operation completes.
+       An operation by set and way gets no such stop (see the known issues
+       of the README).
    * - ``START`` while ``BUSY``
      - PSLVERR; the write is ignored and the running operation goes on.
    * - Maintenance and a configuration drain or re-seed walk

@@ -194,8 +194,18 @@ Each tag bank has five stages:
 The pipeline never stalls after issue, so each bank commits in issue order.
 Both banks may commit in one cycle, and bank 0 is then first in commit order.
 At most one predicted operation (a read, an atomic, or a replay of one)
-issues per cycle across both banks. Which bank gets that slot when both have
-one ready is free, and the model takes the order from the commit record.
+issues per cycle across both banks. When both banks offer a predicted
+candidate, the slot goes to the bank with priority. A bank that offers a
+predicted replay has priority (there is one replay port, so at most one bank
+offers a replay). Otherwise priority alternates between the banks in every
+cycle. Which bank has it in the first cycle after reset is free. The choice
+looks only at whether each bank's best candidate is predicted and whether it
+is a replay, never at the unpredicted candidates. A bank that offers a
+predicted candidate in two cycles running is therefore granted in one of them,
+unless the other bank offers a predicted replay, and ``hs_tag_issue`` asserts
+this (``pred_slot_fair``). The bank that loses the slot may still issue an
+unpredicted operation in the same cycle ("Appends"). The model takes the order
+of the two banks' commits from the commit record.
 
 Hold rules
 ~~~~~~~~~~
@@ -231,7 +241,9 @@ hold rule 4 holds gives way at the port and returns to its MSHR ("Giving
 way"). Each bank takes the
 oldest eligible request from its queue, with appends after lookups as given
 in "Appends", so a held request can be passed by a younger one to another
-line, and two requests to one line always issue or append in arrival order.
+line, at most ``QUEUE_PASS_LIMIT`` times while only its bank holds it ("Pass
+limit"), and two requests to one line always issue or append in arrival
+order.
 
 A set row is rewritten at commit whenever a tag, valid or dirty bit changes
 or a corrected tag must be scrubbed.
@@ -262,6 +274,10 @@ may pass. An append that is passed over waits at most until its MSHR frees,
 and then issues as a lookup like any other request. In 32-byte streaming
 the second halves are mostly appended in the cycles whose lookup slot is
 kept empty for the tag writes of misses.
+
+While a maintenance operation by address of the bank waits for the MSHR of
+its line, that MSHR takes no appends ("Maintenance", "Issue"). Requests of
+the line then wait in the queue and issue as lookups once it frees.
 
 A bank never appends to one MSHR in two cycles running. The MSHR file's full
 flag includes every append up to the cycle before, and skipping a cycle
@@ -303,6 +319,43 @@ takes an MSHR index.
      - ``NOALLOC``, SLVERR through a ``DACT_ERROR`` data operation for a
        read or an atomic that returns data and through B for a write or an
        atomic
+
+Pass limit
+~~~~~~~~~~
+
+A queue entry is line-free when no MSHR, write-around WBB entry or OWT entry
+holds its line and no older entry of its line is queued. A line-free entry
+waits only for its bank: the same-set hold, the lookup slot, a reservation,
+a data queue credit, the engine or the prediction slot. Each line-free entry
+counts the younger lookups of its queue that issue ahead of it while it is
+line-free. Once ``QUEUE_PASS_LIMIT`` (4) have passed it, no younger entry of
+its queue issues as a lookup until it has issued itself. Younger appends
+still go, because they take no set hold, reservation or credit, and older
+entries are not held back. The count starts at zero when the entry is pushed
+and stops at the limit. Lookups that pass an entry while its line is held
+are not counted, so an entry that has waited for its MSHR is not held
+against the requests behind it. The queue asserts the rule
+(``starved_not_passed``).
+
+Without the limit a read can wait for good. For example, bank 0's queue
+holds read X to set 0 and, behind it, a steady supply of full-line write hits
+F to set 0, which need no MSHR reservation, and of reads P to other sets of
+an uncached partition, each of which takes an MSHR. Every MSHR but one is
+held by a slow fetch, and the last one frees every few cycles. X lacks the
+MSHR reservation, so an F issues and holds set 0 for 4 cycles. The
+reservation arrives while the set is held, X is not eligible, and the
+oldest eligible entry, a P, takes it. When the set frees X lacks the
+reservation again and the next F issues. If every reservation arrives while
+set 0 is held, X waits for as long as the stream lasts, and data queue
+credits can take the place of the reservation. With the limit, the fourth
+entry that passes X is the last one. The set hold ends within 4 cycles, and
+the next reservation and credit of the bank can only go to X or to an older
+entry.
+
+The limit costs no throughput in the figures. An entry is seldom passed
+more than once: in 32-byte streaming, for example, the second half of a line
+is passed while the first half holds its set, and it appends once the first
+half's MSHR is allocated.
 
 Data queue credits
 ~~~~~~~~~~~~~~~~~~
@@ -1630,8 +1683,46 @@ differences:
   or a drain.
 
 Replays go first. When a maintenance operation and a queued request of one
-bank are both eligible, the bank alternates between them, so neither can shut
-the other out.
+bank are both eligible, the bank alternates between them. The choice uses
+the queue's eligibility of the cycle before. The turn passes to maintenance
+when the queue issues and back to the queue when maintenance issues, and
+maintenance issues on the queue's turn only while the queue had nothing to
+issue in the cycle before. A read or atomic that meets every hold rule but
+loses the prediction slot to the other bank counts as something to issue
+until the queue next issues: from that cycle on, no maintenance operation
+issues on the queue's turn until the queue has issued a lookup or an
+append. The select asserts it (``queue_turn_stands``).
+
+Without the standing turn, a walk could shut a read out. Bank 0's walk can
+issue in every cycle in which bank 1 has the priority for the prediction
+slot. Each of its operations that rewrites its set row closes bank 0's
+lookup slot three cycles later, in a cycle in which bank 0 has priority, so
+read X of bank 0 is closed out in the cycles of one parity and loses the
+prediction slot in the others. X was never eligible in the cycle before a
+walk operation, and it waited for the whole walk (about 32,768 cycles in the
+full build). With the standing turn, the walk stops once X has lost the
+slot, the lookup slot is open again within 4 cycles, and X issues in the
+next cycle in which bank 0 has priority. The rule is kept that narrow on
+purpose. A turn that stood for any candidate that did not issue slowed the
+first flush of ``maint_flush_drain`` under traffic from 43,500 to 51,495
+cycles, and the test then ran past its limit.
+
+While an operation by address waits for the MSHR of its line, that MSHR takes
+no appends. Requests of the line wait in the queue and issue as lookups after
+the MSHR has freed, so the list drains even when a requester keeps accesses to
+the line outstanding. For example, with partition 1 uncached, a read of line L
+allocates an MSHR with no way, and a requester keeps 8 partial writes of L
+outstanding, sending a new one whenever one gets its B. Each write would be
+appended, re-arm the MSHR and be written around, and a clean of L would wait
+on hold rule 3 for as long as the writes come. With appends stopped, the MSHR
+frees once the targets it holds are done. If an access of L then takes a new
+MSHR before the operation's turn comes, that MSHR takes no appends either, and
+the operation issues in its turn once it frees.
+
+An operation by set and way still lets the MSHR that holds its way take
+appends, so the same supply of accesses to the line in that way, with a way
+allocated, keeps it waiting. A flush can meet this case, and it is listed as
+a known issue.
 
 Each bank registers the engine's operation one cycle before it can issue,
 together with the operation's searches of the MSHRs, the WBB and the OWT, and
@@ -1811,10 +1902,12 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
    * - AR handshake, or last W beat, to the bank queue
      - 2
    * - Bank queue to issue (T\ :sub:`Q`), while its line has no MSHR, OWT
-       entry or write-around, its bank holds an MSHR and a WBB reservation
-       and both data queue credits, the prediction engine is ready and no
-       replay is offered
-     - REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 = 143
+       entry or write-around, the prediction engine is ready and no replay
+       is offered
+     - REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 + W\ :sub:`Q` = 143 +
+       W\ :sub:`Q`, where W\ :sub:`Q` is the wait for reservations and
+       credits given below, 0 while the bank holds an MSHR and a WBB
+       reservation and both data queue credits
    * - Issue to commit
      - PIPE_STAGES - 1 = 4, exactly
    * - MSHR allocation or last append to its free (T\ :sub:`M`), with
@@ -1885,6 +1978,32 @@ NUM_WSLOTS + 1 turns of the port of up to U + 1 cycles, one for the response
 already at the port and one for each slot that the pick may serve up to and
 including the write's own, plus the cycle of the pick.
 
+T\ :sub:`Q` counts the lookups that can issue from the request's queue
+before it: the older entries, at most REQ_QUEUE_DEPTH - 1 of them, and at
+most QUEUE_PASS_LIMIT younger ones ("Pass limit"). While the bank holds every
+reservation and credit, the request or an older entry leaves within
+PIPE_STAGES + 3 = 8 cycles of the last one to leave, because an older entry
+of the same set holds the set for 4 cycles after it issues and the tag
+writes of requests that issued meanwhile can close the lookup slot for up to
+2 more. Each leaves once, which gives the 143 cycles. Each lookup ahead of
+the request can also take a reservation or a credit that the request then
+waits for, and so can those that issued before it arrived. Once the limit is
+reached no younger lookup takes one, and maintenance is excluded, so the
+bank needs at most REQ_QUEUE_DEPTH + QUEUE_PASS_LIMIT of each kind. Every
+MSHR that is busy in some cycle frees within T\ :sub:`M` of it, and a free
+MSHR wanted by both banks is offered to them in turn, so the bank gets at
+least NUM_MSHRS / 2 reservations in every T\ :sub:`M` cycles while it waits
+for them, and the same holds for WBB entries with T\ :sub:`WB`. A data bank's
+queue empties within the data array's budget T\ :sub:`D`, which gives back
+DATA_QUEUE_DEPTH credits. Counted by hand, with N = REQ_QUEUE_DEPTH +
+QUEUE_PASS_LIMIT = 20,
+
+   W\ :sub:`Q` = ⌈2 N / NUM_MSHRS⌉ T\ :sub:`M` + ⌈2 N / NUM_WBB⌉ T\ :sub:`WB` +
+   2 ⌈N / DATA_QUEUE_DEPTH⌉ T\ :sub:`D`,
+
+with one term of T\ :sub:`D` for each of the two data banks that the
+request's tag bank feeds. No proof checks W\ :sub:`Q`.
+
 Which budgets the proofs have checked, and how, is listed in the formal
 proof document.
 
@@ -1914,13 +2033,16 @@ target and a re-arm, and a replay then needs its commit and a data operation
    * - Atomic, to its R beat and to B
      - as a write, with T\ :sub:`O,R` for the R beat
 
-The testbench evaluates the budgets below at the build's sizes. The
-writeback and response budgets follow the table above, with a chain of
-every WBB entry on one line, and the data array's budget T\ :sub:`D` for the
-readout D. The bank queue's budget above is not proved and holds only
-under its conditions, which the tests do not keep, so the testbench uses the
-interim T\ :sub:`Q` below. Each budget counts every item that the rules of
-this document let go first, so the bound is far above what a test sees.
+The testbench evaluates the budgets below at the build's sizes. The writeback
+and response budgets follow the table above, with a chain of every WBB entry
+on one line, and the data array's budget T\ :sub:`D` for the readout D. The
+bank queue's budget above is not proved and holds only under its conditions (a
+line with no MSHR, write or write-around, and no replay), which the tests do
+not keep, so the testbench uses the interim T\ :sub:`Q` below. It counts both
+queues' worth of frees, the writes of the line and the replays, and at the
+full build's sizes it is above the stated T\ :sub:`Q`, so the pass limit left
+it as it was. Each budget counts every item that the rules of this document
+let go first, so the bound is far above what a test sees.
 
 .. list-table::
    :header-rows: 1
