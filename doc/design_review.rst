@@ -352,7 +352,12 @@ that it had to survive. Row L1 was worked through by the designer. Rows L2
 to L6 are the findings of a review of the registered maintenance offer by a
 reviewer who read only the specification and the change. Row L7 was found by
 a bounded run of the bank queue proof, and its fix has had no review of its
-own.
+own. Rows L8 to L11 are the findings of a review of the tag pipeline's issue
+rules by a reviewer who read only the specification, the interface and this
+document. Each was checked against the RTL before it was fixed. L8 was
+already the RTL's behaviour, and its fix is the text. L9 to L11 were in the
+RTL, found by reading it, and L9 also by the pass check of
+``dv/unit/tag_pipe`` run against the RTL before the fix.
 
 .. list-table::
    :header-rows: 1
@@ -446,3 +451,85 @@ own.
      - ``queue_starve`` (6 of its 76 rounds over its limit before the fix,
        none after); the ``queue`` task of ``formal/tag.sby``, bounded at 16
        cycles; the queue budget's assertion in every top-level test
+   * - L8
+     - The text left the choice of bank for the one prediction slot free,
+       while the queue budget and the argument of row L7 need it fair. A
+       choice that favoured one bank, or one made from the unpredicted
+       candidates, could give the slot to bank 1 in every cycle.
+     - medium
+     - None in the RTL, which alternates priority every cycle and puts a
+       predicted replay first, looking only at the predicted valids and the
+       replay. The specification now states that rule, and ``hs_tag_issue``
+       asserts that a bank offering a predicted candidate in two cycles
+       running, with no predicted replay in the other bank, is granted in one
+       of them (``pred_slot_fair``).
+     - text fixed
+     - ``pred_slot_fair`` in ``dv/unit/tag_pipe`` and every top-level test;
+       ``queue_starve``
+   * - L9
+     - Read X of bank 0 lacks its MSHR reservation while a younger full-line
+       write hit to X's set issues and holds the set for 4 cycles. The
+       reservation arrives while the set is held, and a younger read of an
+       uncached partition to another set takes it. When the set frees, X
+       lacks the reservation again. With one MSHR cycling at a latency that
+       is a multiple of 5 and a steady supply of such requests, X waits for
+       as long as they come. Data queue credits do the same.
+     - high
+     - A line-free queue entry counts the younger lookups that pass it, and
+       after ``QUEUE_PASS_LIMIT`` (4) no younger lookup of its queue issues
+       until it has issued. Appends still pass. The queue asserts it
+       (``starved_not_passed``). The bank queue budget no longer needs the
+       reservations and credits to be held, and adds their wait
+       W\ :sub:`Q` to the 143 cycles.
+     - built
+     - ``dv/unit/tag_pipe`` checks the limit on every lookup against its own
+       queue model (seeds 1 to 3 fail it on the RTL before the fix, with
+       requests passed 5 and 6 times); ``starved_not_passed`` in every
+       top-level test; the figure tests; a top-level test of the review's
+       case is planned
+   * - L10
+     - A full flush walks bank 0 in the cycles in which bank 1 has priority
+       for the prediction slot. Each of its invalidates closes bank 0's
+       lookup slot three cycles later, when bank 0 has priority, and in the
+       other cycles bank 1 takes the slot. Read X of bank 0 is never
+       eligible when the alternation gives the queue its turn, so it waits
+       for the whole walk, about 32,768 cycles in the full build.
+     - medium
+     - A read or atomic of the queue that meets every hold rule but loses
+       the prediction slot keeps the queue's turn against maintenance until
+       the queue next issues. The select asserts it (``queue_turn_stands``).
+       Two wider versions, a turn that stood for any candidate that did not
+       issue and a claim after a walk had passed an entry four times, slowed
+       the walk under traffic, so that ``maint_flush_drain`` and
+       ``maint_flush_random`` ran past their 200,000 cycles, and were
+       dropped. With the first, the first flush of ``maint_flush_drain``
+       ended at cycle 51,495, against 43,500 before the change and 43,740
+       with the rule as built, and the last at 183,162 against 182,421.
+     - built
+     - the maintenance tests (``maint_turns``, ``maint_random``,
+       ``maint_flush_random``, ``maint_flush_steal`` and the other
+       ``maint_*`` and flush tests) with ``queue_turn_stands`` and
+       ``maint_alternates``; ``fig_flush``; a top-level test of the review's
+       case is planned
+   * - L11
+     - With partition 1 uncached, read R0 of line L allocates an MSHR with no
+       way. The requester keeps 8 partial writes of L outstanding and sends
+       a new one whenever one gets its B. Each is appended, re-arms the MSHR
+       and is written around, and new ones are appended during every wait,
+       so the list never empties. A clean or invalidate by address of L
+       waits on hold rule 3 for ever, and ``MAINT_STATUS.BUSY`` never falls.
+       A set and way operation on a way whose MSHR keeps taking appends
+       waits the same way.
+     - medium
+     - While a maintenance operation by address waits for its line's MSHR,
+       that MSHR takes no appends. Requests of the line wait in the queue
+       and issue as lookups once the MSHR frees. The queue asserts that no
+       append goes to a stopped MSHR (``append_not_stopped``). The same stop
+       for an operation by set and way changed the order that
+       ``maint_offer_rearm`` checks (a merged read then waited in the queue
+       and fetched again after an invalidate), so it was left out, and the
+       set and way case remains open.
+     - built by address, open by set and way
+     - ``append_not_stopped`` in every top-level test; ``maint_lines``,
+       ``maint_random`` and ``maint_flush_random``; a top-level test of the
+       review's case is planned

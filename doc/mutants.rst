@@ -168,7 +168,8 @@ Results
 The table below is the run of ``make mutants`` on the committed tree: 57 rows
 killed, the two waived rows surviving as their status says, m52 surviving as
 proved equivalent by ``prove_reset.sh`` and m74 as proved equivalent by
-``prove_harness.sh``.
+``prove_harness.sh``. Rows m78 to m80 were added later and run alone with
+``run.sh --record m78 m79 m80``, not by a whole ``make mutants``.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
@@ -203,7 +204,16 @@ through the assertion ``pin_exact``, so the row now names that test. Rows
 m73 to m77 were drawn by ``draw.sh 6 BASE`` from the lines added for the
 retimed MSHR state, data bank pick, stealing scores and register setup and
 for the issue rule of the bank queue, which gave five rows. Row m46 left when
-the counter carry hold register went with the register setup change.
+the counter carry hold register went with the register setup change. Rows
+m78 to m80 were drawn by ``draw.sh 3 BASE`` from the lines added for the pass
+limit of the bank queue, the queue's standing turn against maintenance and
+the stop of appends to an MSHR that maintenance waits for. All three fell on
+the pass limit in ``hs_tag_queue.sv``, so the other two rules have no row.
+Row m79 counts a pass in every cycle in which an entry has a younger one
+queued, which only makes the limit stricter. It survived the tag pipeline
+unit test, whose check of the limit cannot see a stricter one, and the unit
+test now also compares the pass count of every queue slot with its own
+count, which kills it.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -269,6 +279,9 @@ m74   rtl/hs_mshr_file.sv     465   data     unit_mshr           equivalent
 m75   rtl/hs_mshr_file.sv     551   control  unit_mshr           killed
 m76   rtl/hs_mshr_file.sv     800   control  unit_mshr           killed
 m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
+m78   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
+m79   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
+m80   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own

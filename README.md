@@ -101,7 +101,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -381 ps worst and -63.0 ns total at seed 0 (533,774 cells, 93,398 registers), -111 ps and -0.22 ns at seed 1 (531,546 cells) | `make synth`, `make synth SYNTH_SEED=1` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows), and the 3 rows added since (m78 to m80) killed when run alone | `make mutants`, `dv/mutants/run.sh m78 m79 m80` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -319,6 +319,12 @@ data corruption or hang.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
   maintenance and queued requests take turns in each bank.
+* A maintenance operation by set and way waits while an MSHR holds its way,
+  and that MSHR keeps taking appends. A requester that keeps accesses to the
+  line in that way outstanding, sending a new one whenever one completes,
+  can keep the MSHR live and the operation, a flush included, waiting for as
+  long as it does. Operations by address stop the appends of their MSHR and
+  do not wait this way.
 * A bank issues maintenance at most every other cycle, so a flush takes at
   least as many cycles as the slice has lines, even when few of them are
   dirty (4,096 cycles on the 256-set build, 32,768 on the full build).
@@ -335,10 +341,12 @@ data corruption or hang.
 * No per-request completion bound is proved. Of the proof build's bound
   (`doc/specification.rst`), issue to commit, the writeback budget (80
   cycles) and both response budgets (16 cycles for B, 3,844 for R) are
-  proved by k-induction. The bank queue budget (143 cycles) holds only under
-  conditions stated beside it, and its proof by PDR gave no answer in 30
-  minutes of processor time, so only a 16-cycle bounded run of it passes
-  (`make formal-tag.queue`, outside `make formal`). The MSHR and target
+  proved by k-induction. The bank queue budget (143 cycles, and the wait
+  for reservations and credits that the pass limit bounds, which is counted
+  by hand) holds only under conditions stated beside it, and its proof by
+  PDR gave no answer in 30 minutes of processor time, so only a 16-cycle
+  bounded run of its first part passes (`make formal-tag.queue`, outside
+  `make formal`). The MSHR and target
   budgets (176 and 88 cycles) are stated but not proved, and the MSHR proof
   takes every handshake but giving way at once and assumes that the target
   RAMs return what was written to them.
