@@ -483,10 +483,12 @@ RTL, found by reading it, and L9 also by the pass check of
        W\ :sub:`Q` to the 143 cycles.
      - built
      - ``dv/unit/tag_pipe`` checks the limit on every lookup against its own
-       queue model (seeds 1 to 3 fail it on the RTL before the fix, with
-       requests passed 5 and 6 times); ``starved_not_passed`` in every
-       top-level test; the figure tests; a top-level test of the review's
-       case is planned
+       queue model, and each queue slot's pass count against its own count
+       (seeds 1 to 3 fail the limit on the RTL before the fix, with requests
+       passed 5 and 6 times); ``starved_not_passed`` in every top-level test;
+       the figure tests, whose figures did not change; ``queue_starve``
+       (worst round 88 cycles against its limit of 183, 122 before); a
+       top-level test of the review's case is planned
    * - L10
      - A full flush walks bank 0 in the cycles in which bank 1 has priority
        for the prediction slot. Each of its invalidates closes bank 0's

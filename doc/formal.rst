@@ -624,7 +624,8 @@ within 183 cycles of its AR handshake. That is T\ :sub:`Q` plus the idle
 hit target of 20 cycles, 16 cycles for the operations ahead of X in its data
 bank's queue and 4 R beats of reads picked ahead of it. On the RTL before
 the fix, 6 of its 76 rounds went over, the worst at 311 cycles. With the
-fix the worst is 122.
+fix the worst is 122, and with the pass limit of the bank queues added
+later it is 88.
 
 Properties in simulation
 ------------------------
