@@ -82,6 +82,7 @@ module hs_tag_queue
     output hs_wbb_idx_t  np_pin_o,
     output logic         np_append_o,
     output hs_mshr_idx_t append_mshr_o,
+    output logic         pred_eligible_o,
     input  logic         pop_any_i,
     input  logic         pop_np_i
 );
@@ -316,6 +317,7 @@ module hs_tag_queue
   end
 
   assign lookup_any    = lookup_ready != '0;
+  assign pred_eligible_o = pred_credit_i && ((lookup_ready & predicted) != '0);
   assign lookup_np_any = lookup_np_ready != '0;
   assign append_any    = append_ready != '0;
   assign first_np_any  = first_np_sel != '0;

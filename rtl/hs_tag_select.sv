@@ -126,6 +126,7 @@ module hs_tag_select
   logic         pop_any;
   logic         pop_np;
   mshr_mask_t   append_stop;
+  logic         q_pred_ready;
 
   hs_tag_queue u_queue (
       .clk_i             (clk_i),
@@ -179,6 +180,7 @@ module hs_tag_select
       .np_pin_o          (q_np_pin),
       .np_append_o       (q_np_append),
       .append_mshr_o     (q_append_mshr),
+      .pred_eligible_o   (q_pred_ready),
       .pop_any_i         (pop_any),
       .pop_np_i          (pop_np)
   );
@@ -307,16 +309,16 @@ module hs_tag_select
   // them, and an eligible replay keeps maintenance out, so neither the grant
   // nor the queue's selection sits in front of the maintenance choice.
   //
-  // A queue whose predicted candidate lost the prediction slot to the other
-  // bank keeps its turn until it issues. Otherwise a walk that closes the
-  // lookup slot in the cycles in which the bank has priority, and issues in
-  // the others, shuts such a read out for the whole walk.
+  // In a cycle in which the other bank takes the prediction slot,
+  // maintenance is held like an unpredicted lookup: it does not issue while
+  // the queue has an eligible read or atomic. Otherwise a walk that closes
+  // the lookup slot in the cycles in which the bank has priority, and issues
+  // in the others, shuts such a read out for the whole walk.
   logic maint_ok;
   logic maint_cleans_req;
   logic maint_turn_q;
   logic q_any_valid_q;
   logic q_np_valid_q;
-  logic q_stand_q;
   logic maint_any;
   logic maint_np;
 
@@ -326,10 +328,9 @@ module hs_tag_select
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
       maint_q.line
   )]));
-  assign maint_any = maint_ok && lookup_open_i && !replay_ok &&
-      (maint_turn_q || (!q_any_valid_q && !q_stand_q));
-  assign maint_np = maint_ok && lookup_open_i && !replay_ok &&
-      (maint_turn_q || (!q_np_valid_q && !q_stand_q));
+  assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
+  assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q) &&
+      !q_pred_ready;
 
   assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
   assign any_pred_o = replay_any ? replay_pred : (!maint_any && q_any_pred);
@@ -410,15 +411,6 @@ module hs_tag_select
     end else begin
       q_any_valid_q <= q_any_valid;
       q_np_valid_q  <= q_np_found;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q_stand_q <= 1'b0;
-    end else begin
-      q_stand_q <= !(pop_any || pop_np) && (q_stand_q || (issue_en_i && q_any_pred && !grant_any_i &&
-          !replay_any && !maint_any));
     end
   end
 
@@ -542,7 +534,7 @@ module hs_tag_select
   logic maint_eligible;
   logic maint_passed_q;
 
-  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok;
+  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok && !(grant_np_i && q_pred_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,9 +546,8 @@ module hs_tag_select
 
   `HS_ASSERT(maint_alternates, (maint_passed_q && maint_eligible) |-> !(pop_any || pop_np))
 
-  // Once a predicted candidate of the queue has lost the prediction slot,
-  // no maintenance operation issues on the queue's turn until the queue has
-  `HS_ASSERT(queue_turn_stands, (q_stand_q && !maint_turn_q) |-> !maint_issue_o)
+  // Maintenance never takes the unpredicted grant from an eligible read
+  `HS_ASSERT(maint_np_no_pass, (grant_np_i && q_pred_ready) |-> !maint_issue_o)
 `endif
 
 endmodule
