@@ -497,20 +497,24 @@ RTL, found by reading it, and L9 also by the pass check of
        eligible when the alternation gives the queue its turn, so it waits
        for the whole walk, about 32,768 cycles in the full build.
      - medium
-     - A read or atomic of the queue that meets every hold rule but loses
-       the prediction slot keeps the queue's turn against maintenance until
-       the queue next issues. The select asserts it (``queue_turn_stands``).
-       Two wider versions, a turn that stood for any candidate that did not
-       issue and a claim after a walk had passed an entry four times, slowed
-       the walk under traffic, so that ``maint_flush_drain`` and
-       ``maint_flush_random`` ran past their 200,000 cycles, and were
-       dropped. With the first, the first flush of ``maint_flush_drain``
-       ended at cycle 51,495, against 43,500 before the change and 43,740
-       with the rule as built, and the last at 183,162 against 182,421.
+     - In a cycle in which the other bank takes the prediction slot,
+       maintenance is held like an unpredicted lookup under row L7: it does
+       not issue while the queue has an eligible read or atomic. The select
+       asserts it (``maint_np_no_pass``). Three other versions were tried.
+       A queue's turn that stood from any cycle in which it had a candidate
+       and did not issue, and a claim of the bank after a walk had passed an
+       entry four times, slowed the walk under traffic so that
+       ``maint_flush_drain`` and ``maint_flush_random`` ran past their
+       200,000 cycles (with the first, the first flush of
+       ``maint_flush_drain`` ended at cycle 51,495 against 43,500 before any
+       change). A turn that stood only after the queue's read had lost the
+       slot kept the walk's speed but, read again, never applied to the
+       case, because the walk's operation was then the bank's best candidate
+       and the read was never offered.
      - built
      - the maintenance tests (``maint_turns``, ``maint_random``,
        ``maint_flush_random``, ``maint_flush_steal`` and the other
-       ``maint_*`` and flush tests) with ``queue_turn_stands`` and
+       ``maint_*`` and flush tests) with ``maint_np_no_pass`` and
        ``maint_alternates``; ``fig_flush``; a top-level test of the review's
        case is planned
    * - L11

@@ -655,10 +655,10 @@ the outcome wherever requests meet on one resource.
      - Sent with every strobe low and logged as ``DATA_UE``. The operation
        completes with ``ERROR`` set.
    * - Maintenance operation and a queued request eligible in one bank
-     - The bank alternates between them. Replays go ahead of both. Once a
-       read or atomic that met every hold rule has lost the prediction slot
-       to the other bank, no maintenance operation issues on the queue's
-       turn until the queue has issued, so a flush cannot shut a read out.
+     - The bank alternates between them. Replays go ahead of both. In a
+       cycle in which the other bank takes the prediction slot, no
+       maintenance operation issues while a read or atomic of the queue
+       meets every hold rule, so a flush cannot shut a read out.
    * - Maintenance operation by address waiting for the MSHR of its line
        while accesses to that line keep arriving
      - The MSHR takes no further appends. The accesses wait in the bank

@@ -1687,25 +1687,26 @@ bank are both eligible, the bank alternates between them. The choice uses
 the queue's eligibility of the cycle before. The turn passes to maintenance
 when the queue issues and back to the queue when maintenance issues, and
 maintenance issues on the queue's turn only while the queue had nothing to
-issue in the cycle before. A read or atomic that meets every hold rule but
-loses the prediction slot to the other bank counts as something to issue
-until the queue next issues: from that cycle on, no maintenance operation
-issues on the queue's turn until the queue has issued a lookup or an
-append. The select asserts it (``queue_turn_stands``).
+issue in the cycle before. In a cycle in which the other bank takes the
+prediction slot, a maintenance operation is held like an unpredicted lookup
+("Appends"): it does not issue while the queue has an eligible read or
+atomic. The select asserts it (``maint_np_no_pass``).
 
-Without the standing turn, a walk could shut a read out. Bank 0's walk can
-issue in every cycle in which bank 1 has the priority for the prediction
-slot. Each of its operations that rewrites its set row closes bank 0's
-lookup slot three cycles later, in a cycle in which bank 0 has priority, so
-read X of bank 0 is closed out in the cycles of one parity and loses the
-prediction slot in the others. X was never eligible in the cycle before a
-walk operation, and it waited for the whole walk (about 32,768 cycles in the
-full build). With the standing turn, the walk stops once X has lost the
-slot, the lookup slot is open again within 4 cycles, and X issues in the
-next cycle in which bank 0 has priority. The rule is kept that narrow on
-purpose. A turn that stood for any candidate that did not issue slowed the
-first flush of ``maint_flush_drain`` under traffic from 43,500 to 51,495
-cycles, and the test then ran past its limit.
+Without that hold, a walk could shut a read out. Bank 0's walk can issue in
+every cycle in which bank 1 has the priority for the prediction slot. Each
+of its operations that rewrites its set row closes bank 0's lookup slot
+three cycles later, in a cycle in which bank 0 has priority, so read X of
+bank 0 is closed out in the cycles of one parity and loses the prediction
+slot in the others. X was never eligible in the cycle before a walk
+operation, so the alternation never gave it a turn, and it waited for the
+whole walk (about 32,768 cycles in the full build). With the hold, no walk
+operation issues in a cycle in which X is eligible, the lookup slot is open
+again within 4 cycles, and X issues in the next cycle in which bank 0 has
+priority. The hold is kept that narrow because the walk under traffic is
+sensitive to it. A wider rule, a queue's turn that stood from any cycle in
+which the queue had a candidate and did not issue, slowed the first flush of
+``maint_flush_drain`` from 43,500 to 51,495 cycles, and the test then ran
+past its limit.
 
 While an operation by address waits for the MSHR of its line, that MSHR takes
 no appends. Requests of the line wait in the queue and issue as lookups after
