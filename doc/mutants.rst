@@ -168,8 +168,8 @@ Results
 The table below is the run of ``make mutants`` on the committed tree: 57 rows
 killed, the two waived rows surviving as their status says, m52 surviving as
 proved equivalent by ``prove_reset.sh`` and m74 as proved equivalent by
-``prove_harness.sh``. Rows m78 to m80 were added later and run alone with
-``run.sh --record m78 m79 m80``, not by a whole ``make mutants``.
+``prove_harness.sh``. Rows m78 to m81 were added later and run alone with
+``run.sh --record``, not by a whole ``make mutants``.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
@@ -213,7 +213,15 @@ Row m79 counts a pass in every cycle in which an entry has a younger one
 queued, which only makes the limit stricter. It survived the tag pipeline
 unit test, whose check of the limit cannot see a stricter one, and the unit
 test now also compares the pass count of every queue slot with its own
-count, which kills it.
+count, which kills it. Row m81 was drawn by ``draw.sh 1 BASE`` from the lines
+added later for the hold of maintenance on the unpredicted grant, and named
+against ``maint_flush_drain`` before its run, because the unit test drives no
+maintenance. It widens the queue's "eligible read" flag to any predicted
+entry, so maintenance is held in more of the cycles in which the other bank
+takes the prediction slot. That only slows a walk under traffic, and the
+walk of ``maint_flush_drain`` still finished within its limit, so the row
+survived. No test measures the walk's speed under traffic closely enough to
+catch it, and it is listed as a survivor.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -282,6 +290,7 @@ m77   rtl/hs_mshr_targets.sv  118   data     unit_mshr           killed
 m78   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
 m79   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
 m80   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
+m81   rtl/hs_tag_queue.sv     320   control  maint_flush_drain   survived
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own

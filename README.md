@@ -101,7 +101,7 @@ in `doc/interface.rst`, and the review of the plan in `doc/design_review.rst`.
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -381 ps worst and -63.0 ns total at seed 0 (533,774 cells, 93,398 registers), -111 ps and -0.22 ns at seed 1 (531,546 cells) | `make synth`, `make synth SYNTH_SEED=1` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows), and the 3 rows added since (m78 to m80) killed when run alone | `make mutants`, `dv/mutants/run.sh m78 m79 m80` |
+| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows), and of the 4 rows added since, run alone, m78 to m80 killed and m81 survived | `make mutants`, `dv/mutants/run.sh m78 m79 m80 m81` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -319,6 +319,9 @@ data corruption or hang.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
   maintenance and queued requests take turns in each bank.
+* Mutant row m81, which holds maintenance in more of the cycles in which the
+  other bank takes the prediction slot, survives `maint_flush_drain`. It
+  only slows a walk under traffic, and no test measures that closely enough.
 * A maintenance operation by set and way waits while an MSHR holds its way,
   and that MSHR keeps taking appends. A requester that keeps accesses to the
   line in that way outstanding, sending a new one whenever one completes,
