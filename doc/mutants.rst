@@ -217,7 +217,7 @@ count, which kills it. Row m81 was drawn by ``draw.sh 1 BASE`` from the lines
 added later for the hold of maintenance on the unpredicted grant, and named
 against ``maint_flush_drain`` before its run, because the unit test drives no
 maintenance. It widens the queue's "eligible read" flag to any predicted
-entry, so maintenance is held in more of the cycles in which the other bank
+entry or eligible lookup, so maintenance is held in more of the cycles in which the other bank
 takes the prediction slot. That only slows a walk under traffic, and the
 walk of ``maint_flush_drain`` still finished within its limit, so the row
 survived. No test measures the walk's speed under traffic closely enough to
