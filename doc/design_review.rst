@@ -351,10 +351,17 @@ A change to the architecture after the reviews is listed here with the case
 that it had to survive. Row L1 was worked through by the designer. Rows L2
 to L6 are the findings of a review of the registered maintenance offer by a
 reviewer who read only the specification and the change. Row L7 was found by
-a bounded run of the bank queue proof, and its fix has had no review of its
-own. Rows L8 and L9, the replay's kept hazard entries and the queue's OWT
-flag cleared by the B response, were worked through by the designer and have
-had no review of their own.
+a bounded run of the bank queue proof. Rows L8 and L9, the replay's kept
+hazard entries and the queue's OWT flag cleared by the B response, were
+worked through by the designer and have had no review of their own. Rows
+L10 to L14 are the findings of a review of the tag pipeline's issue rules,
+row L7's among them, and of the registered maintenance offer, by a reviewer
+who read only the specification, the interface and this document. Each was
+checked against the RTL before it was fixed. L10 was already the RTL's
+behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
+reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
+against the RTL before the fix. L14 concerns a budget of the completion
+bound and has no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -485,3 +492,106 @@ had no review of their own.
      - built
      - the two assertions in ``dv/unit/tag_pipe`` and every top-level test;
        ``writeback_race``, ``seq_around_read``
+   * - L10
+     - The text left the choice of bank for the one prediction slot free,
+       while the queue budget and the argument of row L7 need it fair. A
+       choice that favoured one bank, or one made from the unpredicted
+       candidates, could give the slot to bank 1 in every cycle.
+     - medium
+     - None in the RTL, which alternates priority every cycle and puts a
+       predicted replay first, looking only at the predicted valids and the
+       replay. The specification now states that rule, and ``hs_tag_issue``
+       asserts that a bank offering a predicted candidate in two cycles
+       running, with no predicted replay in the other bank, is granted in one
+       of them (``pred_slot_fair``).
+     - text fixed
+     - ``pred_slot_fair`` in ``dv/unit/tag_pipe`` and every top-level test;
+       ``queue_starve``
+   * - L11
+     - Read X of bank 0 lacks its MSHR reservation while a younger full-line
+       write hit to X's set issues and holds the set for 4 cycles. The
+       reservation arrives while the set is held, and a younger read of an
+       uncached partition to another set takes it. When the set frees, X
+       lacks the reservation again. With one MSHR cycling at a latency that
+       is a multiple of 5 and a steady supply of such requests, X waits for
+       as long as they come. Data queue credits do the same.
+     - high
+     - A line-free queue entry counts the younger lookups that pass it, and
+       after ``QUEUE_PASS_LIMIT`` (4) no younger lookup of its queue issues
+       until it has issued. Appends still pass. The queue asserts it
+       (``starved_not_passed``). The bank queue budget no longer needs the
+       reservations and credits to be held, and adds their wait
+       W\ :sub:`Q` to the 143 cycles.
+     - built
+     - ``dv/unit/tag_pipe`` checks the limit on every lookup against its own
+       queue model, and each queue slot's pass count against its own count
+       (seeds 1 to 3 fail the limit on the RTL before the fix, with requests
+       passed 5 and 6 times); ``starved_not_passed`` in every top-level test;
+       the figure tests, whose figures did not change; ``queue_starve``
+       (worst round 88 cycles against its limit of 183, 122 before);
+       ``starve_set_hold``, the review's case at the top level
+   * - L12
+     - A full flush walks bank 0 in the cycles in which bank 1 has priority
+       for the prediction slot. Each of its invalidates closes bank 0's
+       lookup slot three cycles later, when bank 0 has priority, and in the
+       other cycles bank 1 takes the slot. Read X of bank 0 is never
+       eligible when the alternation gives the queue its turn, so it waits
+       for the whole walk, about 32,768 cycles in the full build.
+     - medium
+     - In a cycle in which the other bank takes the prediction slot,
+       maintenance is held like an unpredicted lookup under row L7: it does
+       not issue while the queue has an eligible read or atomic. The select
+       asserts it (``maint_np_no_pass``). Three other versions were tried.
+       A queue's turn that stood from any cycle in which it had a candidate
+       and did not issue, and a claim of the bank after a walk had passed an
+       entry four times, slowed the walk under traffic so that
+       ``maint_flush_drain`` and ``maint_flush_random`` ran past their
+       200,000 cycles (with the first, the first flush of
+       ``maint_flush_drain`` ended at cycle 51,495 against 43,500 before any
+       change). A turn that stood only after the queue's read had lost the
+       slot kept the walk's speed but, read again, never applied to the
+       case, because the walk's operation was then the bank's best candidate
+       and the read was never offered.
+     - built
+     - the maintenance tests (``maint_turns``, ``maint_random``,
+       ``maint_flush_random``, ``maint_flush_steal`` and the other
+       ``maint_*`` and flush tests) with ``maint_np_no_pass`` and
+       ``maint_alternates``; ``fig_flush``; ``starve_flush_read``, the
+       review's case at the top level
+   * - L13
+     - With partition 1 uncached, read R0 of line L allocates an MSHR with no
+       way. The requester keeps 8 partial writes of L outstanding and sends
+       a new one whenever one gets its B. Each is appended, re-arms the MSHR
+       and is written around, and new ones are appended during every wait,
+       so the list never empties. A clean or invalidate by address of L
+       waits on hold rule 3 for ever, and ``MAINT_STATUS.BUSY`` never falls.
+       A set and way operation on a way whose MSHR keeps taking appends
+       waits the same way.
+     - medium
+     - While a maintenance operation by address waits for its line's MSHR,
+       that MSHR takes no appends. Requests of the line wait in the queue
+       and issue as lookups once the MSHR frees. The queue asserts that no
+       append goes to a stopped MSHR (``append_not_stopped``). The same stop
+       for an operation by set and way changed the order that
+       ``maint_offer_rearm`` checks (a merged read then waited in the queue
+       and fetched again after an invalidate), so it was left out, and the
+       set and way case remains open.
+     - built by address, open by set and way
+     - ``append_not_stopped`` in every top-level test; ``maint_lines``,
+       ``maint_random`` and ``maint_flush_random``; ``starve_maint_clean``
+       and ``starve_maint_inval``, the review's case at the top level
+   * - L14
+     - The MSHR round budget R counts one cycle for each replay through the
+       replay port, and the MSHR proof takes every replay in the cycle it is
+       offered. In the slice a replay in the replay register waits for hold
+       rules 2, 5 and 7. A partial-write primary whose fill completes in
+       cycle f could issue its replay in f+3, but a queued full-line write
+       hit to another line of its set issues in f+2 and holds the set, so the
+       replay issues in f+7. With the 4-cycle set hold alone R becomes 64
+       and T\ :sub:`M` at least 208 cycles on the proof build's old figures.
+     - medium
+     - None yet. The MSHR budgets are proved with every replay taken at once
+       and every write of the line bounded by T\ :sub:`WB`, so the composed
+       bound does not yet cover a replay's wait at the port.
+     - open
+     - none; listed in the README's known issues

@@ -166,12 +166,12 @@ At most two rows may be waived, each with its reason in the status column.
 Results
 -------
 The table below is the run of ``make mutants`` on the committed tree before
-rows m78 to m81 were drawn: 57 rows killed, the two waived rows surviving as
+rows m78 to m89 were drawn: 57 rows killed, the two waived rows surviving as
 their status says, m52 surviving as proved equivalent by ``prove_reset.sh``
 and m74 as proved equivalent by ``prove_harness.sh``. The rows of the files
-changed since, and m78 to m81, come from runs of ``run.sh`` with their ids,
-described below. A full ``make mutants`` has not been run on the present
-tree.
+changed since, and the new rows, come from runs of ``run.sh`` with their ids,
+described below. Rows m86 to m89 were drawn on a branch as m78 to m81 and
+renumbered when it was merged beside the others.
 Rows m04, m08, m11, m19, m20 and m32 left the table because their lines are
 gone (the shared FIFO replaced ``hs_data_fifo``, and the pipelining of the tag
 pipeline, the WBB release and the ingress read pick rewrote the others), and
@@ -244,6 +244,23 @@ and a build of the mutant without assertions fails on that check alone. The
 rows of ``unit_mshr`` were run again on the
 changed testbench (``run.sh mshr``) and all were killed except m52 and m74,
 which are proved equivalent.
+m86 to m88 were drawn by ``draw.sh 3 BASE`` from the lines added for the pass
+limit of the bank queue, the queue's standing turn against maintenance and
+the stop of appends to an MSHR that maintenance waits for. All three fell on
+the pass limit in ``hs_tag_queue.sv``, so the other two rules have no row.
+Row m87 counts a pass in every cycle in which an entry has a younger one
+queued, which only makes the limit stricter. It survived the tag pipeline
+unit test, whose check of the limit cannot see a stricter one, and the unit
+test now also compares the pass count of every queue slot with its own
+count, which kills it. Row m89 was drawn by ``draw.sh 1 BASE`` from the lines
+added later for the hold of maintenance on the unpredicted grant, and named
+against ``maint_flush_drain`` before its run, because the unit test drives no
+maintenance. It widens the queue's "eligible read" flag to any predicted
+entry or eligible lookup, so maintenance is held in more of the cycles in which the other bank
+takes the prediction slot. That only slows a walk under traffic, and the
+walk of ``maint_flush_drain`` still finished within its limit, so the row
+survived. No test measures the walk's speed under traffic closely enough to
+catch it, and it is listed as a survivor.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -315,6 +332,10 @@ m82   rtl/hs_mshr_replay.sv   301   control  unit_mshr           killed
 m83   rtl/hs_tag_queue.sv     165   control  unit_tag_pipe       killed
 m84   rtl/hs_rr_arb.sv        32    data     unit_mshr           killed
 m85   rtl/hs_rr_arb.sv        45    control  unit_mshr           killed
+m86   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
+m87   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
+m88   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
+m89   rtl/hs_tag_queue.sv     320   control  maint_flush_drain   survived
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own

@@ -103,7 +103,7 @@ The equivalence check of the layout netlist is described in
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -392 ps worst and -47.4 ns total at seed 0 (532,476 cells, 93,587 registers), -86 ps and -3.03 ns at seed 1 (535,378 cells) | `make synth`, `make synth SYNTH_SEED=1` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows), and of the 4 rows added since, run alone, m78 to m80 killed and m81 survived | `make mutants`, `dv/mutants/run.sh m78 m79 m80 m81` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -342,6 +342,15 @@ known issues (the first three entries below).
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
   maintenance and queued requests take turns in each bank.
+* Mutant row m81, which holds maintenance in more of the cycles in which the
+  other bank takes the prediction slot, survives `maint_flush_drain`. It
+  only slows a walk under traffic, and no test measures that closely enough.
+* A maintenance operation by set and way waits while an MSHR holds its way,
+  and that MSHR keeps taking appends. A requester that keeps accesses to the
+  line in that way outstanding, sending a new one whenever one completes,
+  can keep the MSHR live and the operation, a flush included, waiting for as
+  long as it does. Operations by address stop the appends of their MSHR and
+  do not wait this way.
 * A bank issues maintenance at most every other cycle, so a flush takes at
   least as many cycles as the slice has lines, even when few of them are
   dirty (4,096 cycles on the 256-set build, 32,768 on the full build).
@@ -359,9 +368,11 @@ known issues (the first three entries below).
   (`doc/specification.rst`), issue to commit, the writeback budget (80
   cycles), the MSHR and target budgets (448 and 224 cycles, with each write
   of a line bounded by the writeback budget) and both response budgets (16
-  cycles for B, 3,844 for R) are proved by k-induction. The bank queue budget (143 cycles) holds only under
-  conditions stated beside it, and its proof by PDR gave no answer in 30
-  minutes of processor time, so only a 16-cycle bounded run of it passes
+  cycles for B, 3,844 for R) are proved by k-induction. The bank queue
+  budget (143 cycles, and the wait for reservations and credits that the
+  pass limit bounds, which is counted by hand) holds only under conditions
+  stated beside it, and its proof by PDR gave no answer in 30 minutes of
+  processor time, so only a 16-cycle bounded run of its first part passes
   (`make formal-tag.queue`, outside `make formal`). The MSHR proof takes
   every fetch, fill operation and replay in the cycle it is offered unless
   the replay gives way, and its memory returns each owed beat within 2
