@@ -252,15 +252,17 @@ Row m87 counts a pass in every cycle in which an entry has a younger one
 queued, which only makes the limit stricter. It survived the tag pipeline
 unit test, whose check of the limit cannot see a stricter one, and the unit
 test now also compares the pass count of every queue slot with its own
-count, which kills it. Row m89 was drawn by ``draw.sh 1 BASE`` from the lines
-added later for the hold of maintenance on the unpredicted grant, and named
-against ``maint_flush_drain`` before its run, because the unit test drives no
+count, which kills it. Row m89 was drawn by ``draw.sh 1 BASE`` from the lines added later for the
+hold of maintenance on the unpredicted grant, and named against
+``maint_flush_drain`` before its run, because the unit test drives no
 maintenance. It widens the queue's "eligible read" flag to any predicted
-entry or eligible lookup, so maintenance is held in more of the cycles in which the other bank
-takes the prediction slot. That only slows a walk under traffic, and the
-walk of ``maint_flush_drain`` still finished within its limit, so the row
-survived. No test measures the walk's speed under traffic closely enough to
-catch it, and it is listed as a survivor.
+entry or eligible lookup, so maintenance is held in more of the cycles in
+which the other bank takes the prediction slot. That only slows a walk under
+traffic, and the walk of ``maint_flush_drain`` still finished within its
+limit, so the row survived its first run. The queue now asserts that the
+flag is raised only for a queued read or atomic that could issue in that
+cycle (``pred_eligible_ready``), and ``dv/mutants/run.sh m89`` then killed
+the row through that assertion in ``maint_flush_drain``.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -335,7 +337,7 @@ m85   rtl/hs_rr_arb.sv        45    control  unit_mshr           killed
 m86   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
 m87   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
 m88   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
-m89   rtl/hs_tag_queue.sv     320   control  maint_flush_drain   survived
+m89   rtl/hs_tag_queue.sv     320   control  maint_flush_drain   killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
