@@ -115,7 +115,8 @@ module hs_tag_queue_props
   import hs_pkg::*;
   import hs_tag_pkg::*;
 #(
-    parameter int unsigned QUEUE_BOUND = 0
+    parameter int unsigned QUEUE_BOUND = 0,
+    parameter int unsigned QUEUE_GAP   = 0
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -130,7 +131,12 @@ module hs_tag_queue_props
     input logic [REQ_QUEUE_DEPTH-1:0] mshr_live,
     input logic [REQ_QUEUE_DEPTH-1:0] owt_live,
     input logic [REQ_QUEUE_DEPTH-1:0] around,
-    input logic [REQ_QUEUE_DEPTH-1:0] credit_ok
+    input logic [REQ_QUEUE_DEPTH-1:0] credit_ok,
+    input logic                       mshr_credit,
+    input logic                       wbb_credit,
+    input logic [        BANK_DQ-1:0] data_credit,
+    input logic [REQ_QUEUE_DEPTH-1:0] pop_vec,
+    input logic [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] older_q
 );
 
   `include "hs_assert.svh"
@@ -171,6 +177,142 @@ module hs_tag_queue_props
   for (genvar i = 0; i < REQ_QUEUE_DEPTH; i++) begin : g_entry
     `HS_ASSERT(queue_wait_bound, (valid_q[i] && clean_now[i]) |-> (32'(age_q[i]) <= QUEUE_BOUND))
   end
+
+  // Gap since the entry's push or the last issue of an older entry. The
+  // proof holds every credit of the bank, so the check does too.
+  logic [REQ_QUEUE_DEPTH-1:0]            gap_clean_q;
+  logic [REQ_QUEUE_DEPTH-1:0][AGE_W-1:0] gap_q;
+  logic [REQ_QUEUE_DEPTH-1:0]            gap_clean_now;
+  logic                                  bank_credit;
+
+  assign bank_credit = mshr_credit && wbb_credit && (data_credit == '1) && pred_ready;
+
+  always_comb begin
+    for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+      gap_clean_now[i] = gap_clean_q[i] && clean_now[i] && bank_credit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_clean_q <= '0;
+      gap_q       <= '0;
+    end else begin
+      for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+        gap_clean_q[i] <= gap_clean_now[i];
+        if ((pop_vec & older_q[i] & valid_q) != '0) begin
+          gap_q[i] <= '0;
+        end else if (gap_q[i] != '1) begin
+          gap_q[i] <= gap_q[i] + 1'b1;
+        end
+      end
+      if (push) begin
+        gap_clean_q[push_slot] <= 1'b1;
+        gap_q[push_slot]       <= '0;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < REQ_QUEUE_DEPTH; i++) begin : g_gap
+    `HS_ASSERT(queue_wait_gap, (valid_q[i] && gap_clean_now[i]) |-> (32'(gap_q[i]) <= QUEUE_GAP))
+  end
+
+endmodule
+
+// What the MSHR file guarantees the tag pipeline, which the proof of the
+// allocation rule takes as given
+module hs_tag_file_props
+  import hs_pkg::*;
+  import hs_tag_pkg::*;
+(
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input logic           [    NUM_MSHRS-1:0]               mshr_valid,
+    input hs_line_t       [    NUM_MSHRS-1:0]               mshr_line,
+    input logic                                             replay_valid,
+    input logic                                             replay_rearm,
+    input hs_mshr_idx_t                                     replay_mshr,
+    input hs_line_t                                         replay_line,
+    input logic           [NUM_TAG_BANKS-1:0]               rsv_valid,
+    input hs_mshr_idx_t   [NUM_TAG_BANKS-1:0]               rsv_idx,
+    input logic           [NUM_TAG_BANKS-1:0]               alloc_valid,
+    input hs_mshr_alloc_t [NUM_TAG_BANKS-1:0]               alloc,
+    input logic           [NUM_TAG_BANKS-1:0]               unrsv_valid,
+    input hs_mshr_idx_t   [NUM_TAG_BANKS-1:0]               unrsv,
+    input logic           [NUM_TAG_BANKS-1:0][HOLD_STAGES-2:0] flight_valid,
+    input hs_tag_op_t     [NUM_TAG_BANKS-1:0][HOLD_STAGES-2:0] flight_op
+);
+
+  `include "hs_assert.svh"
+
+  logic           [NUM_TAG_BANKS-1:0] alloc_valid_q;
+  hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] alloc_q;
+  logic           [    NUM_MSHRS-1:0] valid_q;
+  hs_line_t       [    NUM_MSHRS-1:0] line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= '0;
+      alloc_q       <= '0;
+      valid_q       <= '0;
+      line_q        <= '0;
+    end else begin
+      alloc_valid_q <= alloc_valid;
+      alloc_q       <= alloc;
+      valid_q       <= mshr_valid;
+      line_q        <= mshr_line;
+    end
+  end
+
+  // MSHRs named by a re-arm in flight, and reservations held in flight
+  logic [NUM_MSHRS-1:0] allocated;
+  logic [NUM_MSHRS-1:0] rearm_flight;
+  logic [NUM_MSHRS-1:0] rsv_flight;
+
+  always_comb begin
+    allocated    = '0;
+    rearm_flight = '0;
+    rsv_flight   = '0;
+    for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+      if (alloc_valid_q[b] && !alloc_q[b].rearm) begin
+        allocated[alloc_q[b].idx] = 1'b1;
+      end
+      for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+        if (flight_valid[b][s] && flight_op[b][s].req.replay && flight_op[b][s].req.rearm) begin
+          rearm_flight[flight_op[b][s].req.mshr] = 1'b1;
+        end
+        if (flight_valid[b][s] && flight_op[b][s].mshr_took) begin
+          rsv_flight[flight_op[b][s].mshr_rsv] = 1'b1;
+        end
+      end
+      if (alloc_valid[b]) begin
+        if (alloc[b].rearm) begin
+          rearm_flight[alloc[b].idx] = 1'b1;
+        end else begin
+          rsv_flight[alloc[b].idx] = 1'b1;
+        end
+      end
+      if (unrsv_valid[b]) begin
+        rsv_flight[unrsv[b]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_mshr
+    `HS_ASSERT(mshr_rises_by_alloc, (mshr_valid[m] && !valid_q[m]) |-> allocated[m])
+    `HS_ASSERT(mshr_line_by_alloc, (mshr_valid[m] && !allocated[m]) |-> (mshr_line[m] == line_q[m]))
+    `HS_ASSERT(mshr_rearm_live, rearm_flight[m] |-> mshr_valid[m])
+  end
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_bank
+    `HS_ASSERT(mshr_alloc_takes, (alloc_valid_q[b] && !alloc_q[b].rearm)
+               |-> (mshr_valid[alloc_q[b].idx] && (mshr_line[alloc_q[b].idx] == alloc_q[b].line)))
+    `HS_ASSERT(mshr_offer_free, rsv_valid[b] |-> !(mshr_valid[rsv_idx[b]] || rsv_flight[rsv_idx[b]]))
+  end
+
+  `HS_ASSERT(mshr_offers_differ, (rsv_valid == '1) |-> (rsv_idx[0] != rsv_idx[NUM_TAG_BANKS-1]))
+  `HS_ASSERT(mshr_rearm_replay_live, (replay_valid && replay_rearm)
+             |-> (mshr_valid[replay_mshr] && (mshr_line[replay_mshr] == replay_line)))
 
 endmodule
 
@@ -892,7 +1034,8 @@ bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
 );
 
 bind hs_tag_select hs_tag_queue_props #(
-    .QUEUE_BOUND(hs_pkg::REQ_QUEUE_DEPTH * (hs_pkg::PIPE_STAGES + 4) - 1)
+    .QUEUE_BOUND(hs_pkg::REQ_QUEUE_DEPTH * (hs_pkg::PIPE_STAGES + 4) - 1),
+    .QUEUE_GAP  (hs_pkg::PIPE_STAGES + 3)
 ) u_tag_queue_props (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -907,7 +1050,45 @@ bind hs_tag_select hs_tag_queue_props #(
     .mshr_live   (u_queue.mshr_live),
     .owt_live    (u_queue.owt_live),
     .around      (u_queue.around),
-    .credit_ok   (u_queue.credit_ok)
+    .credit_ok   (u_queue.credit_ok),
+    .mshr_credit (mshr_rsv_valid_i),
+    .wbb_credit  (wbb_rsv_valid_i),
+    .data_credit (credit_ok_i),
+    .pop_vec     (u_queue.pop_vec),
+    .older_q     (u_queue.older_q)
+);
+
+bind hs_tag_pipe hs_tag_file_props u_tag_file_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .mshr_valid  (mshr_valid_i),
+    .mshr_line   (mshr_line_i),
+    .replay_valid(replay_valid_i),
+    .replay_rearm(replay_i.rearm),
+    .replay_mshr (replay_i.mshr),
+    .replay_line (replay_i.line),
+    .rsv_valid   (mshr_rsv_valid_i),
+    .rsv_idx     (mshr_rsv_idx_i),
+    .alloc_valid (mshr_alloc_valid_o),
+    .alloc       (mshr_alloc_o),
+    .unrsv_valid (mshr_unrsv_valid_o),
+    .unrsv       (mshr_unrsv_o),
+    .flight_valid({
+      g_bank[1].u_bank.valid_d_q,
+      g_bank[1].u_bank.valid_c_q,
+      g_bank[1].u_bank.valid_l_q,
+      g_bank[0].u_bank.valid_d_q,
+      g_bank[0].u_bank.valid_c_q,
+      g_bank[0].u_bank.valid_l_q
+    }),
+    .flight_op({
+      g_bank[1].u_bank.op_d_q,
+      g_bank[1].u_bank.op_c_q,
+      g_bank[1].u_bank.op_l_q,
+      g_bank[0].u_bank.op_d_q,
+      g_bank[0].u_bank.op_c_q,
+      g_bank[0].u_bank.op_l_q
+    })
 );
 
 bind hs_mshr_file hs_mshr_file_props u_mshr_file_props (
