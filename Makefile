@@ -85,7 +85,8 @@ FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.tag.rows    := 120
 # The queue budget is run by hand only, because its proof does not finish
-FORMAL_LIMIT.tag.queue   := 3600
+FORMAL_LIMIT.tag.queue0  := 3600
+FORMAL_LIMIT.tag.queue1  := 3600
 FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 120

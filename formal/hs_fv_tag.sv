@@ -7,7 +7,8 @@
 // pops, the fetch handshake and the maintenance holds are constrained only as
 // the memory port, the data array and the maintenance engine guarantee them.
 // Built with HS_FV_BANKS, the harness leaves the MSHR file out and takes its
-// outputs as free inputs.
+// outputs as free inputs, which the lines task constrains by the file's
+// guarantees to the pipeline.
 
 module hs_fv_tag
   import hs_pkg::*;
@@ -454,6 +455,11 @@ module hs_fv_tag
   // credit. Later pushes to its bank are free.
   localparam int unsigned AGE_W = 9;
   localparam int unsigned QUEUE_GAP = PIPE_STAGES + 3;
+`ifdef HS_FV_TRACK1
+  localparam int unsigned TRACK_BANK = 1;
+`else
+  localparam int unsigned TRACK_BANK = 0;
+`endif
   localparam int unsigned QUEUE_BOUND = REQ_QUEUE_DEPTH * (QUEUE_GAP + 1) - 1;
 
   logic                                    tracking_q;
@@ -530,6 +536,21 @@ module hs_fv_tag
   assign track_around = around[track_bank_q][track_slot_q];
   assign track_credit = credit_ok[track_bank_q][track_slot_q];
 
+  // One bank is followed per task. The other bank's outputs are cut to free
+  // values in the task's script, except that its walk ends with ours, since
+  // both walks count the same rows from reset, and that it offers no replay
+  // while the replay port is idle, as its issue stage rules.
+  localparam int unsigned OTHER_BANK = 1 - TRACK_BANK;
+
+  always_comb begin
+    assume (track_bank_i == 1'(TRACK_BANK));
+    assume (u_pipe.g_bank[OTHER_BANK].u_bank.init_done_o ==
+            u_pipe.g_bank[TRACK_BANK].u_bank.init_done_o);
+    if (!replay_valid_i) begin
+      assume (!u_pipe.g_bank[OTHER_BANK].u_bank.any_replay_o);
+    end
+  end
+
   always_comb begin
     if (tracking_q) begin
       assume (!cfg_drain_req_i && owner_init_done_i);
@@ -559,6 +580,351 @@ module hs_fv_tag
                    (QUEUE_GAP + 1) <= (REQ_QUEUE_DEPTH - 1) * (QUEUE_GAP + 1) + 32'(gap_q)));
   queue_wait_bound :
   assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(age_q) <= QUEUE_BOUND));
+
+  // No request of the followed one's set issues after it while it waits,
+  // because the followed request or an older one of its line would be
+  // eligible first. An operation that holds its set in stage s therefore
+  // issued no later than the last reset of the gap.
+  logic [HOLD_STAGES-1:0] track_held;
+  logic [HOLD_STAGES-1:0] track_busy;
+
+  assign track_held = u_pipe.g_bank[TRACK_BANK].u_bank.u_select.u_queue.held_q[track_slot_q];
+  assign track_busy = u_pipe.g_bank[TRACK_BANK].u_bank.busy_valid;
+
+  for (genvar s = 0; s < HOLD_STAGES; s++) begin : g_hold_helper
+    helper_hold_before_gap :
+    assert property (@(posedge clk_i) !rst_ni || !tracking_q || !(track_held[s] && track_busy[s])
+                     || (32'(gap_q) <= s));
+  end
+
+  helper_track_bank :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || (track_bank_q == 1'(TRACK_BANK)));
+  helper_track_valid :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || valid_q[track_bank_q][track_slot_q]);
+  helper_track_open :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || init_done);
+`endif
+
+`ifdef HS_FV_QUEUE
+  `define HS_FV_QUEUE_HELPERS
+`endif
+`ifdef HS_FV_LINES
+  `define HS_FV_QUEUE_HELPERS
+`endif
+`ifdef HS_FV_QUEUE_HELPERS
+  // Induction helpers. Each queue keeps a strict order over its valid
+  // entries, its same-line and same-set matrices agree with the lines, and
+  // its stage hold flags agree with the sets in the pipeline. Without them an
+  // induction step may start from a cycle in the age matrix, which selects
+  // nothing, or from a same-line flag that waits on an entry of another line.
+`ifdef HS_FV_QUEUE
+  localparam int unsigned HELPER_FIRST = TRACK_BANK;
+  localparam int unsigned HELPER_LAST = TRACK_BANK;
+`else
+  localparam int unsigned HELPER_FIRST = 0;
+  localparam int unsigned HELPER_LAST = NUM_TAG_BANKS - 1;
+`endif
+  for (genvar b = HELPER_FIRST; b <= HELPER_LAST; b++) begin : g_queue_helper
+    logic    [REQ_QUEUE_DEPTH-1:0]                      q_valid;
+    logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_older;
+    logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_same;
+    logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_same_set;
+    logic    [REQ_QUEUE_DEPTH-1:0][    HOLD_STAGES-1:0] q_held;
+    hs_req_t [REQ_QUEUE_DEPTH-1:0]                      q_req;
+    logic    [    HOLD_STAGES-1:0]                      busy_valid;
+    hs_set_t [    HOLD_STAGES-1:0]                      busy_set;
+    logic    [REQ_QUEUE_DEPTH-1:0]                      order_ok;
+    logic    [REQ_QUEUE_DEPTH-1:0]                      same_ok;
+    logic    [REQ_QUEUE_DEPTH-1:0]                      held_ok;
+
+    assign q_valid    = u_pipe.g_bank[b].u_bank.u_select.u_queue.valid_q;
+    assign q_older    = u_pipe.g_bank[b].u_bank.u_select.u_queue.older_q;
+    assign q_same     = u_pipe.g_bank[b].u_bank.u_select.u_queue.same_q;
+    assign q_same_set = u_pipe.g_bank[b].u_bank.u_select.u_queue.same_set_q;
+    assign q_held     = u_pipe.g_bank[b].u_bank.u_select.u_queue.held_q;
+    assign q_req      = u_pipe.g_bank[b].u_bank.u_select.u_queue.req_q;
+    assign busy_valid = u_pipe.g_bank[b].u_bank.busy_valid;
+    assign busy_set   = u_pipe.g_bank[b].u_bank.busy_set;
+
+    for (genvar i = 0; i < REQ_QUEUE_DEPTH; i++) begin : g_entry
+      always_comb begin
+        order_ok[i] = !q_older[i][i];
+        same_ok[i]  = !q_same[i][i];
+        held_ok[i]  = 1'b1;
+        for (int unsigned j = 0; j < REQ_QUEUE_DEPTH; j++) begin
+          if (q_valid[j] && (i != j)) begin
+            order_ok[i] &= q_older[i][j] != q_older[j][i];
+            same_ok[i] &= q_same[i][j] == (q_older[i][j] && (q_req[i].line == q_req[j].line));
+            same_ok[i] &= q_same_set[i][j] == (line_set(q_req[i].line) == line_set(q_req[j].line));
+            for (int unsigned k = 0; k < REQ_QUEUE_DEPTH; k++) begin
+              if (q_valid[k] && q_older[i][j] && q_older[j][k]) begin
+                order_ok[i] &= q_older[i][k];
+              end
+            end
+          end
+        end
+        for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+          if (busy_valid[s]) begin
+            held_ok[i] &= q_held[i][s] == (busy_set[s] == line_set(q_req[i].line));
+          end
+        end
+      end
+    end
+
+    helper_queue_order :
+    assert property (@(posedge clk_i) !rst_ni || ((order_ok | ~q_valid) == '1));
+    helper_queue_same :
+    assert property (@(posedge clk_i) !rst_ni || ((same_ok | ~q_valid) == '1));
+    helper_queue_held :
+    assert property (@(posedge clk_i) !rst_ni || ((held_ok | ~q_valid) == '1));
+  end
+`endif
+
+`ifdef HS_FV_LINES
+  // MSHR file guarantees, in place of the file. An MSHR becomes valid, or
+  // takes a new line, only in the cycle after a bank allocates it for a new
+  // miss, and a re-arm's allocation leaves its line as it was. A re-arm
+  // replay comes from a live MSHR and carries its line, and that MSHR stays
+  // valid until the re-arm commits. An offered reservation is free, not
+  // taken by an operation in flight, and the two banks are offered different
+  // ones.
+  logic           [NUM_TAG_BANKS-1:0] alloc_valid_q;
+  hs_mshr_alloc_t [NUM_TAG_BANKS-1:0] alloc_q;
+  logic           [    NUM_MSHRS-1:0] file_valid_q;
+  hs_line_t       [    NUM_MSHRS-1:0] file_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= '0;
+      alloc_q       <= '0;
+      file_valid_q  <= '0;
+      file_line_q   <= '0;
+    end else begin
+      alloc_valid_q <= mshr_alloc_valid;
+      alloc_q       <= mshr_alloc;
+      file_valid_q  <= mshr_valid_i;
+      file_line_q   <= mshr_line_i;
+    end
+  end
+
+  // MSHRs named by a re-arm in flight, and reservations held in flight
+  logic [NUM_TAG_BANKS-1:0][NUM_MSHRS-1:0] bank_rearm;
+  logic [NUM_TAG_BANKS-1:0][NUM_MSHRS-1:0] bank_rsv;
+  logic [    NUM_MSHRS-1:0]                rearm_flight;
+  logic [    NUM_MSHRS-1:0]                rsv_flight;
+
+  logic       [NUM_TAG_BANKS-1:0][HOLD_STAGES-2:0] flight_valid;
+  hs_tag_op_t [NUM_TAG_BANKS-1:0][HOLD_STAGES-2:0] flight_op;
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_flight
+    logic       [HOLD_STAGES-2:0] valid;
+    hs_tag_op_t [HOLD_STAGES-2:0] op;
+
+    assign flight_valid[b] = valid;
+    assign flight_op[b] = op;
+    assign valid = {
+      u_pipe.g_bank[b].u_bank.valid_d_q,
+      u_pipe.g_bank[b].u_bank.valid_c_q,
+      u_pipe.g_bank[b].u_bank.valid_l_q
+    };
+    assign op = {
+      u_pipe.g_bank[b].u_bank.op_d_q, u_pipe.g_bank[b].u_bank.op_c_q, u_pipe.g_bank[b].u_bank.op_l_q
+    };
+
+    always_comb begin
+      bank_rearm[b] = '0;
+      bank_rsv[b]   = '0;
+      for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+        if (valid[s] && op[s].req.replay && op[s].req.rearm) begin
+          bank_rearm[b][op[s].req.mshr] = 1'b1;
+        end
+        if (valid[s] && op[s].mshr_took) begin
+          bank_rsv[b][op[s].mshr_rsv] = 1'b1;
+        end
+      end
+      if (mshr_alloc_valid[b]) begin
+        if (mshr_alloc[b].rearm) begin
+          bank_rearm[b][mshr_alloc[b].idx] = 1'b1;
+        end else begin
+          bank_rsv[b][mshr_alloc[b].idx] = 1'b1;
+        end
+      end
+      if (mshr_unrsv_valid[b]) begin
+        bank_rsv[b][mshr_unrsv[b]] = 1'b1;
+      end
+    end
+  end
+
+  assign rearm_flight = bank_rearm[0] | bank_rearm[1];
+  assign rsv_flight   = bank_rsv[0] | bank_rsv[1];
+
+  // Each reservation in flight is held by one operation only
+  logic [NUM_MSHRS-1:0][2:0] rsv_count;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      rsv_count[m] = '0;
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+          rsv_count[m] += 3'(flight_valid[b][s] && flight_op[b][s].mshr_took &&
+                              (32'(flight_op[b][s].mshr_rsv) == m));
+        end
+        rsv_count[m] += 3'(mshr_alloc_valid[b] && !mshr_alloc[b].rearm &&
+                            (32'(mshr_alloc[b].idx) == m));
+        rsv_count[m] += 3'(mshr_unrsv_valid[b] && (32'(mshr_unrsv[b]) == m));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        logic allocated;
+        allocated = 1'b0;
+        for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+          if (alloc_valid_q[b] && !alloc_q[b].rearm && (32'(alloc_q[b].idx) == m)) begin
+            allocated = 1'b1;
+            assume (mshr_valid_i[m] && (mshr_line_i[m] == alloc_q[b].line));
+          end
+        end
+        if (!allocated) begin
+          assume (!mshr_valid_i[m] || file_valid_q[m]);
+          assume (!mshr_valid_i[m] || (mshr_line_i[m] == file_line_q[m]));
+        end
+        if (rearm_flight[m]) begin
+          assume (mshr_valid_i[m]);
+        end
+      end
+      if (replay_valid_i) begin
+        assume (replay_i.line[LINE_W-1:SET_W+TAG_SPAN_W] == '0);
+      end
+      if (replay_valid_i && replay_i.rearm) begin
+        assume (mshr_valid_i[replay_i.mshr] && (mshr_line_i[replay_i.mshr] == replay_i.line));
+      end
+      for (int unsigned b = 0; b < NUM_TAG_BANKS; b++) begin
+        if (mshr_rsv_valid_i[b]) begin
+          assume (!mshr_valid_i[mshr_rsv_idx_i[b]] && !rsv_flight[mshr_rsv_idx_i[b]]);
+        end
+      end
+      if (mshr_rsv_valid_i == '1) begin
+        assume (mshr_rsv_idx_i[0] != mshr_rsv_idx_i[1]);
+      end
+    end
+  end
+
+  // Induction helpers. Queued lines and the lines in flight stay in their
+  // own bank, no two operations in a bank's pipeline share a set, a new
+  // access in flight finds its line free of MSHRs, a re-arm in flight names
+  // a live MSHR of its line, and a queue entry flags every live MSHR of its
+  // line.
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_line_helper
+    logic    [REQ_QUEUE_DEPTH-1:0]                q_valid;
+    hs_req_t [REQ_QUEUE_DEPTH-1:0]                q_req;
+    logic    [REQ_QUEUE_DEPTH-1:0][NUM_MSHRS-1:0] q_mshr;
+    logic    [    HOLD_STAGES-1:0]                busy_valid;
+    hs_set_t [    HOLD_STAGES-1:0]                busy_set;
+    logic    [    HOLD_STAGES-2:0]                stage_valid;
+    hs_req_t [    HOLD_STAGES-2:0]                stage_req;
+    logic                                         queue_ok;
+    logic                                         stage_ok;
+    logic                                         sets_ok;
+    logic                                         free_ok;
+    logic                                         rearm_ok;
+
+    assign q_valid = u_pipe.g_bank[b].u_bank.u_select.u_queue.valid_q;
+    assign q_req = u_pipe.g_bank[b].u_bank.u_select.u_queue.req_q;
+    assign q_mshr = u_pipe.g_bank[b].u_bank.u_select.u_queue.mshr_vec_q;
+    assign busy_valid = u_pipe.g_bank[b].u_bank.busy_valid;
+    assign busy_set = u_pipe.g_bank[b].u_bank.busy_set;
+    assign stage_valid = {
+      u_pipe.g_bank[b].u_bank.valid_d_q,
+      u_pipe.g_bank[b].u_bank.valid_c_q,
+      u_pipe.g_bank[b].u_bank.valid_l_q
+    };
+    assign stage_req = {
+      u_pipe.g_bank[b].u_bank.op_d_q.req,
+      u_pipe.g_bank[b].u_bank.op_c_q.req,
+      u_pipe.g_bank[b].u_bank.op_l_q.req
+    };
+
+    always_comb begin
+      queue_ok = 1'b1;
+      for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+        if (q_valid[i]) begin
+          queue_ok &= (q_req[i].line[0] == 1'(b)) && !q_req[i].replay && !q_req[i].rearm;
+          for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+            if (mshr_valid[m] && (mshr_line[m] == q_req[i].line)) begin
+              queue_ok &= q_mshr[i][m];
+            end
+          end
+        end
+      end
+      sets_ok = 1'b1;
+      for (int unsigned s = 0; s < HOLD_STAGES; s++) begin
+        for (int unsigned t = s + 1; t < HOLD_STAGES; t++) begin
+          if (busy_valid[s] && busy_valid[t]) begin
+            sets_ok &= busy_set[s] != busy_set[t];
+          end
+        end
+      end
+      stage_ok = 1'b1;
+      free_ok  = 1'b1;
+      rearm_ok = 1'b1;
+      for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+        if (stage_valid[s]) begin
+          stage_ok &= stage_req[s].line[0] == 1'(b);
+          stage_ok &= busy_set[s] == line_set(stage_req[s].line);
+          stage_ok &= stage_req[s].replay || !stage_req[s].rearm;
+          stage_ok &= flight_op[b][s].mshr_took == needs_mshr(
+              stage_req[s].op, stage_req[s].replay, stage_req[s].full_line
+          );
+          if (is_access(stage_req[s].op) && !stage_req[s].replay) begin
+            for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+              free_ok &= !(mshr_valid[m] && (mshr_line[m] == stage_req[s].line));
+            end
+          end
+          if (stage_req[s].replay && stage_req[s].rearm) begin
+            rearm_ok &= mshr_line[stage_req[s].mshr] == stage_req[s].line;
+          end
+        end
+      end
+      if (u_pipe.g_bank[b].u_bank.valid_m_q) begin
+        stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.rec.line[0] == 1'(b);
+      end
+    end
+
+    helper_line_queue :
+    assert property (@(posedge clk_i) !rst_ni || queue_ok);
+    helper_line_stages :
+    assert property (@(posedge clk_i) !rst_ni || stage_ok);
+    helper_line_sets :
+    assert property (@(posedge clk_i) !rst_ni || sets_ok);
+    helper_line_free :
+    assert property (@(posedge clk_i) !rst_ni || free_ok);
+    helper_line_rearm :
+    assert property (@(posedge clk_i) !rst_ni || rearm_ok);
+
+    // A re-arm commits into its own MSHR, which still holds its line
+    mshr_rearm_own_line :
+    assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || !mshr_alloc[b].rearm
+                     || (mshr_valid[mshr_alloc[b].idx]
+                         && (mshr_line[mshr_alloc[b].idx] == mshr_alloc[b].line)));
+  end
+
+  helper_rsv_free :
+  assert property (@(posedge clk_i) !rst_ni || ((rsv_flight & mshr_valid) == '0));
+
+  // An allocation of the last cycle released its reservation
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_alloc_helper
+    helper_alloc_released :
+    assert property (@(posedge clk_i) !rst_ni || !alloc_valid_q[b] || alloc_q[b].rearm
+                     || !rsv_flight[alloc_q[b].idx]);
+  end
+
+  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_rsv_helper
+    helper_rsv_once :
+    assert property (@(posedge clk_i) !rst_ni || (rsv_count[m] <= 3'd1));
+  end
 `endif
 
   // Properties. Each task keeps its own group: the commit timing
@@ -569,6 +935,9 @@ module hs_fv_tag
 `ifndef HS_FV_BANKS
   `define HS_FV_CHECK_LINES
 `endif
+`endif
+`ifdef HS_FV_LINES
+  `define HS_FV_CHECK_LINES
 `endif
 `ifdef HS_FV_ROWS
   `define HS_FV_CHECK_ROWS
