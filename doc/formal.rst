@@ -58,6 +58,13 @@ further.
      - ``hs_fv_tag``
      - abc bmc3
      - bounded, 15 cycles
+   * - A new MSHR is allocated only for a line that no MSHR holds, a re-arm
+       commits into its own MSHR while that MSHR still holds its line, the
+       two banks never allocate one line in one cycle, and so no two MSHRs
+       hold one line, given the MSHR file's guarantees to the pipeline
+     - ``hs_fv_tag`` (``lines`` task, without the MSHR file)
+     - smtbmc (Yices), k-induction, depth 3, with helper invariants
+     - not proved: the induction step did not finish (see `Not proved`_)
    * - No two MSHRs hold one line, given the tag pipeline's allocation rule
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 8
@@ -67,10 +74,12 @@ further.
        (``queue_wait_bound``), because within 8 cycles either it or an older
        entry of its queue leaves (``queue_wait_gap``). The budget and its
        conditions are given below, under `Completion bound`_
-     - ``hs_fv_tag`` (``queue`` task, without the MSHR file)
-     - abc pdr
-     - not proved. PDR had no result after 21 minutes of processor time
-       and was stopped
+     - ``hs_fv_tag`` (``queue0`` and ``queue1`` tasks, one bank each,
+       without the MSHR file)
+     - smtbmc (Yices), k-induction, depth 8, with helper invariants
+     - not proved: the base case of ``queue0`` passes at depth 8, and its
+       induction step was stopped by its limit of 30 minutes of processor
+       time (see `Not proved`_)
    * - Every operation that issues commits exactly 4 cycles later
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
@@ -212,14 +221,46 @@ Anything not listed here is a free input, including the whole configuration
    the memory port could cause, and more. The banks append to the MSHR file
    as they do in the slice.
 
-``hs_fv_tag`` without the MSHR file (tasks ``rows`` and ``queue``)
+``hs_fv_tag`` without the MSHR file (tasks ``rows``, ``lines``, ``queue0`` and ``queue1``)
    The same harness, built with ``HS_FV_BANKS``, leaves out the MSHR file and
    takes its outputs (valid bits, lines, full flags, way holds, reservations
    and the replay port) as free inputs. The request fields that only the
    data path and the predictor read (offset, read rows, write slot, PC) are
-   tied to zero, so the queues keep no state for them. The ``queue`` task
-   uses 2 tags per set and adds the conditions of the queue budget (see
-   `Bank queue budget`_).
+   tied to zero, so the queues keep no state for them.
+
+   The ``lines`` task constrains those outputs by what the MSHR file
+   guarantees the pipeline, and nothing more:
+
+   * an MSHR becomes valid, or takes a new line, only in the cycle after a
+     bank allocates it for a new miss, and then it is valid with that line.
+     A re-arm's allocation leaves the line as it was;
+   * a re-arm replay comes from a live MSHR and carries that MSHR's line, and
+     the MSHR stays valid until the re-arm has committed;
+   * an offered reservation is not valid and not held by an operation in
+     flight, and the two banks are never offered the same one;
+   * replay lines, like request lines, use at most 8 tags per set.
+
+   The first follows from the file's next-state code, which writes the valid
+   bit and the line only at an allocation. The reservation rule and the
+   re-arm's MSHR staying valid are proved in ``mshr.prove``
+   (``helper_offer_free``, ``helper_taken``, ``helper_offers_differ`` and
+   ``mshr_free_empty``).
+   That a re-arm replay carries its MSHR's line is not proved in any
+   harness. All four are checked in simulation (see `Properties in
+   simulation`_).
+
+   The ``queue0`` and ``queue1`` tasks use 2 tags per set and add the
+   conditions of the queue budget (see `Bank queue budget`_). Each follows a
+   request of one bank. Its script cuts every output of the other bank to a
+   free value, so the other bank may offer any request, predicted or not, in
+   any cycle. Two rules of the RTL are kept as assumptions on the cut values:
+   the other bank's walk ends in the same cycle as ours, and it offers no
+   replay while the replay port is idle. The script also cuts the followed
+   bank's commit record and its may-write flag (``commit_d`` and
+   ``may_write``), so that the tag and state arrays and the decision drop out
+   of the model. Every operation may then close the lookup slot at its
+   decide stage and allocate anything at its commit. The real decisions are
+   among these, so the budget proved this way holds for them too.
 
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
@@ -350,19 +391,22 @@ Anything not listed here is a free input, including the whole configuration
 Not proved
 ----------
 
-* The queue budget T\ :sub:`Q` is stated but not proved. PDR on the
-  ``queue`` task had no result after 21 minutes of processor time (44 of
-  wall time), and
-  a run with only ``queue_wait_gap`` was stopped without one after eight
-  minutes of wall time on the loaded machine. The engine kept widening its
-  abstraction of the two queues, which hold 16 entries each at the proof
-  build. The harness does reach long waits, because before the issue fix a
-  bounded run without the push condition failed ``queue_wait_gap`` in step
-  14 (see `Bank queue budget`_). After the fix, PDR on the ``queue`` task
-  again had no result, and it was stopped by its limit of 30 minutes of
-  processor time. Helper invariants over the queue (age order, same-line
-  and same-set matrices, hazard flags) would be the next step. The
-  simulation binds check the bound on every queue entry.
+* The queue budget T\ :sub:`Q` is stated but not proved. The ``queue0``
+  and ``queue1`` tasks run k-induction at depth 8 with the helper
+  invariants of `Bank queue budget`_. For ``queue0`` the base case passes,
+  so no state within 8 cycles of reset breaks the gap, the bound or a
+  helper, but the induction step was stopped by its limit of 30 minutes of
+  processor time (47 minutes of wall time on a machine with a load near
+  40) before it reached the full depth.
+  ``queue1`` has not been run. Earlier step runs with fewer helpers failed
+  on states that no reset reaches: an entry flagged as waiting on itself
+  in the same-line matrix, and a followed entry recorded in the other
+  bank. A run over both banks at depth 12, with only the matrix helpers
+  and nothing cut, passed its base case of 12 cycles (4.7 minutes of wall
+  time) and was stopped in its step. Before that, PDR on the old ``queue`` task
+  had no result after 21 and 30 minutes of processor time. None of these
+  runs found a fault in the RTL. The simulation binds check the gap and the
+  bound on every queue entry.
 * The whole slice is not run through a proof. The data array, prediction
   engine and register file have no formal harness, and the ingress has
   harnesses of its B and R channels only, not of the way in.
@@ -424,18 +468,31 @@ Not proved
   after its AW issue, so T\ :sub:`OWT` cannot be lowered. The other
   budgets are sums of worst cases that may not all meet in one run, so
   T\ :sub:`WB` may be loose by a few cycles.
-* MSHR uniqueness in the tag harness does not close by induction yet. PDR
-  on the tag harness without the MSHR file, with the file reduced to its
-  valid bits, lines and reservations, was stopped after a few minutes
-  without a result, and no helper invariants were written for it. On the
-  tag harness with the MSHR file, k-induction at depth 6 (smtbmc, Yices)
-  fails after six minutes on ``mshr_alloc_banks_differ`` from a pipeline
-  state that no reset
-  reaches, and PDR over all its properties had proved 2 outputs when it was
-  stopped after five minutes. On the eviction harness PDR did not decide the
-  release check or the budgets in about ten minutes either, and k-induction
-  closed them only once the helper invariants counted the last W beat of
-  each open burst.
+* MSHR uniqueness at the pipeline level is not proved by induction. The
+  ``lines`` task leaves the MSHR file out, assumes only the file's
+  guarantees listed under `Assumptions`_, and asserts the allocation rule
+  with helper invariants over the queue (order, matrices, stage holds and
+  MSHR flags), the pipeline stages (bank, set, MSHR flag and re-arm of
+  every operation in flight) and the reservations in flight (each held
+  once, never by a valid MSHR, and released by an allocation). At depth 3
+  its base case passes. Its induction
+  step with Yices had not ended after about 14 minutes of processor time, and
+  with Bitwuzla after @@BWZ@@ minutes, when each was stopped. Earlier step
+  runs with fewer helpers failed within a few minutes on states that no
+  reset reaches, and each failure named the helper that was missing. A run
+  that dropped the transitivity of the age matrix, the costly helper, ended
+  its step in about a minute but failed, because a cycle in the age matrix
+  lets a bank grant an issue with no entry selected. None of these runs
+  found a fault in the RTL. Before the ``lines`` task, PDR on the tag harness
+  without the MSHR file was stopped after a few minutes without a result,
+  and k-induction with the MSHR file failed at depth 6 on
+  ``mshr_alloc_banks_differ`` from a pipeline state that no reset reaches.
+  On the eviction harness PDR did not decide the release check or the
+  budgets in about ten minutes either, and k-induction closed them only once
+  the helper invariants counted the last W beat of each open burst. The
+  15-cycle bounded run of ``tag.bmc`` remains the check of the rule
+  with the real MSHR file, and one of the file's guarantees, that a re-arm
+  replay carries its MSHR's line, is checked in simulation and in no proof.
 * A bounded run that covers a whole miss, fill, replay and writeback cycle
   would need these depths. In the tag harness the earliest miss commits in
   cycle 9, its AR is presented 3 cycles later, memory may return both beats
@@ -444,7 +501,8 @@ Not proved
   its commit falls in cycle 21 at the earliest (the victim's writeback is
   outside this harness). With each cycle past 12 costing about three times
   the one before, that depth does not fit in the processor time
-  ``make formal`` is given, so the run stays at 15 cycles.
+  ``make formal`` is given, so the run stays at 15 cycles, and the
+  ``lines`` task proves the allocation rule by induction instead.
 * Two faults of the leader walk were found by the re-seed proof and are
   fixed in ``hs_steal_ctrl``. A re-seed whose copy landed while a walk ran
   was dropped, and a copy of new leader registers during a walk changed the
@@ -479,7 +537,8 @@ every reachable state. The parts stand as follows:
    * - Bank queue to issue (T\ :sub:`Q`), under the conditions below
      - 143
      - ``hs_fv_tag`` (``queue_wait_bound``)
-     - stated and checked in simulation, not proved (PDR did not finish)
+     - stated and checked in simulation, not proved (the k-induction step
+       did not finish)
    * - Issue to commit
      - 4, exactly
      - ``hs_fv_tag`` (``commit_after_issue``)
@@ -521,15 +580,26 @@ the proof build". A request that passes its bound fails the test.
 Bank queue budget
 ~~~~~~~~~~~~~~~~~
 
-The ``queue`` task follows one request from its push into a bank queue. We
-count the cycles since the request or an older entry of its queue last
-left (the gap) and assert that the gap never passes G = PIPE_STAGES + 3 = 8.
-An older entry of the same set holds the set for 4 cycles after it issues,
-and the tag writes of requests that issued meanwhile to other sets can
-close the lookup slot for up to 2 more. Counted by hand, the request or an
-older entry then leaves by the seventh cycle, so 8 leaves a cycle to spare.
-A queue holds at most REQ_QUEUE_DEPTH - 1 older entries and each leaves
-only once, so the wait is at most
+The ``queue0`` and ``queue1`` tasks follow one request of bank 0 or bank 1
+from its push into its bank queue. We count the cycles since the request or
+an older entry of its queue last left, or since its push (the gap), and
+assert that the gap never passes G = PIPE_STAGES + 3 = 8. By hand, say an
+older entry of the followed request's set issues in cycle e, so that the gap
+is 0 in cycle e + 1. That entry holds the set while the gap is 0 to 3.
+Requests of other sets may issue meanwhile, and each closes the lookup slot
+three cycles later, in its decide cycle, if it may write its tag row. A
+closed slot lets nothing
+enter lookup, so at most three closures follow one another, and they fall on
+gaps 4 to 6. No younger request of the same set can pass the followed one,
+because it would need the set free and the slot open, and then the followed
+request, or the oldest entry of its line, is eligible first. At gap 7 the
+request is eligible, and a predicted request may still lose the prediction
+slot to the other bank, whose priority alternates with ours. At gap 8 it or
+an older entry issues. The gap therefore reaches 8 in the cycle of that
+issue and never passes it. An earlier hand count took the closures to last
+2 cycles and found a cycle to spare, but the bound is the same. A queue
+holds at most REQ_QUEUE_DEPTH - 1 older entries and each leaves only once,
+so the wait is at most
 
    T\ :sub:`Q` = REQ_QUEUE_DEPTH (G + 1) - 1 = 16 x 9 - 1 = 143 cycles.
 
@@ -537,6 +607,17 @@ The harness asserts the gap, the age bound, and the relation that carries
 one to the other (age + older entries x (G + 1) <= (REQ_QUEUE_DEPTH - 1)
 (G + 1) + gap), which makes the age bound follow from the gap by
 induction.
+
+The induction needs helper invariants. The age matrix is a strict total
+order over the valid entries (no entry older than itself, exactly one of
+two entries older than the other, and transitive), the same-line matrix
+flags exactly the older entries of the same line and never the entry
+itself, the same-set matrix agrees with the sets, and each entry's stage
+hold flags agree with the sets in lookup, check and decide. The followed
+entry is valid, in its bank and past the walk, and an operation that holds
+its set in stage s issued no later than the last reset of the gap (gap <=
+s), which is the argument above that no younger request of the set passes
+it.
 
 The budget is conditional. While the request waits:
 
@@ -596,8 +677,9 @@ under the rule issues nothing in that bank, which costs nothing, because
 under the rule that bank has nothing to issue in that cycle.
 
 The condition is gone from the harness and from the simulation bind. A
-bounded run of the ``queue`` task to 16 cycles (abc bmc3, about 2 minutes)
-now passes, and the same harness run against the RTL before the fix fails
+bounded run of the ``queue`` task of that time, over both banks with nothing
+cut, to 16 cycles (abc bmc3, about 2 minutes)
+passed, and the same harness run against the RTL before the fix failed
 ``queue_wait_gap`` in step 14 as before. A longer bounded run found no
 failure in 17 steps and was stopped by its limit of 30 minutes of processor
 time in step 18, which counts as a failure at that depth.
@@ -663,6 +745,20 @@ build passed ``fig_hit_rate``, ``fig_stream``, ``fig_stream32`` (still
 ``maint_random``, ``reset_traffic``, ``atomic_ops_miss`` and ``smoke``,
 the 256-set build passed ``smoke``, and the tag pipeline's unit test passed
 (seed 1 each).
+
+The queue bind also counts, for every entry, the cycles since its push or
+the last issue of an older entry of its queue, and checks that gap against
+G = 8 (``queue_wait_gap``) while the entry is clean as above and its bank
+holds both reservations, both data credits and the engine's ready, which are
+the proof's conditions. A bind into ``hs_tag_pipe`` checks the MSHR file's
+guarantees that the ``lines`` task assumes (``mshr_rises_by_alloc``,
+``mshr_line_by_alloc``, ``mshr_alloc_takes``, ``mshr_rearm_live``,
+``mshr_rearm_replay_live``, ``mshr_offer_free`` and ``mshr_offers_differ``).
+With both, the full build passed ``smoke``, ``queue_starve``,
+``merge_rearm``, ``random``, ``reset_traffic`` and ``random_pressure``, and
+the 256-set build passed ``smoke`` (seed 1 each). Verilator's lint
+(``-Wall``, assertions on) and slang read the bind file with each of the
+three builds and report only ``SYNCASYNCNET`` as above.
 
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and, after the check stage's
@@ -762,9 +858,17 @@ four tag tasks was then run alone with its make target on the same loaded
 machine: ``tag.bmc`` took 415 s, ``tag.prove`` 148 s, ``tag.cover`` 160 s
 and ``tag.rows`` 34 s, 757 s together against 786 s for the three tag
 tasks in the run above. The table gives these times for ``tag.bmc`` and
-``tag.rows``. The ``queue`` task of ``tag.sby`` is not part of ``make
-formal``, because its proof does not finish. It runs by hand with ``make
-formal-tag.queue``, whose limit is an hour.
+``tag.rows``. With the new tasks in ``tag.sby`` the harness was changed
+again, but only inside their own defines, and ``make formal-tag.rows``
+passed afterwards in 23 s. ``tag.bmc``, ``tag.prove`` and ``tag.cover``
+were not run again after the change.
+
+The ``queue0``, ``queue1`` and ``lines`` tasks are not part of ``make
+formal``, because their induction steps do not finish. They run by hand with
+``make formal-tag.queue0``, ``make formal-tag.queue1`` and ``make
+formal-tag.lines``, each with a limit of an hour of processor time. The
+runs reported above were made by hand from ``formal/`` with a limit of 30
+minutes each.
 
 .. list-table::
    :header-rows: 1

@@ -336,15 +336,20 @@ data corruption or hang.
   (`doc/specification.rst`), issue to commit, the writeback budget (80
   cycles) and both response budgets (16 cycles for B, 3,844 for R) are
   proved by k-induction. The bank queue budget (143 cycles) holds only under
-  conditions stated beside it, and its proof by PDR gave no answer in 30
-  minutes of processor time, so only a 16-cycle bounded run of it passes
-  (`make formal-tag.queue`, outside `make formal`). The MSHR and target
+  conditions stated beside it. Its k-induction with helper invariants
+  (`make formal-tag.queue0` and `make formal-tag.queue1`, outside `make
+  formal`) passes its base case of 8 cycles for bank 0, but the induction
+  step did not end within 30 minutes of processor time, so the budget is
+  not proved. The MSHR and target
   budgets (176 and 88 cycles) are stated but not proved, and the MSHR proof
   takes every handshake but giving way at once and assumes that the target
   RAMs return what was written to them.
 * The one-MSHR-per-line property at the pipeline level is bounded at 15
   cycles (`tag.bmc`), short of the 21 cycles of a whole miss, fill and
-  replay, so the first merged replay and re-arm lie beyond it. The recency
+  replay, so the first merged replay and re-arm lie beyond it. Its
+  k-induction without the MSHR file, on the file's guarantees to the
+  pipeline (`make formal-tag.lines`, outside `make formal`), has not
+  finished its induction step, so it is not proved either. The recency
   rows of both banks, the MSHR file's merged-target and fetch properties,
   and every writeback property are proved by induction (`doc/formal.rst`).
 * The slice testbench checks the composed bound on every request
