@@ -84,11 +84,11 @@ FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.tag.rows    := 120
-# The queue budget and the file-free allocation rule are run by hand only,
-# because their induction steps do not finish
+# Run by hand only: the queue budget's induction step does not finish, and
+# the file-free allocation rule takes about 31 minutes
 FORMAL_LIMIT.tag.queue0  := 3600
 FORMAL_LIMIT.tag.queue1  := 3600
-FORMAL_LIMIT.tag.lines   := 3600
+FORMAL_LIMIT.tag.lines   := 5600
 FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 120

@@ -63,8 +63,9 @@ further.
        two banks never allocate one line in one cycle, and so no two MSHRs
        hold one line, given the MSHR file's guarantees to the pipeline
      - ``hs_fv_tag`` (``lines`` task, without the MSHR file)
-     - smtbmc (Yices), k-induction, depth 3, with helper invariants
-     - not proved: the induction step did not finish (see `Not proved`_)
+     - smtbmc (Bitwuzla), k-induction, depth 3, with helper invariants
+     - proved for every reachable state, with the MSHR file's guarantees
+       assumed (run by hand, not in ``make formal``)
    * - No two MSHRs hold one line, given the tag pipeline's allocation rule
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 8
@@ -468,31 +469,36 @@ Not proved
   after its AW issue, so T\ :sub:`OWT` cannot be lowered. The other
   budgets are sums of worst cases that may not all meet in one run, so
   T\ :sub:`WB` may be loose by a few cycles.
-* MSHR uniqueness at the pipeline level is not proved by induction. The
-  ``lines`` task leaves the MSHR file out, assumes only the file's
-  guarantees listed under `Assumptions`_, and asserts the allocation rule
-  with helper invariants over the queue (order, matrices, stage holds and
-  MSHR flags), the pipeline stages (bank, set, MSHR flag and re-arm of
-  every operation in flight) and the reservations in flight (each held
-  once, never by a valid MSHR, and released by an allocation). At depth 3
-  its base case passes. Its induction
-  step with Yices had not ended after about 14 minutes of processor time, and
-  with Bitwuzla after @@BWZ@@ minutes, when each was stopped. Earlier step
-  runs with fewer helpers failed within a few minutes on states that no
-  reset reaches, and each failure named the helper that was missing. A run
-  that dropped the transitivity of the age matrix, the costly helper, ended
-  its step in about a minute but failed, because a cycle in the age matrix
-  lets a bank grant an issue with no entry selected. None of these runs
-  found a fault in the RTL. Before the ``lines`` task, PDR on the tag harness
-  without the MSHR file was stopped after a few minutes without a result,
-  and k-induction with the MSHR file failed at depth 6 on
+* MSHR uniqueness at the pipeline level is proved by induction only in
+  parts. The ``lines`` task leaves the MSHR file out and proves the
+  allocation rule, and that no two MSHRs hold one line, on the file's
+  guarantees listed under `Assumptions`_. ``mshr.prove`` proves one MSHR
+  per line in the real file on the allocation rule. One of the file's
+  guarantees, that a re-arm replay carries its MSHR's line, is checked in
+  simulation and in no proof. The ``lines`` task took 1,854 s of processor
+  time (36 minutes of wall time on a machine with a load near 40), nearly
+  all in its last induction step, so it is not in ``make formal``, whose
+  tasks aim at 5 minutes each. With Yices the same step had not ended after
+  about 14 minutes of processor time when it was stopped. The helpers cover
+  the queue (order, matrices, stage holds and MSHR flags), the pipeline
+  stages (bank, set, MSHR flag and re-arm of every operation in flight) and
+  the reservations in flight (each held once, never by a valid MSHR, and
+  released by an allocation). Runs with fewer helpers failed the step
+  within a few minutes on states that no reset reaches, and each failure
+  named the helper that was missing. At depth 2 the step fails within a
+  minute on ``helper_rsv_free``, on a state that has not been examined. A
+  run that dropped the transitivity of the age matrix, the costly helper,
+  ended its step in about a minute but failed, because a cycle in the age
+  matrix lets a bank grant an issue with no entry selected. None of these
+  runs found a fault in the RTL. Before the ``lines`` task, PDR on the tag
+  harness without the MSHR file was stopped after a few minutes without a
+  result, and k-induction with the MSHR file failed at depth 6 on
   ``mshr_alloc_banks_differ`` from a pipeline state that no reset reaches.
   On the eviction harness PDR did not decide the release check or the
   budgets in about ten minutes either, and k-induction closed them only once
   the helper invariants counted the last W beat of each open burst. The
-  15-cycle bounded run of ``tag.bmc`` remains the check of the rule
-  with the real MSHR file, and one of the file's guarantees, that a re-arm
-  replay carries its MSHR's line, is checked in simulation and in no proof.
+  15-cycle bounded run of ``tag.bmc`` with the real MSHR file stays in
+  ``make formal``.
 * A bounded run that covers a whole miss, fill, replay and writeback cycle
   would need these depths. In the tag harness the earliest miss commits in
   cycle 9, its AR is presented 3 cycles later, memory may return both beats
@@ -755,8 +761,9 @@ guarantees that the ``lines`` task assumes (``mshr_rises_by_alloc``,
 ``mshr_line_by_alloc``, ``mshr_alloc_takes``, ``mshr_rearm_live``,
 ``mshr_rearm_replay_live``, ``mshr_offer_free`` and ``mshr_offers_differ``).
 With both, the full build passed ``smoke``, ``queue_starve``,
-``merge_rearm``, ``random``, ``reset_traffic`` and ``random_pressure``, and
-the 256-set build passed ``smoke`` (seed 1 each). Verilator's lint
+``merge_rearm``, ``merge_rearm_race``, ``replay_giveway``,
+``merge_random``, ``merge_fill_error``, ``random``, ``reset_traffic`` and
+``random_pressure``, and the 256-set build passed ``smoke`` (seed 1 each). Verilator's lint
 (``-Wall``, assertions on) and slang read the bind file with each of the
 three builds and report only ``SYNCASYNCNET`` as above.
 
@@ -859,16 +866,22 @@ machine: ``tag.bmc`` took 415 s, ``tag.prove`` 148 s, ``tag.cover`` 160 s
 and ``tag.rows`` 34 s, 757 s together against 786 s for the three tag
 tasks in the run above. The table gives these times for ``tag.bmc`` and
 ``tag.rows``. With the new tasks in ``tag.sby`` the harness was changed
-again, but only inside their own defines, and ``make formal-tag.rows``
-passed afterwards in 23 s. ``tag.bmc``, ``tag.prove`` and ``tag.cover``
-were not run again after the change.
+again, but only inside their own defines. Afterwards ``make
+formal-tag.rows`` passed (23 s and 15 s of processor time in two runs), as
+did ``tag.prove`` (89 s), ``tag.cover`` (97 s) and ``tag.bmc`` (301 s),
+each run alone with its make target.
 
-The ``queue0``, ``queue1`` and ``lines`` tasks are not part of ``make
-formal``, because their induction steps do not finish. They run by hand with
-``make formal-tag.queue0``, ``make formal-tag.queue1`` and ``make
-formal-tag.lines``, each with a limit of an hour of processor time. The
-runs reported above were made by hand from ``formal/`` with a limit of 30
-minutes each.
+The ``queue0`` and ``queue1`` tasks are not part of ``make formal``,
+because their induction steps do not finish, and ``lines``, which passes,
+takes 1,854 s of processor time, far over the 5 minutes aimed at for a task
+of ``make formal``. They run by hand with ``make formal-tag.queue0``,
+``make formal-tag.queue1`` and ``make formal-tag.lines``, with limits of an
+hour for the queue tasks and 5,600 s for ``lines``, three times its time.
+The runs reported above were made by hand from ``formal/`` with a limit of
+30 minutes of processor time for each process. The passing ``lines`` run
+used a copy of ``tag.sby`` that differed only in its depth and engine,
+which ``tag.sby`` now has, on the harness as committed but for one comment
+and a blank line.
 
 .. list-table::
    :header-rows: 1

@@ -33,7 +33,7 @@ prove: abc pdr
 rows: smtbmc yices
 queue0: smtbmc yices
 queue1: smtbmc yices
-lines: smtbmc yices
+lines: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -346,10 +346,13 @@ data corruption or hang.
   RAMs return what was written to them.
 * The one-MSHR-per-line property at the pipeline level is bounded at 15
   cycles (`tag.bmc`), short of the 21 cycles of a whole miss, fill and
-  replay, so the first merged replay and re-arm lie beyond it. Its
+  replay, so the first merged replay and re-arm lie beyond it. The tag
+  pipeline's allocation rule, and one MSHR per line, are proved by
   k-induction without the MSHR file, on the file's guarantees to the
-  pipeline (`make formal-tag.lines`, outside `make formal`), has not
-  finished its induction step, so it is not proved either. The recency
+  pipeline (`make formal-tag.lines`), but that run takes 31 minutes of
+  processor time and stays outside `make formal`. One of those guarantees,
+  that a re-arm replay carries its MSHR's line, is checked in simulation
+  only. The recency
   rows of both banks, the MSHR file's merged-target and fetch properties,
   and every writeback property are proved by induction (`doc/formal.rst`).
 * The slice testbench checks the composed bound on every request
