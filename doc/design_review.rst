@@ -453,8 +453,9 @@ bound and has no fix yet.
        (``np_no_pass``).
      - built
      - ``queue_starve`` (6 of its 76 rounds over its limit before the fix,
-       none after); the ``queue`` task of ``formal/tag.sby``, bounded at 16
-       cycles; the queue budget's assertion in every top-level test
+       none after); a bounded run of the ``queue`` task that
+       ``formal/tag.sby`` had then, to 16 cycles; the queue budget's
+       assertions in every top-level test
    * - L8
      - The replay's WBB and OWT entries are searched when the replay register
        loads, a cycle before the tag pipeline checks them. A write-around of

@@ -371,15 +371,23 @@ known issues (the first three entries below).
   cycles for B, 3,844 for R) are proved by k-induction. The bank queue
   budget (143 cycles, and the wait for reservations and credits that the
   pass limit bounds, which is counted by hand) holds only under conditions
-  stated beside it, and its proof by PDR gave no answer in 30 minutes of
-  processor time, so only a 16-cycle bounded run of its first part passes
-  (`make formal-tag.queue`, outside `make formal`). The MSHR proof takes
-  every fetch, fill operation and replay in the cycle it is offered unless
-  the replay gives way, and its memory returns each owed beat within 2
-  cycles, so the MSHR budgets are proved for that environment only.
+  stated beside it. Its k-induction with helper invariants (`make
+  formal-tag.queue0` and `make formal-tag.queue1`, outside `make formal`)
+  passes its base case of 8 cycles for bank 0, but the induction step did
+  not end within 30 minutes of processor time, so the budget is not proved.
+  The MSHR proof takes every fetch, fill operation and replay in the cycle it
+  is offered unless the replay gives way, and its memory returns each owed
+  beat within 2 cycles, so the MSHR budgets are proved for that environment
+  only.
 * The one-MSHR-per-line property at the pipeline level is bounded at 15
   cycles (`tag.bmc`), short of the 21 cycles of a whole miss, fill and
-  replay, so the first merged replay and re-arm lie beyond it. The recency
+  replay, so the first merged replay and re-arm lie beyond it. The tag
+  pipeline's allocation rule, and one MSHR per line, are proved by
+  k-induction without the MSHR file, on the file's guarantees to the
+  pipeline (`make formal-tag.lines`), but that run takes 31 minutes of
+  processor time and stays outside `make formal`. One of those guarantees,
+  that a re-arm replay carries its MSHR's line, is checked in simulation
+  only. The recency
   rows of both banks, the MSHR file's merged-target and fetch properties,
   and every writeback property are proved by induction (`doc/formal.rst`).
 * The slice testbench checks the composed bound on every request
