@@ -36,10 +36,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.45
 
-# Macro placement. Each macro keeps a 5 um halo free of cells on its pin
-# edge, which leaves 10 um channels between facing pin edges for their wires
+# Macro placement. Each macro keeps a 10 um halo free of cells on its pin
+# edge, which leaves 20 um channels between facing pin edges for their wires
 # on M4. The macro placer keeps only a thin halo on the other three sides.
-export MACRO_PLACE_HALO = 5 5
+# With 5 um, global routing overflowed among the tag pipeline's tag and
+# state macros, so the standard cells are also padded by two sites in global
+# placement.
+export MACRO_PLACE_HALO = 10 10
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 
 # From clock tree synthesis on, port delays count from registers beside the
 # ports and the reset is timed
