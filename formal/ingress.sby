@@ -21,7 +21,7 @@ read_cover: depth 20
 smtbmc yices
 
 [script]
-write: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_ingress_pkg.sv rtl/hs_ram_1r1w.sv rtl/hs_rr_arb.sv rtl/hs_ingress_skid.sv rtl/hs_ingress_wr.sv hs_fv_ingress.sv --top hs_fv_ingress
+write: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_ingress_pkg.sv rtl/hs_ram_1r1w.sv rtl/hs_prefix_or.sv rtl/hs_rr_arb.sv rtl/hs_ingress_skid.sv rtl/hs_ingress_wr.sv hs_fv_ingress.sv --top hs_fv_ingress
 write: prep -top hs_fv_ingress
 read: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -I rtl rtl/hs_pkg.sv rtl/hs_ingress_pkg.sv rtl/hs_ram_1r1w.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_ingress_skid.sv rtl/hs_ingress_rd.sv hs_fv_ingress_rd.sv --top hs_fv_ingress_rd
 read: prep -top hs_fv_ingress_rd
