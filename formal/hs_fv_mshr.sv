@@ -788,6 +788,13 @@ module hs_fv_mshr
     assert property (@(posedge clk_i) !rst_ni || mshr_valid[m]
                      || ((u_dut.u_targets.count_q[m] == '0) && (flight == '0)
                          && !u_dut.waiting_q[m]));
+    // The read copy and the replay register carry their MSHR's line
+    helper_copy_line :
+    assert property (@(posedge clk_i) !rst_ni || !in_copy
+                     || (u_dut.u_replay.copy_line_q == mshr_line[m]));
+    helper_replay_line :
+    assert property (@(posedge clk_i) !rst_ni || !in_replay
+                     || (u_dut.u_replay.replay_q.line == mshr_line[m]));
     helper_listed :
     assert property (@(posedge clk_i) !rst_ni || !listed_flight
                      || (32'(flight) <= 32'(u_dut.u_targets.count_q[m])));
