@@ -331,6 +331,11 @@ Anything not listed here is a free input, including the whole configuration
    above the last grant, a waiting MSHR has a write of its line
    outstanding or just retired, and a live MSHR in its fill, list or
    primary step has a fetch or beat owed, a target listed, or a good fill.
+   The read copy and the replay register hold their MSHR's line
+   (``helper_copy_line`` and ``helper_replay_line``). Without them the
+   induction step of ``mshr.ages`` starts from a copy that carries another
+   line, whose replay gives way on a write of that line and restarts the
+   followed MSHR's pass while no write of its own line is outstanding.
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
@@ -980,6 +985,17 @@ timed with ``time``: ``mshr.prove`` took 63 s and 65 s of processor time
 the same total as before. The table gives the first of each. The limit of ``mshr.prove`` went up to 240 s, three
 times its longest run.
 
+After the read copy took its own line register, ``helper_copy_line`` and
+``helper_replay_line`` were added to ``mshr.prove``. The four MSHR tasks
+were then run again on the same shared machine, with a load average
+between 10 and 30. The first times below are from one ``make -j2 JOBS=2
+formal-mshr.prove formal-mshr.steps formal-mshr.ages formal-mshr.cover``,
+as each task's log gives them, and the second from each task run on its
+own with its make target and timed with ``time``. ``mshr.prove`` took 73 s and 70 s of
+processor time, ``mshr.steps`` 73 s and 70 s, ``mshr.ages`` 15 s and 14 s,
+and ``mshr.cover`` 121 s and 92 s. The table gives the runs on their own.
+Each is within a third of its limit.
+
 ``tag.rows`` was added later. With the recency rows moved there,
 ``tag.bmc`` checks only the MSHR lines and the commit timing. Each of the
 four tag tasks was then run alone with its make target on the same loaded
@@ -1051,12 +1067,12 @@ and a blank line.
    * - ``mshr.prove``
      - smtbmc (Bitwuzla)
      - k-induction, depth 8, with helper invariants
-     - 63 s
+     - 70 s
      - 240 s
    * - ``mshr.steps``
      - smtbmc (Bitwuzla)
      - k-induction, depth 12, step budgets, helpers taken as proved
-     - 60 s
+     - 70 s
      - 240 s
    * - ``mshr.ages``
      - smtbmc (Bitwuzla)
@@ -1067,7 +1083,7 @@ and a blank line.
    * - ``mshr.cover``
      - smtbmc (Yices)
      - cover, up to 24 cycles (all reached by 17)
-     - 110 s
+     - 92 s
      - 600 s
    * - ``steal.prove``
      - abc pdr
