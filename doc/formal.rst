@@ -255,10 +255,9 @@ Anything not listed here is a free input, including the whole configuration
    bit and the line only at an allocation. The reservation rule and the
    re-arm's MSHR staying valid are proved in ``mshr.prove``
    (``helper_offer_free``, ``helper_taken``, ``helper_offers_differ`` and
-   ``mshr_free_empty``).
-   That a re-arm replay carries its MSHR's line is not proved in any
-   harness. All four are checked in simulation (see `Properties in
-   simulation`_).
+   ``mshr_free_empty``), and so is the rule that every replay, a re-arm
+   among them, carries its MSHR's line (``helper_replay_line``). All four
+   are checked in simulation (see `Properties in simulation`_).
 
    The ``queue0`` and ``queue1`` tasks use 2 tags per set and add the
    conditions of the queue budget (see `Bank queue budget`_). Each follows a
