@@ -86,7 +86,6 @@ module hs_tag_queue
     output hs_wbb_idx_t  np_pin_o,
     output logic         np_append_o,
     output hs_mshr_idx_t append_mshr_o,
-    output logic         pred_eligible_o,
     input  logic         pop_any_i,
     input  logic         pop_np_i
 );
@@ -324,9 +323,6 @@ module hs_tag_queue
   assign lookup_np_any = lookup_np_ready != '0;
   assign append_any    = append_ready != '0;
   assign first_np_any  = first_np_sel != '0;
-
-  // An eligible read or atomic holds maintenance off the unpredicted grant
-  assign pred_eligible_o = pred_credit_i && ((lookup_ready & predicted) != '0);
 
   // An unpredicted lookup goes only as the oldest eligible entry of all.
   // Failing that, every eligible unpredicted lookup is younger than the
@@ -633,9 +629,6 @@ module hs_tag_queue
   end
 
   `HS_ASSERT(np_no_pass, pop_np_i |-> (np_passes == '0))
-
-  // Maintenance is held only for a queued read or atomic that could issue now
-  `HS_ASSERT(pred_eligible_ready, pred_eligible_o |-> ((valid_q & predicted & lookup_ready) != '0))
 
   // The registered flags give what a full search in the issue cycle would
   for (genvar i = 0; i < DEPTH; i++) begin : g_exact

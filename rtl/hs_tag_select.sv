@@ -128,7 +128,6 @@ module hs_tag_select
   logic         pop_any;
   logic         pop_np;
   mshr_mask_t   append_stop;
-  logic         q_pred_ready;
 
   hs_tag_queue u_queue (
       .clk_i             (clk_i),
@@ -183,7 +182,6 @@ module hs_tag_select
       .np_pin_o          (q_np_pin),
       .np_append_o       (q_np_append),
       .append_mshr_o     (q_append_mshr),
-      .pred_eligible_o   (q_pred_ready),
       .pop_any_i         (pop_any),
       .pop_np_i          (pop_np)
   );
@@ -311,12 +309,6 @@ module hs_tag_select
   // the replays. The queue's eligibility of the cycle before picks between
   // them, and an eligible replay keeps maintenance out, so neither the grant
   // nor the queue's selection sits in front of the maintenance choice.
-  //
-  // In a cycle in which the other bank takes the prediction slot,
-  // maintenance is held like an unpredicted lookup: it does not issue while
-  // the queue has an eligible read or atomic. Otherwise a walk that closes
-  // the lookup slot in the cycles in which the bank has priority, and issues
-  // in the others, shuts such a read out for the whole walk.
   logic maint_ok;
   logic maint_cleans_req;
   logic maint_turn_q;
@@ -332,8 +324,7 @@ module hs_tag_select
       maint_q.line
   )]));
   assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
-  assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q) &&
-      !q_pred_ready;
+  assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
 
   assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
   assign any_pred_o = replay_any ? replay_pred : (!maint_any && q_any_pred);
@@ -537,7 +528,7 @@ module hs_tag_select
   logic maint_eligible;
   logic maint_passed_q;
 
-  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok && !(grant_np_i && q_pred_ready);
+  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -548,9 +539,6 @@ module hs_tag_select
   end
 
   `HS_ASSERT(maint_alternates, (maint_passed_q && maint_eligible) |-> !(pop_any || pop_np))
-
-  // Maintenance never takes the unpredicted grant from an eligible read
-  `HS_ASSERT(maint_np_no_pass, (grant_np_i && q_pred_ready) |-> !maint_issue_o)
 `endif
 
 endmodule
