@@ -360,8 +360,7 @@ who read only the specification, the interface and this document. Each was
 checked against the RTL before it was fixed. L10 was already the RTL's
 behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
-against the RTL before the fix. L14 concerns a budget of the completion
-bound and has no fix yet.
+against the RTL before the fix. L12 and L14 have no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -539,26 +538,17 @@ bound and has no fix yet.
        eligible when the alternation gives the queue its turn, so it waits
        for the whole walk, about 32,768 cycles in the full build.
      - medium
-     - In a cycle in which the other bank takes the prediction slot,
-       maintenance is held like an unpredicted lookup under row L7: it does
-       not issue while the queue has an eligible read or atomic. The select
-       asserts it (``maint_np_no_pass``). Three other versions were tried.
-       A queue's turn that stood from any cycle in which it had a candidate
-       and did not issue, and a claim of the bank after a walk had passed an
-       entry four times, slowed the walk under traffic so that
-       ``maint_flush_drain`` and ``maint_flush_random`` ran past their
-       200,000 cycles (with the first, the first flush of
-       ``maint_flush_drain`` ended at cycle 51,495 against 43,500 before any
-       change). A turn that stood only after the queue's read had lost the
-       slot kept the walk's speed but, read again, never applied to the
-       case, because the walk's operation was then the bank's best candidate
-       and the read was never offered.
-     - built
-     - the maintenance tests (``maint_turns``, ``maint_random``,
-       ``maint_flush_random``, ``maint_flush_steal`` and the other
-       ``maint_*`` and flush tests) with ``maint_np_no_pass`` and
-       ``maint_alternates``; ``fig_flush``; ``starve_flush_read``, the
-       review's case at the top level
+     - None yet. A hold of maintenance in the cycles in which the other bank
+       takes the prediction slot and the queue has an eligible read or
+       atomic removed the wait (``starve_flush_read`` passed with it), but
+       it slowed flushes under traffic so that ``maint_flush_random`` ran
+       past its 200,000 cycles, so it was taken out again. Wider rules tried
+       before it slowed the walk more: a queue's turn that stood from any
+       cycle in which it had a candidate and did not issue made the first
+       flush of ``maint_flush_drain`` end at cycle 51,495 against 43,500.
+       The wait is bounded by the walk.
+     - open
+     - ``starve_flush_read``, listed as a known issue
    * - L13
      - With partition 1 uncached, read R0 of line L allocates an MSHR with no
        way. The requester keeps 8 partial writes of L outstanding and sends

@@ -1729,26 +1729,20 @@ bank are both eligible, the bank alternates between them. The choice uses
 the queue's eligibility of the cycle before. The turn passes to maintenance
 when the queue issues and back to the queue when maintenance issues, and
 maintenance issues on the queue's turn only while the queue had nothing to
-issue in the cycle before. In a cycle in which the other bank takes the
-prediction slot, a maintenance operation is held like an unpredicted lookup
-("Appends"): it does not issue while the queue has an eligible read or
-atomic. The select asserts it (``maint_np_no_pass``).
+issue in the cycle before.
 
-Without that hold, a walk could shut a read out. Bank 0's walk can issue in
-every cycle in which bank 1 has the priority for the prediction slot. Each
-of its operations that rewrites its set row closes bank 0's lookup slot
-three cycles later, in a cycle in which bank 0 has priority, so read X of
-bank 0 is closed out in the cycles of one parity and loses the prediction
-slot in the others. X was never eligible in the cycle before a walk
-operation, so the alternation never gave it a turn, and it waited for the
-whole walk (about 32,768 cycles in the full build). With the hold, no walk
-operation issues in a cycle in which X is eligible, the lookup slot is open
-again within 4 cycles, and X issues in the next cycle in which bank 0 has
-priority. The hold is kept that narrow because the walk under traffic is
-sensitive to it. A wider rule, a queue's turn that stood from any cycle in
-which the queue had a candidate and did not issue, slowed the first flush of
-``maint_flush_drain`` from 43,500 to 51,495 cycles, and the test then ran
-past its limit.
+The alternation does not keep a read from waiting for a whole walk. Bank 0's
+walk can issue in every cycle in which bank 1 has the priority for the
+prediction slot. Each of its operations that rewrites its set row closes bank
+0's lookup slot three cycles later, in a cycle in which bank 0 has priority,
+so read X of bank 0 is closed out in the cycles of one parity and loses the
+prediction slot in the others. X is never eligible in the cycle before a walk
+operation, so the alternation never gives it a turn, and it waits until the
+walk ends (about 32,768 cycles in the full build, 4,096 in the 256-set
+build). A hold of maintenance in the cycles in which the other bank takes the
+prediction slot and the queue has an eligible read or atomic removed the
+wait, but it slowed flushes under traffic enough that ``maint_flush_random``
+ran past its 200,000 cycles, so it is not built.
 
 While an operation by address waits for the MSHR of its line, that MSHR takes
 no appends. Requests of the line wait in the queue and issue as lookups after
