@@ -262,7 +262,9 @@ traffic, and the walk of ``maint_flush_drain`` still finished within its
 limit, so the row survived its first run. The queue now asserts that the
 flag is raised only for a queued read or atomic that could issue in that
 cycle (``pred_eligible_ready``), and ``dv/mutants/run.sh m89`` then killed
-the row through that assertion in ``maint_flush_drain``.
+the row through that assertion in ``maint_flush_drain``. The row left when the hold was
+taken out again, because it slowed flushes under traffic past the limit of
+``maint_flush_random``, and its line and the assertion went with it.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -337,7 +339,6 @@ m85   rtl/hs_rr_arb.sv        45    control  unit_mshr           killed
 m86   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
 m87   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
 m88   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
-m89   rtl/hs_tag_queue.sv     320   control  maint_flush_drain   killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
