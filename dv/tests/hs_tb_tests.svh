@@ -655,7 +655,7 @@ task automatic test_train_collide();
     reg_write(reg_pol(0, POL_FEAT + 12'(4 * f)), feat_word(FEAT_BIAS, f + 1, 0, 0, 0));
   reg_write(reg_pol(0, POL_THETA), 32'd4095);
   reg_write(reg_pol(0, POL_T_BYPASS), 32'd4095);
-  for (int i = 0; i < 1500; i++) begin
+  for (int i = 0; i < 3000; i++) begin
     hs_addr_t addr = make_addr($urandom_range(40), set + SAMPLER_STRIDE * $urandom_range(3));
     void'(read_line(addr, sid_t'(i % 8), make_user($urandom_range(3))));
     wait_transfers(16);
