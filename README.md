@@ -48,7 +48,9 @@ The equivalence check of the layout netlist is described in
   fill, or are computed on the fill data and written around when no way is
   allocated.
 * Two tag-pipeline banks of five stages that never stall after issue, with
-  exact MSHR, writeback-buffer and outstanding-write checks at issue.
+  exact MSHR, writeback-buffer and outstanding-write checks at issue. The
+  prediction slot alternates between the banks, and a queued request that
+  younger lookups have passed four times is not passed again.
 * 64 MSHRs, each holding up to 8 targets. A request to a line with a live
   MSHR is appended to its list at issue, and after the fill the targets
   replay into the filled way in arrival order. Reads merged onto a bypassed
@@ -78,9 +80,11 @@ The equivalence check of the layout netlist is described in
   partition uncached.
 * Maintenance through registers: clean, invalidate and clean-and-invalidate by
   address or by set and way, and a full flush that walks both tag banks,
-  each issuing an operation at most every other cycle, while traffic goes on. Completion waits for
-  the B response of every writeback the operation covers, and an invalidate
-  by set and way clears a way held by an uncorrectable tag.
+  each issuing an operation at most every other cycle, while traffic goes
+  on and without holding off a read that could issue. Completion waits for
+  the B response of every writeback the operation covers, an operation by
+  address stops appends to its line's MSHR while it waits, and an
+  invalidate by set and way clears a way held by an uncorrectable tag.
 * APB registers for every threshold, feature descriptor, partition mask and
   leader count, applied at a configuration drain, plus event counters, error
   counts per kind, an error log that keeps the first event, and an interrupt.
@@ -99,72 +103,83 @@ The equivalence check of the layout netlist is described in
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,168 cycles (`atomic_pressure`), against a read's bound of 294,269 | `make test` |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -392 ps worst and -47.4 ns total at seed 0 (532,476 cells, 93,587 registers), -86 ps and -3.03 ns at seed 1 (535,378 cells) | `make synth`, `make synth SYNTH_SEED=1` |
+| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,443 cycles (`atomic_pressure`), against a read's bound of 294,269 | `make test` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -898 ps worst and -160.9 ns total at seed 0 (539,080 cells), -951 ps and -115.6 ns at seed 1, -948 ps and -185.6 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
+| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -435 ps at seed 0 (559,941 cells), -80 ps at seed 1, -234 ps at seed 2 | `make pnr-synth`, with `SYNTH_SEED=1` and `=2` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 57 killed, 2 proved equivalent, 2 waived (61 rows), and of the 4 rows added since, run alone, m78 to m80 killed and m81 survived | `make mutants`, `dv/mutants/run.sh m78 m79 m80 m81` |
+| Mutants killed | 30 rows, at most two waived | 66 killed, 2 proved equivalent, 2 waived (70 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
 build with a 20-cycle memory write latency. Coverage is measured in
 Verilator over the top-level tests of the 256-set build's lists
-(`dv/tests_pnr.list` and `dv/regress_pnr.list`, each test once, 74 runs) and every unit
+(`dv/tests_pnr.list` and `dv/regress_pnr.list`, each test once, 75 runs) and every unit
 test, with the exclusions and their reasons in `dv/coverage/exclusions.txt`.
+The synthesis figures were taken on the tree just before the last change
+of the issue path, which took a maintenance hold out of the tag pipeline
+again (see the known issues).
 
 ### Release checks of the 256-set build
 
-These run outside CI. The layout figures are from two runs of the flow with
-the commands of `make pnr`, run by hand stage by stage on a shared machine,
-both on the netlist of an older RTL, from before the atomic ALUs stopped
-carrying copies of the row down their stages (494,136 cells). The first run,
-on four cores, made the floorplan and the placement and was stopped in the
-hold repair after clock tree synthesis. The second, on six cores, started from
-that placement with the present `syn/` constraints, which time each port from
-a register beside it once the tree is built. It met setup and hold through
-global routing, but detailed routing left violations at the pin edges of one
-macro kind, and the final report stopped at extraction, so the slack of the
-routed design at each corner was not measured and the release check fails.
-The synthesis figures below (476,648 cells) are of the RTL after the ALU
-change but before the registered replay port and the issue-path changes,
-and `make gatesim` and `make xstart` ran on that netlist too. The present RTL
-has not been synthesized at 256 sets nor laid out.
+These run outside CI. `make pnr` synthesizes the 256-set build with each unit
+kept as a module of its own (the tag banks, data banks and policies a level
+further down) and lays it out in one command, from synthesis to the flow's
+final report and the release check of its reports. It was run whole four
+times this round on four cores of a shared machine. The first two runs, on
+the netlist of the RTL before the registered ingress read push, stopped in
+global routing, which found too few tracks among the tag pipeline's tag and
+state macros, first at a core utilization of 40% and then at 30%. The third,
+on the RTL with the read push but before the cross-unit changes and the
+issue rules, had a 10 um macro halo and cells padded by two sites in global
+placement. It routed with no violation and met setup at both corners and hold
+at the slow corner, and missed hold at the fast corner by 11.9 ps, so the
+release check failed. The fourth run laid out this round's RTL as it stood
+just before the maintenance hold was taken out of the issue path again (see
+the known issues), with hold repaired to 20 ps of slack before routing
+(`HOLD_SLACK_MARGIN`). It routed clean, met setup at both corners with
++304.9 ps at WC, and missed hold at the fast corner by 4.7 ps, so the release
+check failed again. A run of the same RTL started before that setting was
+stopped by hand in placement and gave no figures. No layout of the present
+RTL was run.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Synthesized cells and registers | none set | 476,648 cells, 84,549 registers (494,136 and 90,285 before the ALU change) | `make pnr-synth` |
-| Registers of the four data banks | none set | 16,681 (22,417 before) | `make pnr-synth` |
-| Macros | none set | 257 | `make pnr-synth` |
-| Core area and utilization | none set | 604,830 um2 at 41.4% (standard cells 18.7%) after placement | `make pnr` (by hand, first run) |
-| Cells after placement, with taps, ties and buffers | none set | 676,262 standard cells | `make pnr` (by hand, first run) |
-| Setup slack after placement, worst corner | 0 ps or better | worst -154 ps, total -22.1 ns | `make pnr` (by hand, first run) |
-| Hold slack after the clock tree, before repair, ports from the ideal edge | 0 ps or better | worst -778 ps at 53,896 endpoints | `make pnr` (by hand, first run) |
-| Hold slack after the clock tree, before repair, ports from registers beside them | 0 ps or better | worst -35 ps at 43,108 endpoints | `make pnr` (by hand, second run) |
-| Setup slack after the clock tree and its repair, both corners | 0 ps or better | +97 ps (first run, ports from the ideal edge: -293 ps at 360 endpoints) | `make pnr` (by hand, second run) |
-| Hold slack after the clock tree and its repair, both corners | 0 ps or better | +3.3 ps, with 79,367 hold buffers (2.6% more cell area) | `make pnr` (by hand, second run) |
-| Setup and hold slack after global routing and its repair | 0 ps or better | setup +166 ps, hold +0.02 ps, with 6,106 more hold buffers | `make pnr` (by hand, second run) |
-| Router DRC violations | 0 | 1,797, all but 9 within 1 um of the 19 `fakeregfile_128x64` macros, 1,579 of them on M4 (1,791 in a second try with wires allowed off the tracks) | `make pnr` (by hand, second run) |
-| Unrouted nets, and setup and hold at each corner after extraction | 0, and 0 ps or better | not measured: extraction refused the 258 shorts among the violations, so `syn/hs_corner_report.tcl` did not run | `make pnr` (by hand, second run) |
-| Release check of the flow's reports | passes | fails (no per-corner report) | `make pnr` (by hand, second run) |
-| Flow run time | none set | floorplan 4 and placement 49 minutes (first run, four cores); clock tree 5, global routing 2, detailed routing 3.4 (4.5 in the second try), fill and the final report up to its stop 1.3 (second run, six cores) | `make pnr` (by hand) |
-| Routed netlist equal to the RTL | proved | no answer: the job, run on the routed netlist against the RTL it was synthesized from, was stopped by hand after 29 minutes, which counts as a failure | `make eqcheck` (by hand, second run) |
-| Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
-| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, and the netlist matches the RTL in all 828 cycles after reset on every handshake, the interrupt and every valid payload | `make gatesim` |
+| Synthesized cells and registers | none set | 555,051 cells, 89,841 registers, 276 macros (third run) | `make pnr-synth` |
+| Core area and utilization after routing | none set | 835,601 um2 at 31.8%, 793,295 standard cells with taps, ties and buffers (third run) | `make pnr` |
+| Router DRC violations and unrouted nets | 0 and 0 | 0 and 0 (third run) | `make pnr` |
+| Setup slack after extraction, WC and BC | 0 ps or better | +85.1 ps and +705.5 ps (third run) | `make pnr` |
+| Hold slack after extraction, WC and BC | 0 ps or better | +14.9 ps, and -11.9 ps at BC (total -73.6 ps), into the write data pins of a data bank's macros (third run) | `make pnr` |
+| Release check of the flow's reports | passes | fails on BC hold (third run) | `make pnr` |
+| Global routing, first and second runs | no overflow | stopped: 163 and then 832 gcell edges short of tracks, worst 147% and 153% of what detailed routing can fill, among the tag pipeline's macros | `make pnr` |
+| Setup and hold after the clock tree and its repair | 0 ps or better | +228.6 and +1.6 ps (first run), +21.2 and +2.2 ps (second run) | `make pnr` |
+| Hold buffers | none set | 4,160 after the clock tree and 5,156 after global routing (third run), against 79,367 and 6,106 at 50 ps of hold uncertainty before | `make pnr` |
+| Flow run time, four cores | none set | 47, 44 and 37 minutes to the stop, the third with 26 minutes of layout | `make pnr` |
+| Synthesized netlist equal to the RTL, module by module | proved | 20 of 20 modules proved, the eviction unit from reset only, 1,464 s (netlist of the first two runs) | `make eqcheck-modules` |
+| Laid-out netlist equal to the synthesized netlist | proved | proved on the placed netlist (53 s) and the clock-tree netlist (94 s) of the first run | `make eqcheck-routed` |
+| Routed netlist equal to the RTL | proved | proved for the routed netlist of the third run against its RTL: every one of its 20 modules (the eviction unit from reset only), then the routed netlist against the synthesized one in 101 s and 2.3 GB, 1,225 s in all | `make eqcheck` |
+| Routed netlist of the fourth run equal to its RTL, in its two steps | proved | every one of its 20 modules (the eviction unit from reset only) in 1,176 s, then the routed netlist against the synthesized one in 120 s and 2.3 GB, each step run by its own target | `make eqcheck-modules`, `make eqcheck-routed` |
+| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 829 cycles compared with no mismatch on every handshake, the interrupt and every valid payload (netlist of the first two runs, 647 s) | `make gatesim` |
+| Control outputs after reset from unknown registers | all known | all known for 200 cycles (netlist of the first two runs) | `make xstart` |
+| Fourth run, RTL with the maintenance hold | as above | routed with no router DRC violation, no unrouted net and no slew violation; setup +304.9 ps at WC and +855.0 ps at BC; hold +25.0 ps at WC and -4.7 ps at BC (total -6.1 ps), into the write data pins of a tag bank's state register file, so the release check fails; 559,941 cells synthesized, 786,087 standard cells and 837,576 um2 after routing, 9,140 and 4,167 hold buffers, 47 minutes with 31 of layout | `make pnr` |
 
-Hold before repair was split on a tree built from the same placement, timed
-both ways. With the ports counted from the ideal clock edge, 6,691 endpoints
-failed at the slow corner, all fed by ports (worst -778 ps), and at the fast
-corner 9,245 port-fed endpoints (worst -489 ps) and 41,769 between registers
-(worst -30 ps). Counted from registers beside them, the ports left 76 and 174
-endpoints (worst -10 ps), and 42,710 endpoints behind registers still failed
-at the fast corner (worst -30 ps). The 62 ports with no register beside them
-are unused inputs and tied outputs, which keep the ideal edge. The registers
-fail by the 50 ps clock uncertainty, which hold also pays, on paths of one or
-two gates between neighbouring registers, mostly in the predictor engine and
-the data array. The reset's recovery checks, timed from clock tree synthesis
-on, began about 1.4 ns short at the slow corner, since placement had buffered
-the reset as a chain about 2.9 ns long, and the setup repair after the tree
-closed them.
+Layout notes. The `fakeregfile_128x64` register file is left out because
+the router cannot enter its pins cleanly. Its M4 supply straps end 0.024 um
+inside the pin edge, where `fakeregfile_64x64` leaves 0.096 um. When the
+router drops a V3 or V4 via onto a pin, the via's M4 pad comes closer to a
+strap end than the 0.024 um that M4 spacing needs, so the pins that lie
+level with or next to a strap (about three in eight) fail. In a trial outside
+the repository, two of these macros with a register on every pin left 236
+violations on their pin edges at the settings of `syn/config.mk`, and other
+halos, orientations, routing layers, router seeds and power grids left
+between 236 and 445. Two `fakeregfile_64x64` in the same trial, as the RAM
+wrapper now builds each 128-entry array, routed clean at every halo, seed
+and placement tried. Hold takes 20 ps of clock uncertainty from the clock
+tree on, where setup keeps 50 ps (`syn/hs_pre_cts.tcl` gives the reason),
+which brought the hold buffers down from about 85,000 to about 9,000. The
+flow's final report of the third run also lists 41 maximum slew violations
+(the worst 447 ps against a limit of 320 ps, mostly in data bank 2) and one
+maximum capacitance violation, which the release check does not read.
 
 ## Using it
 
@@ -179,7 +194,7 @@ closed them.
 | `make formal` | SymbiYosys proofs on the proof build (`doc/formal.rst`) |
 | `make model` | the Murphi models of the line protocol (`doc/models.rst`, outside CI) |
 | `make synth` | synthesis of the full slice at the slow corner, with a timing report (outside CI) |
-| `make pnr` | synthesis of the 256-set build with every RAM as a macro, the layout flow of `syn/config.mk` to its final report, and the release check of its reports (outside CI) |
+| `make pnr` | synthesis of the 256-set build with every RAM as a macro and each unit kept as a module, the layout flow of `syn/config.mk` to its final report, and the release check of its reports (outside CI) |
 | `make eqcheck` | proof that the routed netlist of `make pnr` equals the RTL of the 256-set build, in the two steps below (outside CI, `doc/equivalence.rst`) |
 | `make eqcheck-modules` | step one: each module of the synthesized netlist against its RTL module, kept modules below it and macros compared at their pins, one job a module |
 | `make eqcheck-routed` | step two: the routed netlist against the synthesized netlist it was built from, registers paired |
@@ -204,12 +219,19 @@ cores with `taskset`, so `JOBS` followed the cores each was given:
 
 | Run | Wall time | Processor time, user and system | Result |
 | --- | --- | --- | --- |
-| Six cores (`taskset -c 2-7`) | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
-| Two cores (`taskset -c 0,1`) | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
+| Six cores (`taskset -c 2-7`), tree before this round | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
+| Two cores (`taskset -c 0,1`), tree before this round | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
+| Eight cores, present tree | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
 
-Both passed lint, `make test` (158 runs: 28 unit, 121 of the full build
-and 9 of the 256-set build, none known), elab, `make mutants`, the 17
-proofs of `make formal` and `make coverage`. The two runs shared the
+The two runs before this round passed lint, `make test` (158 runs: 28
+unit, 121 of the full build and 9 of the 256-set build, none known), elab,
+`make mutants`, the 17 proofs of `make formal` and `make coverage`. The run
+of the present tree, on a clean clone while the machine's other jobs were
+winding down, passed lint, `make test` (170 runs: 28 unit, 132 of the full
+build and 10 of the 256-set build, 169 passed and one known), elab, `make
+mutants` (70 rows), the 19 proofs of `make formal` and `make coverage`
+(99.8% of lines and 99.4% of branches). No two-core run of the present tree
+was made. The two runs shared the
 machine's memory and its other work, which raises the processor time of a
 job (the same unit build took 1.7 times as long at a load of 30 as at 12),
 and the six-core run, with more jobs at once, used more processor time than
@@ -226,15 +248,15 @@ grown since they were taken.
 | Lint, three builds | `make lint` | 1.2 | 5 with elab |
 | Elaboration | `make elab` | under 0.1 | |
 | Unit testbenches, 28 runs | `make test` | 2.2 | 25 |
-| Full build, top-level list | `make test` | 27.1 (102 runs, now 129) | |
-| 256-set build, top-level list | `make test` | 2.7 (8 runs, now 9) | |
-| Mutants | `make mutants` | 14.2 (59 rows, now 61) | 15 |
-| Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests, 101.2 MB of C++) | 25 |
+| Full build, top-level list | `make test` | 27.1 (102 runs, now 132) | |
+| 256-set build, top-level list | `make test` | 2.7 (8 runs, now 10) | |
+| Mutants | `make mutants` | 14.2 (59 rows, now 70) | 15 |
+| Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests then, 101.2 MB of C++) | 25 |
 | Coverage, unit builds | `make coverage-build` | 13.5 | |
 | Coverage runs | `make coverage-runs` | 7.7 (102 runs) | |
 | Proofs | `make formal` | not measured as a whole, about 23 from the task times in `doc/formal.rst` (19 tasks) | 20 |
 
-The coverage build takes only the 74 tests that the coverage runs use,
+The coverage build takes only the 75 tests that the coverage runs use,
 compiles the testbench's processes at `-O0`, the design at `-O1` and the unit
 testbenches at `-O0` or `-Og`, and shares one compiled runtime among the unit
 builds (`dv/coverage/README.rst`). Before that it held all the tests in
@@ -262,95 +284,89 @@ not been run as a whole.
 ## Known issues
 
 This tree is not a release. The full slice misses timing in synthesis, the
-layout of the 256-set build and its equivalence check fail, and no
-per-request completion bound is proved. Nothing listed below is a known
-data corruption. Three starvation cases are known, in which a request waits
-for as long as a competing stream lasts, and their tests are listed as
-known issues (the first three entries below).
+256-set build's layout has not passed its release check, the routed netlist
+of the present RTL is not yet proved equal to its RTL, and no per-request
+completion bound is proved. Nothing listed below is a known data
+corruption. One case is known in which an operation can wait for as long as
+a competing stream of requests lasts (maintenance by set and way, below),
+and one in which a read waits for the length of a flush walk.
 
-* `starve_set_hold` (full build): with one MSHR left to bank 0, read X to a
-  set that a stream of full-line write hits holds every 5 cycles loses each
-  freed MSHR to younger partition-1 reads of other sets. X waited the whole
-  2,500-cycle window at memory latencies 41, 42 and 44 against a limit of
-  2,000 cycles, and was answered at 40 and 43.
-* `starve_flush_read` (256-set build): during a full flush whose bank-0 walk
-  issues every other cycle on valid lines, a read hit to bank 0 was not
-  answered within 100 cycles at any of eight arrival offsets, and each
-  waited at least 400 cycles while the walk went on.
-* `starve_maint_clean` and `starve_maint_inval` (full build): a clean or an
-  invalidate by address of an uncached line with a stream of partial writes
-  appended to its MSHR did not complete within the 3,615 cycles derived for
-  it, nor in the 7,233 cycles that the stream ran, and completed only after
-  the stream stopped.
-
-* `make ci` is over its processor budget of about 90 core-minutes. The last
-  `.ci/run` on six cores used 140.7 core-minutes and the one held to two
-  cores 123.0 in 61.9 minutes of wall time, about half of CI's limit (see
-  CI time). The largest parts are the full build's top-level list, the
-  coverage build and the proofs.
-* Timing is not closed on ideal clocks. The last `make synth` of the full
-  slice at seed 0 (532,476 cells, 93,587 registers) gives a worst slack of
-  -392 ps and a total negative slack of -47.4 ns at 2,604 ps, and at seed 1
-  (`make synth SYNTH_SEED=1`, 535,378 cells) -86 ps and -3.03 ns. At seed 0
-  the worst endpoint is the maintenance unit's error register, reached from
-  the WBB valid bits (-392 ps), and the next are the MSHR target counts from
-  the same bits (-114 ps). At seed 1 the worst are the MSHR target list's
-  read flags, reached from the OWT valid bits (-86 ps). The ingress meets
-  at both seeds, with +274 ps and +310 ps at its worst endpoint (the WDB
-  read register, from a data bank's queue), since its read push loads the
-  bank queues from a registered stage and its read pick searches in groups.
-  On the RTL before that change the same two seeds gave -381 ps and
-  -111 ps, with the ingress's bank request skid buffers failing at seed 0.
-  Each edit of the text draws the gates anew, and paths near zero move by
-  up to about 300 ps between draws, so a result at one seed says little
-  about the next.
-* The layout of the 256-set build (`make pnr`) misses. Its best run so
-  far, from the first run's placement of the older netlist, met setup and
-  hold after the clock tree (+97 ps and +3.3 ps) and after global routing
-  (+166 ps and +0.02 ps), both on estimated wires, but detailed routing left
-  1,791 violations. All but 9 lie on the pin edges of the 19
-  `fakeregfile_128x64` macros (the ingress read descriptors and read data
-  buffer, the MSHR target lists and the tag pipeline's state), whose signal
-  pins sit three M4 tracks apart between the ends of the macro's own M4
-  supply straps, so the router finds no clean way into some of them. The
-  final report then stopped at extraction, which refuses a layout with
-  shorts, so no routed slack, unrouted net count or per-corner report
-  exists. Before repair the worst paths were the reset's recovery checks
-  (-1,409 ps at the slow corner, through a chain of buffers about 2.9 ns
-  long that placement built while the reset was untimed) and, between
-  registers, the predictor's partial sums and the tag pipeline's commit
-  registers. The repair after the tree closed them all. Hold took 85,473
-  buffers, since about 42,700 registers one or two gates from a neighbouring
-  register fail hold at the fast corner by up to 30 ps under the 50 ps clock
-  uncertainty. The netlist of the present RTL has not been placed.
-* Equivalence of the routed netlist has not been proved. The job of `make
-  eqcheck`, run by hand on the routed netlist of the run above against the RTL
-  that it was synthesized from, with two threads, gave no answer in 29 minutes
-  and was stopped by hand, which counts as a failure. `make eqcheck` itself
-  needs a layout of the present RTL. Earlier trials of the same job on the
-  synthesized netlist gave no answer either: two beside the layout were
-  stopped after 19 and 12 minutes because they held 7 to 8 GB on a shared
-  machine, and one on the current RTL was stopped after 39 of its 60 minutes.
-* A unit synthesis of the tag pipeline (`make synth-unit UNIT=hs_tag_pipe`)
-  gives -67 ps on ideal clocks, into the commit register from the
-  `mshr_holds_way_i` port with 15% of the period at the port. Its issue
-  ports meet with +45 ps (`wbb_take_o`). Seeds 1 and 2 give -75 ps and
+* `starve_flush_read` (256-set build, listed as a known issue): during a
+  full flush whose bank-0 walk issues in the cycles in which bank 1 has the
+  prediction slot, a read hit to bank 0 is not answered within 100 cycles at
+  any of eight arrival offsets and waits until the walk ends. A hold of
+  maintenance for an eligible read fixed it, but slowed flushes under
+  traffic so that `maint_flush_random` ran past its 200,000 cycles, so it is
+  not built (design review row L12).
+* `make ci` is at or over its processor budget of about 90 core-minutes.
+  The last `.ci/run`, on eight cores, used 90.4 core-minutes; before this
+  round the one on six cores used 140.7 and the one held to two cores 123.0
+  in 61.9 minutes of wall time, about half of CI's limit (see CI time). The
+  largest parts are the full build's top-level list, the coverage build and
+  the proofs.
+* Timing is not closed on ideal clocks. On the RTL before the maintenance
+  hold was taken out again (its last change of the issue path), `make
+  synth` of the full slice gives a worst slack of -898 ps and a total of
+  -160.9 ns at seed 0 (539,080 cells), -951 ps and -115.6 ns at seed 1 and
+  -948 ps and -185.6 ns at seed 2 (`make synth SYNTH_SEED=1` and `=2`). At
+  every seed the worst endpoints are the stealing controller's ownership map
+  read registers, reached from the tag pipeline's lookup row register, whose
+  output drives about 55 loads (268 fF) from a register of the smallest
+  size, since the report is taken before any repair. At seed 2 the next are
+  the tag pipeline (-484 ps, the tag RAM's address from the same row) and
+  the MSHR target lists (-198 ps). The ingress meets at +343 ps.
+  Synthesis's own estimate of the layout (wires, clock tree and port
+  buffers) meets the clock with 14 ps to spare at seed 2. `make pnr-synth`
+  of the 256-set build gives -435 ps at seed 0 (559,941 cells), -80 ps at
+  seed 1 and -234 ps at seed 2. At seeds 0 and 2 the worst is the MSHR target RAMs' write address, a path
+  from the MSHR valid bits through the tag pipeline's append choice and back
+  into the MSHR file, and at seed 1 a data bank's RAM address from another
+  bank's queue. On the RTL before this round's changes the full slice gave
+  -381 ps at seed 0 and -111 ps at seed 1. The registered ingress read push
+  and the cross-unit changes moved the ingress and the OWT retirement off
+  the worst paths, but these nets and the MSHR-tag-MSHR append path remain.
+  Each edit of the text draws the gates anew, so a result at one seed says
+  little about the next.
+* The layout of the 256-set build (`make pnr`) has not passed its release
+  check. Of this round's four runs that reached their end, the first two
+  stopped in global routing among the tag pipeline's macros, and the third
+  (RTL before the cross-unit changes and the issue rules) routed with no
+  violation and met setup at both corners, but missed hold at the fast
+  corner by 11.9 ps (total -73.6 ps), at the write data pins of a data
+  bank's macros. Its final report also lists 41 maximum slew violations.
+  The fourth run, of the RTL just before the maintenance hold was taken out
+  again, repaired hold to 20 ps of slack before routing, routed clean and
+  met setup at both corners, and missed hold at the fast corner by 4.7 ps
+  (total -6.1 ps), at the write data pins of a tag bank's state register
+  file, so the routed wires still take more than 20 ps of hold slack at a
+  few macro pins. No layout of the present RTL was run.
+* `make eqcheck` proved the routed netlist of the third run equal to its
+  RTL, but the eviction unit's netlist only from reset, because synthesis
+  merged registers that agree only after reset. Its two steps, each run by
+  its own target, proved the fourth run's routed netlist the same way. No
+  routed netlist of the present RTL exists.
+* Before this round, a unit synthesis of the tag pipeline (`make synth-unit
+  UNIT=hs_tag_pipe`) gave -67 ps on ideal clocks, into the commit register
+  from the `mshr_holds_way_i` port with 15% of the period at the port. Its
+  issue ports met with +45 ps (`wbb_take_o`). Seeds 1 and 2 gave -75 ps and
   -230 ps, both from `pred_partial_i` into the commit register, a path that
-  moves by the draw alone.
+  moves by the draw alone. It has not been run on the present RTL.
 * 32-byte streaming reaches 90.5% of the read bandwidth against 90%, with
   the one-prediction slot about 90% busy, so the figure has little margin.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
   maintenance and queued requests take turns in each bank.
-* Mutant row m81, which holds maintenance in more of the cycles in which the
-  other bank takes the prediction slot, survives `maint_flush_drain`. It
-  only slows a walk under traffic, and no test measures that closely enough.
 * A maintenance operation by set and way waits while an MSHR holds its way,
   and that MSHR keeps taking appends. A requester that keeps accesses to the
   line in that way outstanding, sending a new one whenever one completes,
   can keep the MSHR live and the operation, a flush included, waiting for as
   long as it does. Operations by address stop the appends of their MSHR and
-  do not wait this way.
+  do not wait this way (design review row L13).
+* The MSHR budgets of the completion bound count one cycle for each replay
+  through the replay port, and the MSHR proof takes every replay in the
+  cycle it is offered. In the slice a replay can wait at the port for a set
+  hold and for a WBB entry, so the stated budgets do not yet cover that wait
+  (design review row L14).
 * A bank issues maintenance at most every other cycle, so a flush takes at
   least as many cycles as the slice has lines, even when few of them are
   dirty (4,096 cycles on the 256-set build, 32,768 on the full build).
@@ -392,10 +408,10 @@ known issues (the first three entries below).
   and every writeback property are proved by induction (`doc/formal.rst`).
 * The slice testbench checks the composed bound on every request
   (`dv/tb/hs_tb_bound.sv`), but with the bank queue's interim budget a read's
-  bound is 294,269 cycles in both builds against a longest response of 5,168
+  bound is 294,269 cycles in both builds against a longest response of 5,443
   cycles seen in the tests, so it catches hangs and starvation only.
   Requests outstanding across maintenance, configuration drains, resets or
-  stalled models are not checked (218,026 of the full list's responses).
+  stalled models are not checked (218,131 of the full list's responses).
 * The R response budget counts a refused burst of 256 beats for every read
   ahead, so it is far above what reads within the rules need.
 * The Murphi pipeline model checks the registered replay port and giving
