@@ -259,8 +259,9 @@ Two later layout runs reached a routed netlist. On the third, on the RTL
 with the registered ingress read push, ``make eqcheck`` ran whole and passed
 in 1,225 s: step one proved all 20 modules, the eviction unit from reset,
 and step two proved the routed netlist against the synthesized one in 101 s
-and 2,298 MB. On the fourth, on the RTL of the round's last issue-path
-change but one, ``make eqcheck-modules`` proved all 20 modules in 1,176 s
+and 2,298 MB. On the fourth, on the RTL with a maintenance hold that was
+taken out again afterwards, ``make eqcheck-modules`` proved all 20 modules
+in 1,176 s
 and ``make eqcheck-routed`` the routed netlist in 120 s and 2,308 MB, each
 run on its own. No routed netlist of the present RTL exists.
 
