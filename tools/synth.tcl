@@ -74,6 +74,10 @@ read_lef [file join $platform lef asap7_tech_1x_201209.lef] \
   [file join $platform lef asap7sc7p5t_28_R_1x_220121a.lef] \
   {*}[lsort [glob [file join $platform lef fake*.lef]]]
 flow_source [file join $platform setRC.tcl]
+# Nets that reach four or more register or macro data pins are buffered
+# and sized before the reports, as layout would, so that the slack of a
+# wide select is not taken from the smallest register driving it bare
+set_layout_estimate -figures {pin_trees 4}
 set_thread_count $threads
 
 # Kept modules are built where they stand, with the timing of the whole
