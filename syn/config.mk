@@ -52,11 +52,12 @@ export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_pre_cts.tcl
 # Slack of each corner and unrouted nets, after the final extraction
 export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl
 
-# Hold is repaired to 40 ps of slack after the clock tree and after global
-# routing. The routed wires took up to 12 ps of hold slack at the fast
-# corner at the data pins of the data banks' macros with no margin, and
-# about 25 ps at a tag bank's state register file with a margin of 20 ps.
-export HOLD_SLACK_MARGIN = 40
+# Hold is repaired to 20 ps of slack after the clock tree and after global
+# routing, and to 60 ps at the macros' pins (hs_pre_cts.tcl). A margin of
+# 40 ps on every endpoint took 81,165 hold buffers and still left a data
+# bank macro 3.3 ps short at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+export POST_GLOBAL_ROUTE_TCL = $(HS_ROOT)/syn/hs_post_grt.tcl
 
 # Timing repair works on the worst tenth of the failing endpoints and skips
 # its last gasp, which bounds the run on half a million cells at four cores

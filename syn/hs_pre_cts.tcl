@@ -10,6 +10,15 @@ source [file join [file dirname [file normalize [info script]]] hs_llc.sdc]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# The macros' clock pins take 40 ps more hold uncertainty for the hold
+# repairs after the clock tree and after global routing, and
+# hs_post_grt.tcl takes it off again before routing, so the final check
+# sees the clock's 20 ps. From global to detailed routing the wires into
+# the data banks' macros lost up to 48 ps of hold slack, where the margin
+# of the repair covers 20 ps on every endpoint.
+set macro_clock_pins [get_pins -hierarchical {*u_macro/clk *u_macro/wclk}]
+set_clock_uncertainty -hold 60 $macro_clock_pins
+
 # Each port's delays count from the clock's arrival at one register beside
 # it, the first that the port feeds or that drives it. The neighbours sit on
 # the same tree as our registers, so from here on a port loses no insertion
