@@ -51,11 +51,13 @@ module hs_data_bank
   localparam int unsigned ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
 
   // Work queue
-  logic         head_valid;
-  hs_data_uop_t head;
-  hs_data_t     head_data;
-  logic         queue_issue;
-  logic         dop_done;
+  logic           head_valid;
+  hs_data_uop_t   head;
+  hs_data_ports_t head_need;
+  logic           head_reads;
+  hs_data_t       head_data;
+  logic           queue_issue;
+  logic           dop_done;
 
   hs_data_queue u_queue (
       .clk_i       (clk_i),
@@ -67,6 +69,8 @@ module hs_data_bank
       .fill_ready_o(fill_ready_o),
       .head_valid_o(head_valid),
       .head_o      (head),
+      .head_need_o (head_need),
+      .head_reads_o(head_reads),
       .head_data_o (head_data),
       .issue_i     (queue_issue),
       .dop_done_o  (dop_done)
@@ -207,20 +211,17 @@ module hs_data_bank
     source[SOURCE_HEAD]       = head;
   end
 
+  // The head's ports and read flag come decoded from the queue's head
+  // register. The atomic write's are a few gates off its own register, and a
+  // scrub needs no shared port.
   always_comb begin
+    source_need[SOURCE_ATOM]   = uop_need(atom_uop_q);
+    source_need[SOURCE_SCRUB]  = uop_need(source[SOURCE_SCRUB]);
+    source_need[SOURCE_HEAD]   = head_need;
+    source_reads[SOURCE_ATOM]  = uop_reads(atom_uop_q.kind);
+    source_reads[SOURCE_SCRUB] = uop_reads(UOP_SCRUB);
+    source_reads[SOURCE_HEAD]  = head_reads;
     for (int unsigned i = 0; i < SOURCES; i++) begin
-      hs_uop_kind_e kind;
-      kind = source[i].kind;
-      source_need[i] = '0;
-      source_need[i][PORT_RDB] = (kind inside {UOP_READ, UOP_ERROR}) ||
-          ((kind inside {UOP_FILL, UOP_ATOM_FILL}) && source[i].fill_rdb) ||
-          ((kind == UOP_ATOM_READ) && atomic_returns(source[i].atomic.kind));
-      source_need[i][PORT_WBB] = (kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
-          ((kind == UOP_FILL) && source[i].fill_wbb);
-      source_need[i][PORT_WDB] = kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
-      source_need[i][PORT_BRESP] = ((kind inside {UOP_WRITE, UOP_AROUND}) && source[i].last) ||
-          (kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
-      source_reads[i] = uop_reads(kind);
       source_row_busy[i] = (s0_writes && (s0_uop_q.row == source[i].row))
           || (s1_writes && (s1_uop_q.row == source[i].row));
       source_on_atom_row[i] = source[i].row == atom_uop_q.row;

@@ -31,6 +31,8 @@ package hs_data_pkg;
     STEP_BEAT1    = 2'd3
   } hs_data_step_e;
 
+  localparam int unsigned NUM_STEPS = 4;
+
   // Cycles from an atomic's read until its write may issue, so that the ALU
   // result is ready when the write reaches S1
   localparam int unsigned ALU_WAIT = 3;
@@ -97,5 +99,22 @@ package hs_data_pkg;
   function automatic logic uop_reads(hs_uop_kind_e kind);
     return kind inside {UOP_READ, UOP_READOUT, UOP_WRITE, UOP_SCRUB, UOP_ATOM_READ};
   endfunction
+
+  // Shared ports that a row access takes at its fixed offset after issue
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hs_data_ports_t uop_need(hs_data_uop_t uop);
+    hs_data_ports_t need;
+    need = '0;
+    need[PORT_RDB] = (uop.kind inside {UOP_READ, UOP_ERROR}) ||
+        ((uop.kind inside {UOP_FILL, UOP_ATOM_FILL}) && uop.fill_rdb) ||
+        ((uop.kind == UOP_ATOM_READ) && atomic_returns(uop.atomic.kind));
+    need[PORT_WBB] = (uop.kind inside {UOP_READOUT, UOP_AROUND, UOP_ATOM_AROUND}) ||
+        ((uop.kind == UOP_FILL) && uop.fill_wbb);
+    need[PORT_WDB] = uop.kind inside {UOP_WRITE, UOP_AROUND, UOP_ATOM_READ, UOP_ATOM_FILL};
+    need[PORT_BRESP] = ((uop.kind inside {UOP_WRITE, UOP_AROUND}) && uop.last) ||
+        (uop.kind inside {UOP_ATOM_WRITE, UOP_ATOM_AROUND});
+    return need;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
