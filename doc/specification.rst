@@ -838,8 +838,29 @@ port of their own. A fill waits until every data operation that arrived
 before it has left the bank's queue, and when a data operation and a fill
 arrive in the same cycle the data operation goes first. A data operation
 runs its two victim-readout beats, if it has them, and then its action
-beats. The tag pipeline's credit for the operation comes back one cycle
-after it leaves the queue.
+beats, one row access a cycle at most. An operation with nothing to move
+(an invalidate with no readout) still takes one issue cycle. The tag
+pipeline's credit for the operation comes back one cycle after its last
+row access issues.
+
+The RDB write port, the WBB write port, the WDB read port and the B
+response are shared by the four banks. Every row access uses its ports at
+a fixed offset from its issue, so a bank issues an access only in a cycle
+in which it is granted every port that the access needs, and nothing waits
+after the SRAM. Each cycle the banks are visited in round-robin order, and
+a bank is granted when none of its ports went to a bank visited before it.
+When the first bank granted takes the RDB port, it keeps first place in
+the next cycle, unless it already had it for that reason, so the two RDB
+beats of a line are written back to back.
+
+We keep each bank's next access in a head register, with the ports it
+needs already decoded, so the grant is computed from registers. In the
+cycle an access issues the register takes the next row of the same data
+operation, or else the next operation or fill from the queue. When the
+queue is empty it loads straight from an arriving data operation or fill,
+so an access can still issue in the cycle after it reaches the bank. A
+fill in the head register still counts against the bank's fill room of
+``FILL_QUEUE_DEPTH`` beats.
 
 A row is one beat of one way, four 64-bit words each with 8 check bits. The
 macros have no write mask, so the unit of write is the row. Each beat of a
