@@ -1948,14 +1948,22 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
        reservation and both data queue credits
    * - Issue to commit
      - PIPE_STAGES - 1 = 4, exactly
+   * - A replay's wait in the replay register (W\ :sub:`R`), with
+       T\ :sub:`D` = 118 and T\ :sub:`WB` = 80
+     - (PIPE_STAGES - 1) + W\ :sub:`C` + W\ :sub:`W` + 9 = 221, where
+       W\ :sub:`C` = (PIPE_STAGES - 1) + T\ :sub:`D` = 122 is the wait for a
+       data queue credit and W\ :sub:`W` = (PIPE_STAGES - 1) + T\ :sub:`WB`
+       + 2 = 86 the wait for a WBB index
    * - MSHR allocation or last append to its free (T\ :sub:`M`), with
        A = 0, L\ :sub:`R` = 2 and L\ :sub:`W` = T\ :sub:`WB` = 80
-     - 2 (R + G) + 4 = 448, where one round R = 2 + 4 + (NUM_MSHRS + 1) +
-       2 L\ :sub:`R` + 8 (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 = 48
-       and giving way G = 2 (L\ :sub:`W` + 2 + 2 + NUM_MSHRS - 1) = 174
+     - 2 (R + G) + 4 = 13,708, where one pass through the replay port waits
+       P = (NUM_MSHRS + 6) W\ :sub:`R` = 2,210 cycles at most, one round
+       R = 2 + 4 + (NUM_MSHRS + 1) + 2 L\ :sub:`R` + 8 (NUM_MSHRS - 1) + 2 +
+       (NUM_MSHRS - 1) + 4 + P = 2,258 and giving way G = 2 (L\ :sub:`W` + 2
+       + 2 + NUM_MSHRS - 1 + P) = 4,594
    * - An appended target's wait in its list (T\ :sub:`T`), with the same
        bounds
-     - R + G + 2 = 224
+     - R + G + 2 + P = 9,064
    * - Writeback buffer allocation to B (T\ :sub:`WB`), with the readout
        in the WBB within D = 6 cycles, A = 2 and L\ :sub:`B` = 3
      - 2 T\ :sub:`OWT` + max(T\ :sub:`OWT`, D) + 2 T\ :sub:`R` = 80,
@@ -1972,19 +1980,66 @@ The round R counts the replay stage and register (2), the pipeline to a
 re-arm's commit (4), the fetch behind the other MSHRs' fetches
 (NUM_MSHRS + 1), its two fill beats, each passed by the two beats of every
 other MSHR's fill holding the port for 4 cycles, the fill queue and entry update (2), the
-other MSHRs' replays picked first (NUM_MSHRS - 1) and a walk holding the
-target RAM's port (4).
+other MSHRs' replays picked first (NUM_MSHRS - 1), a walk holding the
+target RAM's port (4) and the waits of its pass in the replay register (P).
+
+A replay in the replay register issues ahead of its bank's queue in the
+first cycle in which hold rules 2, 5, 6 and 7 let it, and a predicted replay
+takes the prediction slot ahead of the other bank. Hold rule 4 never keeps
+it there, because a replay that rule 4 holds gives way ("Giving way"). Like
+T\ :sub:`Q`, W\ :sub:`R` takes the prediction engine as ready while the
+replay waits, and it adds up the other holds one after the other:
+
+* The same-set hold lasts at most PIPE_STAGES - 1 = 4 cycles. Only
+  operations that issued before the replay reached the register can hold
+  its set, since no operation on a held set issues and the replay goes
+  first once the set is free.
+* A data queue credit comes back within W\ :sub:`C` = 122 cycles, the
+  commit of the operation that took it and the data array's budget
+  T\ :sub:`D`. Once the replay's data bank has a credit, no other operation
+  of the bank takes it first, because every such operation also needs a
+  WBB index and the lookup slot, and the replay goes first.
+* A WBB index comes within W\ :sub:`W` = 86 cycles. While the bank holds
+  none, none of its reads, writes or atomics issues. A taken index is
+  allocated or returned at its commit, an allocated entry is released
+  within T\ :sub:`WB`, and a released one is offered 2 cycles later. The
+  other bank holds at most one offer, so the bank gets the second entry to
+  be released at the latest.
+* Lookups of the bank to other sets may issue while the replay is held,
+  and each closes the lookup slot that falls on its commit, so each of the
+  three waits above can be followed by 3 closed slots.
+
+A lookup of the other data bank may take the WBB index while the replay
+waits for its credit, but once the credit is back the replay waits for the
+index at most once more, which gives W\ :sub:`R` = 4 + 122 + 86 + 9 = 221.
+T\ :sub:`D` = 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH
++ 1) + 3 = 118 is the data array's budget as the testbench counts it (see
+`Full and 256-set builds`_), with queue depths that are the same in every
+build.
+
+A pass through the port waits W\ :sub:`R` at most for each replay that
+leaves the replay register before its own, and for its own. At most
+NUM_MSHRS + 5 leave before it: the three that the port's registers can hold
+when the pass starts, one of each other MSHR that the round-robin pick
+reaches first while the MSHR's request bit is set, and one pick in each
+cycle in which that bit is still clear. There are at most three such
+cycles, all at the start of a pass: the cycle before its request bit is
+registered, or, after giving way, the two cycles of the release and the one
+after it. So P = (NUM_MSHRS + 6) W\ :sub:`R`. A fetch and a fill operation
+are still taken when they are offered (A = 0).
 
 G covers the wait of a target that gives way. A write of its line that is
 outstanding when the target reaches the replay register started no later
 than the commit that ended the round before, so it retires within
 L\ :sub:`W` cycles of that commit. The MSHR is released 2 cycles after the
 B, and its target is picked again behind the other MSHRs and reaches the
-replay register 2 cycles later. It can be reported once more for a second
-write of the line that the port had already passed, which G counts as a
-second wait of the same length. A list of the proof build holds one
-appended target, so after its append the MSHR finishes the round in
-progress and the target's own round, each with its G, and frees.
+replay register 2 cycles later, and it may then wait P in the port. It can
+be reported once more for a second write of the line that the port had
+already passed, which G counts as a second wait of the same length. A list
+of the proof build holds one appended target, so after its append the MSHR
+finishes the round in progress and the target's own round, each with its G,
+and frees. The target itself waits for the round in progress with its G and
+then for its own stage, register and pass (2 + P).
 
 L\ :sub:`W` is the writeback budget T\ :sub:`WB`, because every write that
 holds a replay is a writeback or a write-around with its own WBB entry, so
@@ -2099,11 +2154,18 @@ let go first, so the bound is far above what a test sees.
    * - T\ :sub:`WB`
      - max(T\ :sub:`OWT`, T\ :sub:`D`) + 2 NUM_WBB T\ :sub:`OWT`, with
        T\ :sub:`OWT` = 1 + 2 NUM_OWT (A + 1) + L\ :sub:`B`
+   * - W\ :sub:`R`
+     - (PIPE_STAGES - 1) + W\ :sub:`C` + W\ :sub:`W` + 9, with
+       W\ :sub:`C` = (PIPE_STAGES - 1) + T\ :sub:`D` and W\ :sub:`W` =
+       (PIPE_STAGES - 1) + T\ :sub:`WB` + 2
+   * - P
+     - (NUM_MSHRS + 6) W\ :sub:`R`
    * - R
-     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch
+     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch and P for
+       its pass through the replay port
    * - G
-     - 2 (T\ :sub:`WB` + 2 + 2 + NUM_MSHRS - 1), two waits of a target that
-       gives way to a write of its line
+     - 2 (T\ :sub:`WB` + 2 + 2 + NUM_MSHRS - 1 + P), two waits of a target
+       that gives way to a write of its line
    * - T\ :sub:`M`
      - MSHR_TARGETS (R + G) + 4, one round for each target that the list can
        hold
@@ -2141,7 +2203,7 @@ counts from the later of the response's readiness and the pick of the
 previous response of its ID, a response may also take T\ :sub:`O` after that
 previous response has left. With the testbench's default models (20-cycle
 reads, 10-cycle writes, every ready high) a read's bound in the full build
-is 294,269 cycles, as the ``smoke`` test of ``make test`` prints it.
+is 23,276,669 cycles, as the ``smoke`` test of ``make test`` prints it.
 
 A request is not checked when it is outstanding during, or accepted in, a
 configuration drain, a re-seed or a maintenance operation, which this
