@@ -29,6 +29,10 @@ module hs_tb_bound
   hs_bound_entry tracked[$];
 
   // Budgets in cycles
+  longint        budget_credit_wait;
+  longint        budget_wbb_wait;
+  longint        budget_replay_wait;
+  longint        budget_port;
   longint        budget_round;
   longint        budget_giveway;
   longint        budget_mshr;
@@ -61,11 +65,20 @@ module hs_tb_bound
     budget_writeback = ((budget_owt > budget_data) ? budget_owt : budget_data) +
         NUM_WBB * 2 * budget_owt;
 
+    // A replay's wait in the replay register: its set hold, a data queue
+    // credit, a WBB index and three closed lookup slots after each. A pass
+    // through the port waits that long for each of the NUM_MSHRS + 5
+    // replays that can leave the register ahead of it, and for its own.
+    budget_credit_wait = (PIPE_STAGES - 1) + budget_data;
+    budget_wbb_wait = (PIPE_STAGES - 1) + budget_writeback + 2;
+    budget_replay_wait = (PIPE_STAGES - 1) + budget_credit_wait + budget_wbb_wait + 3 * 3;
+    budget_port = (NUM_MSHRS + 6) * budget_replay_wait;
+
     // MSHR round as the specification counts it, with A cycles before each
     // AR, and two waits of a target that gives way to a write of its line
     budget_round = 2 + (PIPE_STAGES - 1) + (NUM_MSHRS + 1) * (ready_low + 1) + 2 * read_wait +
-        8 * (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4;
-    budget_giveway = 2 * (budget_writeback + 2 + 2 + NUM_MSHRS - 1);
+        8 * (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 + budget_port;
+    budget_giveway = 2 * (budget_writeback + 2 + 2 + NUM_MSHRS - 1 + budget_port);
     budget_mshr = MSHR_TARGETS * (budget_round + budget_giveway) + 4;
 
     // Bank queue: both queues' worth of MSHR and WBB frees, the writes of
