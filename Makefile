@@ -76,8 +76,8 @@ coverage-build coverage-runs: gen
 # limit is at least three times the longest processor time seen for the task
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
-FORMAL_RUNS := tag.bmc tag.prove evict.bound evict.prove tag.cover mshr.prove mshr.cover \
-  mshr.steps steal.prove steal.cover tag.rows repl.prove repl.cover evict.cover ingress.cover \
+FORMAL_RUNS := tag.bmc tag.prove evict.bound evict.prove tag.cover mshr.holds mshr.prove \
+  mshr.cover mshr.steps steal.prove steal.cover tag.rows repl.prove repl.cover evict.cover ingress.cover \
   ingress.prove ingress.read_prove ingress.read_cover mshr.ages
 
 FORMAL_LIMIT.tag.bmc     := 1500
@@ -99,6 +99,7 @@ FORMAL_LIMIT.ingress.read_cover := 120
 FORMAL_LIMIT.mshr.prove  := 240
 FORMAL_LIMIT.mshr.cover  := 600
 FORMAL_LIMIT.mshr.steps  := 240
+FORMAL_LIMIT.mshr.holds  := 600
 FORMAL_LIMIT.mshr.ages   := 120
 FORMAL_LIMIT.steal.prove := 120
 FORMAL_LIMIT.steal.cover := 120

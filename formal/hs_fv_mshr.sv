@@ -9,8 +9,9 @@
 // later in the bank of its line. A re-arm's commit may carry its MSHR's
 // allocation with rearm set and the replayed request as primary, and must
 // when the re-arm is not a write and its response, which is free, is good.
-// Memory, the data array and the replay port answer within READY_BOUND
-// cycles of being able to, except that a replay held by a write of its line
+// Memory and the data array answer within READY_BOUND cycles of being able
+// to. A replay may wait in the replay register for up to REPLAY_WAIT cycles,
+// the specification's W_R, except that a replay held by a write of its line
 // gives way, and every write of a line retires within WRITE_BOUND cycles.
 
 module hs_fv_mshr
@@ -20,10 +21,15 @@ module hs_fv_mshr
 #(
     parameter int unsigned READY_BOUND = 1,
     parameter int unsigned WRITE_BOUND = 80,
-    parameter int unsigned ROUND_BOUND = 48,
-    parameter int unsigned GIVE_WAY_BOUND = 2 * (WRITE_BOUND + 2 + 2 + NUM_MSHRS - 1),
+    parameter int unsigned DATA_BOUND = 118,
+    parameter int unsigned CREDIT_WAIT = (PIPE_STAGES - 1) + DATA_BOUND,
+    parameter int unsigned WBB_WAIT = (PIPE_STAGES - 1) + WRITE_BOUND + 2,
+    parameter int unsigned REPLAY_WAIT = (PIPE_STAGES - 1) + CREDIT_WAIT + WBB_WAIT + 3 * 3,
+    parameter int unsigned PORT_WAIT = (NUM_MSHRS + 6) * REPLAY_WAIT,
+    parameter int unsigned ROUND_BOUND = 48 + PORT_WAIT,
+    parameter int unsigned GIVE_WAY_BOUND = 2 * (WRITE_BOUND + 2 + 2 + NUM_MSHRS - 1 + PORT_WAIT),
     parameter int unsigned FREE_BOUND = 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4,
-    parameter int unsigned TARGET_BOUND = ROUND_BOUND + GIVE_WAY_BOUND + 2
+    parameter int unsigned TARGET_BOUND = ROUND_BOUND + GIVE_WAY_BOUND + 2 + PORT_WAIT
 ) (
     input logic                               clk_i,
     input logic                               rst_ni,
@@ -49,6 +55,7 @@ module hs_fv_mshr
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
   localparam int unsigned TARGET_AGE_W = $clog2(TARGET_BOUND + 1);
   localparam int unsigned WAIT_W = $clog2(READY_BOUND + 1) + 1;
+  localparam int unsigned HOLD_W = $clog2(REPLAY_WAIT + 1) + 1;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_BOUND + 1);
   localparam int unsigned INVAL_DELAY = PIPE_STAGES - 1;
   localparam int unsigned LEFT_W = $clog2(MSHR_TARGETS + 1) + 1;
@@ -250,12 +257,16 @@ module hs_fv_mshr
   logic [NUM_MSHRS-1:0][WAIT_W-1:0] fill_age_q;
   logic [   WAIT_W-1:0]             fetch_stall_q;
   logic [   WAIT_W-1:0]             op_stall_q;
-  logic [   WAIT_W-1:0]             replay_stall_q;
+  logic [   HOLD_W-1:0]             replay_stall_q;
   logic                             fill_take;
   logic                             fetch_take;
+  logic                             port_held;
+  logic                             port_end;
 
   assign fill_take  = fill_valid_i && fill_ready;
   assign fetch_take = fetch_valid && fetch_ready_i;
+  assign port_held  = replay_valid && !replay_ready_i && !replay_wait_i;
+  assign port_end   = replay_valid && (replay_ready_i || replay_wait_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,8 +297,7 @@ module hs_fv_mshr
       end
       fetch_stall_q <= (fetch_valid && !fetch_ready_i) ? fetch_stall_q + 1'b1 : '0;
       op_stall_q <= (fill_op_valid && !fill_op_ready_i) ? op_stall_q + 1'b1 : '0;
-      replay_stall_q <= (replay_valid && !replay_ready_i && !replay_wait_i) ?
-          replay_stall_q + 1'b1 : '0;
+      replay_stall_q <= port_held ? replay_stall_q + 1'b1 : '0;
     end
   end
 
@@ -468,7 +478,11 @@ module hs_fv_mshr
     end
     assume (32'(fetch_stall_q) < READY_BOUND);
     assume (32'(op_stall_q) < READY_BOUND);
-    assume (32'(replay_stall_q) < READY_BOUND);
+`ifdef HS_FV_NO_HOLD
+    assume (replay_stall_q == '0);
+`else
+    assume (32'(replay_stall_q) <= REPLAY_WAIT);
+`endif
 
     // Outstanding writes. A write of a line with a live MSHR starts only at
     // a re-arm's commit, which may write around. Every write retires within
@@ -622,11 +636,17 @@ module hs_fv_mshr
 
   // Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
   //
-  // With READY_BOUND = 1 every fetch, fill operation and replay is taken or
-  // reported waiting as soon as it is offered, and an owed fill beat comes
-  // within 2 cycles in which the file can take a beat. One round, from the
-  // pick of a re-arm to the pick of the next target of the same MSHR, takes
-  // at most ROUND_BOUND cycles when no write of the line is outstanding:
+  // With READY_BOUND = 1 every fetch and fill operation is taken as soon as
+  // it is offered, and an owed fill beat comes within 2 cycles in which the
+  // file can take a beat. A replay may wait in the replay register for up to
+  // REPLAY_WAIT cycles: its set hold (4), a data queue credit (CREDIT_WAIT,
+  // the credit's commit and the data array's budget), a WBB index (WBB_WAIT,
+  // a commit, the writeback budget and the offer) and three closed lookup
+  // slots after each. A pass through the port waits that long for each of
+  // the NUM_MSHRS + 5 replays that can leave the register ahead of its own,
+  // and for its own, which is PORT_WAIT. One round, from the pick of a re-arm
+  // to the pick of the next target of the same MSHR, takes at most
+  // ROUND_BOUND cycles when no write of the line is outstanding:
   //   stage and replay register                      2
   //   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
   //   fetch registered, 3 other fetches, taken       5
@@ -634,6 +654,7 @@ module hs_fv_mshr
   //   fill queue and entry update                    2
   //   3 other MSHRs picked first                     3
   //   spare for a walk holding the RAM port          4
+  //   waits of the pass in the replay register       PORT_WAIT
   // The beats term lets one fill of each other MSHR (2 beats) pass each of our
   // beats, each holding the port for 4 cycles while it serves a read.
   //
@@ -641,19 +662,19 @@ module hs_fv_mshr
   // register makes it give way. The write retires within WRITE_BOUND cycles
   // of its start, which is no later than the commit that ends the round
   // before, and the target is released 2 cycles after the B, can be picked
-  // one cycle later behind the other 3 MSHRs, and is reported again at most
-  // once for each write that the port had already passed. GIVE_WAY_BOUND
-  // counts that wait, the writes' own time plus a release, a pass through
-  // the port of 2 cycles and the other MSHRs' picks for each of the two.
+  // one cycle later behind the other 3 MSHRs, may wait PORT_WAIT in the port,
+  // and is reported again at most once for each write that the port had
+  // already passed. GIVE_WAY_BOUND counts two such waits.
   //
   // A target appended just after its MSHR picked a re-arm waits for that
-  // round and then for its own stage and replay register, so TARGET_BOUND is
-  // ROUND_BOUND + GIVE_WAY_BOUND + 2. The list holds one appended target, and
-  // after it is appended the MSHR ends at most two rounds later (the round in
-  // progress, and the target's own round when it re-arms), so FREE_BOUND is
-  // 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4. WRITE_BOUND is the writeback
-  // budget that hs_fv_evict proves. The ages below count the steps of the
-  // MSHR instead of this sum, and stay under both bounds.
+  // round and then for its own stage, replay register and pass, so
+  // TARGET_BOUND is ROUND_BOUND + GIVE_WAY_BOUND + 2 + PORT_WAIT. The list
+  // holds one appended target, and after it is appended the MSHR ends at
+  // most two rounds later (the round in progress, and the target's own round
+  // when it re-arms), so FREE_BOUND is 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4.
+  // WRITE_BOUND is the writeback budget that hs_fv_evict proves. The ages
+  // below count the steps of the MSHR instead of this sum, and stay under
+  // both bounds.
 
   // Merged targets and fetches
 `ifdef HS_FV_LISTS
@@ -983,15 +1004,36 @@ module hs_fv_mshr
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_replay.copy_valid_q
                    || !u_dut.u_replay.from_list(
       u_dut.u_replay.copy_kind_q
-  ) || (u_dut.u_replay.copy_target.op != OP_FILL_INVAL));
+  ) || (u_dut.u_replay.copy_target.op == OP_READ) || (u_dut.u_replay.copy_target.op == OP_WRITE)
+      || (u_dut.u_replay.copy_target.op == OP_ATOMIC));
+
+  // A replay's wait is counted only while it is in the replay register
+  helper_stall_idle :
+  assert property (@(posedge clk_i) !rst_ni || replay_valid || (replay_stall_q == '0));
+
+  // The replay register's flags follow its kind. A replay that waits there
+  // keeps them for as long as it waits, so the induction needs them tied.
+  helper_replay_kind :
+  assert property (@(posedge clk_i) !rst_ni || !replay_valid
+                   || ((replay.merged == u_dut.u_replay.from_list(u_dut.u_replay.replay_kind_q))
+                       && (replay.rearm == (u_dut.u_replay.replay_kind_q == KIND_REARM))
+                       && (replay.from_fill == ((u_dut.u_replay.replay_kind_q == KIND_SERVED)
+                                                || (u_dut.u_replay.replay_kind_q == KIND_ERROR)))
+                       && (replay.fill_error == (u_dut.u_replay.replay_kind_q == KIND_ERROR))
+                       && ((u_dut.u_replay.replay_kind_q == KIND_INVAL) ?
+                           (replay.op == OP_FILL_INVAL)
+                           : ((replay.op == OP_READ) || (replay.op == OP_WRITE)
+                              || (replay.op == OP_ATOMIC)))));
   helper_replay_access :
   assert property (@(posedge clk_i) !rst_ni || !replay_valid || !replay.merged
-                   || (replay.op != OP_FILL_INVAL));
+                   || (replay.op == OP_READ) || (replay.op == OP_WRITE)
+                   || (replay.op == OP_ATOMIC));
 
   for (genvar k = 0; k < INVAL_DELAY; k++) begin : g_pipe_helper
     helper_pipe_access :
     assert property (@(posedge clk_i) !rst_ni || !pipe_q[k] || !pipe_req_q[k].merged
-                     || (pipe_req_q[k].op != OP_FILL_INVAL));
+                     || (pipe_req_q[k].op == OP_READ) || (pipe_req_q[k].op == OP_WRITE)
+                     || (pipe_req_q[k].op == OP_ATOMIC));
   end
 
   // Last beats queued to the data array, one per MSHR that awaits its done
@@ -1134,9 +1176,12 @@ module hs_fv_mshr
   localparam int unsigned BEAT_MAX = 12;
   localparam int unsigned QUEUE_MAX = 3;
   localparam int unsigned PASS_MAX = 20;
+  localparam int unsigned ENDS_MAX = NUM_MSHRS + 5;
+  localparam int unsigned PASS_FULL = PASS_MAX + (ENDS_MAX + 1) * REPLAY_WAIT;
   localparam int unsigned PIPE_MAX = INVAL_DELAY;
   localparam int unsigned FILL_MAX = FETCH_MAX + BEATS_PER_LINE * BEAT_MAX + QUEUE_MAX;
   localparam int unsigned STEP_W = 8;
+  localparam int unsigned ENDS_W = $clog2(ENDS_MAX + 2) + 1;
 
   typedef logic [STEP_W-1:0] step_t;
 
@@ -1157,6 +1202,8 @@ module hs_fv_mshr
   step_t          beat_age_q;
   step_t          queue_age_q;
   step_t          pass_age_q;
+  logic [ENDS_W-1:0] pass_ends_q;
+  logic           pass_restart;
 
   assign track_live  = mshr_valid[track_q];
   assign track_state = u_dut.state_q[track_q];
@@ -1185,19 +1232,35 @@ module hs_fv_mshr
     end
   end
 
+  // A pass counts only the cycles in which the replay register is not held
+  // by the tag pipeline, and separately the replays of other MSHRs that leave
+  // the register while it runs. Each of those, and our own replay, can be
+  // held for up to REPLAY_WAIT cycles.
+  assign pass_restart = !pass_step || fire_own || report_own
+      || (u_dut.waiting_q[track_q] && (write_left != '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_age_q <= '0;
       beat_age_q  <= '0;
       queue_age_q <= '0;
       pass_age_q  <= '0;
+      pass_ends_q <= '0;
     end else begin
       fetch_age_q <= fetch_step ? older(fetch_age_q) : '0;
       beat_age_q  <= (beat_step && !beat_own) ? older(beat_age_q) : '0;
       queue_age_q <= queue_step ? older(queue_age_q) : '0;
-      pass_age_q  <= (pass_step && !fire_own && !report_own
-                      && !(u_dut.waiting_q[track_q] && (write_left != '0))) ?
-          older(pass_age_q) : '0;
+      if (pass_restart) begin
+        pass_age_q  <= '0;
+        pass_ends_q <= '0;
+      end else begin
+        if (!port_held) begin
+          pass_age_q <= older(pass_age_q);
+        end
+        if (port_end && (pass_ends_q != '1)) begin
+          pass_ends_q <= pass_ends_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -1208,6 +1271,9 @@ module hs_fv_mshr
       age_beat_step : assert (!beat_step || (32'(beat_age_q) < BEAT_MAX));
       age_queue_step : assert (!queue_step || (32'(queue_age_q) < QUEUE_MAX));
       age_pass_step : assert (!pass_step || (write_left != '0) || (32'(pass_age_q) < PASS_MAX));
+`ifndef HS_FV_NO_HOLD
+      age_ends_step : assert (!pass_step || (32'(pass_ends_q) <= ENDS_MAX));
+`endif
     end
   end
 `endif
@@ -1250,8 +1316,16 @@ module hs_fv_mshr
 
   function automatic logic [31:0] later(logic [31:0] passes, logic [31:0] pipes,
                                         logic [31:0] rounds);
-    return passes * PASS_MAX + pipes * PIPE_MAX + rounds * ROUND_MAX;
+    return passes * PASS_FULL + pipes * PIPE_MAX + rounds * ROUND_MAX;
   endfunction
+
+  // What is left of the pass in progress: its unheld cycles, and a full
+  // wait for every replay still allowed to leave the register before ours
+  // and for ours, less what the replay in the register has waited already
+  logic [31:0] pass_left;
+
+  assign pass_left = PASS_MAX - 32'(pass_age_q)
+      + (ENDS_MAX + 1 - 32'(pass_ends_q)) * REPLAY_WAIT - 32'(replay_stall_q);
 
   logic [31:0] fill_left;
 
@@ -1302,7 +1376,7 @@ module hs_fv_mshr
       end
     endcase
     if (pass_step) begin
-      step_left = write_left + ((write_left != '0) ? PASS_MAX : PASS_MAX - 32'(pass_age_q));
+      step_left = write_left + ((write_left != '0) ? PASS_FULL : pass_left);
     end
     free_left   = free_left + step_left;
     target_left = target_left + step_left;
@@ -1355,6 +1429,8 @@ module hs_fv_mshr
   cover property (@(posedge clk_i) rst_ni && watch_take);
   give_way_reached :
   cover property (@(posedge clk_i) rst_ni && replay_valid && replay_wait_i);
+  held_replay_reached :
+  cover property (@(posedge clk_i) rst_ni && replay_take && (replay_stall_q >= 2));
   release_reached :
   cover property (@(posedge clk_i) rst_ni && ((u_dut.release_now & u_dut.waiting_q) != '0));
 
