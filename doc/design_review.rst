@@ -360,7 +360,8 @@ who read only the specification, the interface and this document. Each was
 checked against the RTL before it was fixed. L10 was already the RTL's
 behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
-against the RTL before the fix. L12 and L14 have no fix yet.
+against the RTL before the fix. L12 has no fix yet, and L14's fix is in
+the budgets and the proof, with the wait at the port counted by hand.
 
 .. list-table::
    :header-rows: 1
@@ -581,8 +582,16 @@ against the RTL before the fix. L12 and L14 have no fix yet.
        replay issues in f+7. With the 4-cycle set hold alone R becomes 64
        and T\ :sub:`M` at least 208 cycles on the proof build's old figures.
      - medium
-     - None yet. The MSHR budgets are proved with every replay taken at once
-       and every write of the line bounded by T\ :sub:`WB`, so the composed
-       bound does not yet cover a replay's wait at the port.
-     - open
-     - none; listed in the README's known issues
+     - The specification now bounds a replay's wait in the replay register
+       by W\ :sub:`R` = 221 cycles at the proof build (the set hold, a data
+       queue credit, a WBB index and closed lookup slots, with the
+       prediction engine ready), lets each pass through the port wait
+       P = (NUM_MSHRS + 6) W\ :sub:`R`, and counts P in the round and in
+       giving way, so T\ :sub:`M` = 13,708 and T\ :sub:`T` = 9,064. The MSHR
+       proof lets every replay wait up to W\ :sub:`R`, and the slice
+       testbench's bound uses the new budgets. W\ :sub:`R` is counted by
+       hand, and with holds the step budgets are checked only to 30 cycles.
+     - text fixed, proved in part
+     - ``mshr.ages`` and ``mshr.prove`` with replays held, ``mshr.holds``
+       (bounded, 30 cycles), ``mshr.cover`` (``held_replay_reached``); the
+       composed bound in every top-level test

@@ -108,19 +108,29 @@ further.
        within 6 cycles of being owed, each fill beat comes within 12 cycles
        of the fetch or the beat before, a queued last beat reaches the data
        array within 3, and a pass through the replay port ends within 20
-       cycles once no write of the line is outstanding
+       cycles in which the replay register is not held, once no write of
+       the line is outstanding
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 12 (``steps`` task), helper
-       invariants taken as proved
-     - proved
-   * - Every appended target leaves its MSHR within 224 cycles
-       (``TARGET_BOUND``, T\ :sub:`T`), and every MSHR frees within 448
+       invariants taken as proved, with no replay held at the port
+     - proved without holds at the port. With replays held for up to
+       W\ :sub:`R`, bounded, 30 cycles (``holds`` task, abc bmc3)
+   * - While a pass runs, at most NUM_MSHRS + 5 = 9 replays of other MSHRs
+       leave the replay register (``age_ends_step``)
+     - ``hs_fv_mshr``
+     - abc bmc3 (``holds`` task), helper invariants taken as proved
+     - bounded, 30 cycles. The first count tried, NUM_MSHRS + 1, failed
+       there in cycle 24
+   * - Every appended target leaves its MSHR within 9,064 cycles
+       (``TARGET_BOUND``, T\ :sub:`T`), and every MSHR frees within 13,708
        cycles (``FREE_BOUND``, T\ :sub:`M`) of its allocation or its last
-       append
+       append, with every replay held in the replay register for up to
+       W\ :sub:`R` = 221 cycles
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 2 (``ages`` task), step budgets
        and helper invariants taken as proved
-     - proved
+     - proved on the step budgets above, which with holds are only bounded
+       (see `Not proved`_)
    * - Every WBB allocation (dirty victim or write-around) sends at most one
        AW from its entry, and that AW leaves the manager port exactly once,
        with the victim's line, before its B
@@ -188,8 +198,9 @@ live MSHR is queued by cycle 10. The MSHR harness reaches
 four live MSHRs and a full target list in cycle 6, a partial write's replay,
 a merged replay into the filled way, an error completion and a replay that
 gives way in cycle 13, the release of that MSHR when the write of its line
-retires in cycle 14, a served read in cycle 16, and a re-arm's commit and an
-invalidate after a failed fill in cycle 17. The eviction harness completes the writeback of a dirty victim and of a
+retires in cycle 14, a replay taken after waiting 2 cycles or more in the
+replay register in cycle 15, a served read in cycle 16, and a re-arm's
+commit and an invalidate after a failed fill in cycle 17. The eviction harness completes the writeback of a dirty victim and of a
 write-around and holds two WBB entries of one line. The read harness
 reaches a refused read streaming its SLVERR beats in cycle 5, a read whose
 wait clears after its rows are written in cycle 7, and a last beat 12 cycles
@@ -285,10 +296,14 @@ Anything not listed here is a free input, including the whole configuration
    exactly 4 cycles after it is taken, in the bank of its line. A re-arm's
    commit may carry its MSHR's allocation with ``rearm`` set and the replay
    as primary, and does unless the re-arm is a write or its response is
-   SLVERR. Its way, allocation, forward and response are free. A fetch,
-   a fill operation and a replay are taken in the cycle they are offered,
-   unless the replay is reported waiting, and memory returns each owed fill
-   beat within 2 cycles in which the file can take a beat.
+   SLVERR. Its way, allocation, forward and response are free. A fetch
+   and a fill operation are taken in the cycle they are offered, and memory
+   returns each owed fill beat within 2 cycles in which the file can take a
+   beat. A replay may be held in the replay register for up to
+   W\ :sub:`R` = 221 cycles in a row (``REPLAY_WAIT``), and is then taken
+   or reported waiting. That is the specification's wait at the port for
+   hold rules 2, 5 and 7 with the prediction engine ready, which the tag
+   pipeline's side of the port is not proved to keep.
 
    The give-way inputs are free. The OWT's valid bits and lines stand for
    the writes of a line from the commit that creates one to its B, and
@@ -335,6 +350,48 @@ Anything not listed here is a free input, including the whole configuration
    induction step of ``mshr.ages`` starts from a copy that carries another
    line, whose replay gives way on a write of that line and restarts the
    followed MSHR's pass while no write of its own line is outstanding.
+
+   A replay that waits in the replay register keeps its fields for as long
+   as it waits, so an induction step can start from a register whose
+   contents no reset reaches. The helpers below close that, and
+   ``helper_stall_idle`` keeps the harness's count of held cycles at zero
+   while the register is empty, which ``pass_left`` in the ``ages`` task
+   needs. Each reads these signals of the RTL:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 30 70
+
+      * - Helper
+        - RTL signals read
+      * - ``helper_replay_kind``
+        - ``u_replay.replay_valid_q``, ``u_replay.replay_q`` (``op``,
+          ``merged``, ``rearm``, ``from_fill``, ``fill_error``) and
+          ``u_replay.replay_kind_q``
+      * - ``helper_replay_access``
+        - ``u_replay.replay_valid_q`` and ``u_replay.replay_q`` (``op``,
+          ``merged``)
+      * - ``helper_pipe_access``
+        - none, only the harness's model of the pipeline
+      * - ``helper_copy_access``
+        - ``u_replay.copy_valid_q``, ``u_replay.copy_kind_q`` and
+          ``u_replay.copy_target`` (``copy_fresh_q``, ``copy_target_q`` and
+          the target RAM's read data)
+      * - ``helper_stall_idle``
+        - ``u_replay.replay_valid_q``
+
+   The helpers that read the target lists are those that an append
+   registered a cycle later would change: ``helper_left`` and
+   ``helper_count_bounded`` (``u_targets.count_q``), ``helper_tail``
+   (``count_q``, ``head_q`` and ``tail_q``), ``helper_row_access``,
+   ``helper_row_watch``, ``helper_copy_row``, ``helper_copy_fresh``,
+   ``helper_replay_row`` and ``helper_watch_listed`` (``head_q``,
+   ``count_q`` and the rows of both target RAMs), ``helper_pick_slot``
+   (``head_q`` and the pick register), and ``helper_idle``,
+   ``helper_listed``, ``helper_served_listed``, ``helper_fill_counted``,
+   ``helper_waiting_state`` and ``helper_list_due`` (``count_q`` with the
+   file's own state). ``helper_left`` compares ``count_q`` with the
+   harness's own count, which adds an append in its own cycle.
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
@@ -468,16 +525,38 @@ Not proved
   commit, so the MSHR freed with the re-arm in flight
   (``mshr_free_empty``, cycle 16), and a re-arm answered SLVERR fetched its
   line again (``mshr_fetch_owed``, cycle 18).
-* The MSHR environment takes every fetch, fill operation and replay in the
-  cycle it is offered, unless the replay gives way. The earlier harness
-  allowed 3 cycles, but with merging its cover run had reached no re-arm
-  by cycle 16. The stall paths of the file are therefore exercised only in
-  simulation, and T\ :sub:`M` and T\ :sub:`T` are proved only for A = 0
-  and no hold at the replay port but giving way. In the slice the tag
-  pipeline can also hold a replay behind its other hazards for longer. A
+* The MSHR environment lets a replay wait in the replay register for up
+  to W\ :sub:`R` cycles, but it still takes every fetch and fill operation
+  in the cycle it is offered (A = 0). The earlier harness allowed 3 cycles
+  for them, and with merging its cover run then reached no re-arm by cycle
+  16. Their stall paths are therefore exercised only in simulation. A
   replay into the filled way that misses on a tag error and is written
   around is not modelled, because the harness commits such replays as
   hits.
+* W\ :sub:`R` is counted by hand in the specification and assumed here.
+  No harness has the tag pipeline's issue together with the data array's
+  credits and the WBB's offers, so nothing proves that a replay leaves the
+  register within it. The count takes the prediction engine as ready, as
+  T\ :sub:`Q` does. Read from the bank's issue select, an unpredicted
+  request of the queue can still issue to the replay's set while a
+  predicted replay waits for the engine, and hold the set again. Whether a
+  stream of such requests can keep a replay out for good, as row L7 of the
+  design review found for a queued read, has not been run.
+* With replays held at the port, the step budgets and the count of other
+  replays that leave the register during a pass (``age_ends_step``) are
+  checked only by the bounded ``holds`` task, 30 cycles from reset. The
+  k-induction of the ``steps`` task closes only with no hold at the port.
+  With holds, an induction step may start from a pass that has already
+  waited at the port for as many cycles as the depth, and a step run of
+  that kind failed on ``age_ends_step``, while the count's limit was still
+  NUM_MSHRS + 1, which the bounded run later showed to be too low. Run by
+  hand with holds and the present limit, abc pdr proved the fetch and
+  last-beat budgets (``age_fetch_step`` and ``age_queue_step``) within 3
+  minutes and had not decided the other three when it was stopped. The
+  first pass starts in cycle 10 or later, so the bounded run covers only
+  early passes with few held cycles. The ``ages``
+  task thus proves T\ :sub:`M` and T\ :sub:`T` on step budgets that are
+  proved without holds and bounded with them.
 * The memory model of the MSHR harness returns each owed beat within 2
   cycles in which the file can take one, for every fetched MSHR at once.
   One beat arrives per cycle, so no run holds more than two MSHRs with
@@ -492,10 +571,11 @@ Not proved
   therefore covered only if its fill is that fast.
 * T\ :sub:`M` and T\ :sub:`T` are upper bounds, not shown to be reached.
   The count of cycles still to come (see `MSHR and target budgets`_) is
-  at most 315 for an MSHR and 207 for a target, under both budgets, and
-  copies of the harness with ``FREE_BOUND`` set to 300 or ``TARGET_BOUND``
-  to 200 fail the ``ages`` task. A cover run that reaches a long life has
-  not been written.
+  at most 6,945 for an MSHR and 4,627 for a target, under both budgets.
+  Copies of the ``ages`` task with ``FREE_BOUND`` set to 6,900 or
+  ``TARGET_BOUND`` to 4,600 (read with ``-G``) end without a pass, their
+  induction step failing on ``age_free_left`` and ``age_target_left``. A
+  cover run that reaches a long life has not been written.
 * The writeback budget holds for the harness's environment only. Forwards
   from the WBB are tied off, and in the slice a forward shares the WBB RAM's
   read port with the W bursts, taking every other read when both wait, so it
@@ -585,13 +665,19 @@ every reachable state. The parts stand as follows:
      - ``hs_fv_tag`` (``commit_after_issue``)
      - proved (the pipeline never stalls after issue, so no age counter is
        needed)
+   * - A replay's wait in the replay register (W\ :sub:`R`)
+     - 221
+     - none
+     - counted by hand, assumed by ``hs_fv_mshr``
    * - MSHR allocation or last append to free
-     - 448
+     - 13,708
      - ``hs_fv_mshr`` (``mshr_free_bound``)
-     - proved, k-induction at depth 2 over step budgets proved at depth 12,
-       with the writes of the line bounded by T\ :sub:`WB`
+     - proved, k-induction at depth 2, with every replay held up to
+       W\ :sub:`R` and the writes of the line bounded by T\ :sub:`WB`, over
+       step budgets proved at depth 12 without holds and bounded at 30
+       cycles with them
    * - Appended target to its replay
-     - 224
+     - 9,064
      - ``hs_fv_mshr`` (``mshr_target_bound``)
      - proved, as above
    * - WBB allocation to B
@@ -626,7 +712,9 @@ The MSHR harness follows one MSHR and counts the cycles still to come of
 its life. The step in progress counts its budget less its own age, and
 every later step counts its whole budget along the longest way that the
 MSHR's state leaves open. The ``steps`` task proves each step budget with
-an age counter of its own:
+an age counter of its own, with no replay held at the port, and the
+``holds`` task checks the same budgets and the count of other replays to
+30 cycles with replays held for up to W\ :sub:`R`:
 
 .. list-table::
    :header-rows: 1
@@ -645,30 +733,39 @@ an age counter of its own:
      - 3
      - the last beat's handshake
    * - A pass through the replay port, from the MSHR's step to the issue
-       of its replay, with no write of the line outstanding
+       of its replay, with no write of the line outstanding, in cycles in
+       which the replay register is not held
      - 20
      - the step, or the end of the last wait while a write was outstanding
+   * - Replays of other MSHRs that leave the replay register during a pass
+     - NUM_MSHRS + 5 = 9
+     - as the pass
    * - Replay of a re-arm or an invalidate to its commit
      - 4, exactly
      - the replay's issue (from the tag pipeline's contract)
 
 A round is a re-arm's commit and the fill after it. The commit may start a
 write of the line, which runs beside the fill, so a round counts max(33,
-T\ :sub:`WB`) = 80 cycles, where 33 is the whole fill. While a write of the
-line is outstanding, a pass may give way and start again, so it counts its
-whole 20 cycles, and the writes' remaining cycles (at most T\ :sub:`WB`)
-are added. The ``ages`` task proves by k-induction at depth 2 that the age
+T\ :sub:`WB`) = 80 cycles, where 33 is the whole fill. A pass that has not
+started counts 20 cycles and a full wait of W\ :sub:`R` = 221 for each of
+the 9 other replays that may leave the register first and for its own,
+2,230 cycles in all. A pass in progress counts what is left of its 20
+cycles, a full wait for each replay still allowed to leave the register,
+and the replay register's own wait less the cycles it has already held
+(``pass_left``). While a write of the line is outstanding, a pass may give
+way and start again, so it counts its whole 2,230 cycles, and the writes'
+remaining cycles (at most T\ :sub:`WB`) are added. The ``ages`` task proves by k-induction at depth 2 that the age
 plus the count stays under T\ :sub:`M`, and that a listed target's age plus
 its own count stays under T\ :sub:`T`, for every reachable state.
 
 For example, a target appended just after its MSHR sent a re-arm waits for
 the re-arm's commit (4), its round (80), a pass of the re-arm as primary
-or of an invalidate after a failed fill (20), that invalidate's commit (4)
-and its own pass (20), and a write of the line outstanding before the
-re-arm's commit may add 79 more, so its count is at most 207 against
-T\ :sub:`T` = 224. An MSHR in the same state with a target that re-arms
+or of an invalidate after a failed fill (2,230), that invalidate's commit
+(4) and its own pass (2,230), and a write of the line outstanding before
+the re-arm's commit may add 79 more, so its count is at most 4,627 against
+T\ :sub:`T` = 9,064. An MSHR in the same state with a target that re-arms
 again counts two rounds, three passes and three commits besides, at most
-315 against T\ :sub:`M` = 448. The budgets of the specification, counted
+6,945 against T\ :sub:`M` = 13,708. The budgets of the specification, counted
 by hand from the same latencies, are therefore larger than the proof
 needs.
 
@@ -995,6 +1092,18 @@ processor time, ``mshr.steps`` 73 s and 70 s, ``mshr.ages`` 15 s and 14 s,
 and ``mshr.cover`` 121 s and 92 s. The table gives the runs on their own.
 Each is within a third of its limit.
 
+Letting replays wait at the port changed the environment of every MSHR
+task, gave ``mshr.prove`` four helpers and added ``mshr.holds``. The five
+MSHR tasks were then run one after another with their make targets
+(``make formal-mshr.prove`` and the like) on the same kind of shared
+machine, with a load average near 30, and the table gives the processor
+time that each task's log reports: ``mshr.prove`` 42 s, ``mshr.steps``
+64 s, ``mshr.holds`` 159 s, ``mshr.ages`` 17 s and ``mshr.cover`` 100 s.
+The limit of ``mshr.holds`` is 600 s, nearly four times its time, because
+each further cycle of its run costs about 1.6 times the one before (a
+longer run had spent 241 s when it finished its 31st cycle). The other MSHR tasks keep their
+limits. The whole ``make formal`` run has not been measured again.
+
 ``tag.rows`` was added later. With the recency rows moved there,
 ``tag.bmc`` checks only the MSHR lines and the commit timing. Each of the
 four tag tasks was then run alone with its make target on the same loaded
@@ -1065,24 +1174,32 @@ and a blank line.
      - 120 s
    * - ``mshr.prove``
      - smtbmc (Bitwuzla)
-     - k-induction, depth 8, with helper invariants
-     - 70 s
+     - k-induction, depth 8, with helper invariants, replays held up to
+       W\ :sub:`R`
+     - 42 s
      - 240 s
    * - ``mshr.steps``
      - smtbmc (Bitwuzla)
-     - k-induction, depth 12, step budgets, helpers taken as proved
-     - 70 s
+     - k-induction, depth 12, step budgets with no hold at the port,
+       helpers taken as proved
+     - 64 s
      - 240 s
+   * - ``mshr.holds``
+     - abc bmc3
+     - bounded, 30 cycles, step budgets and the count of other replays with
+       replays held up to W\ :sub:`R`, helpers taken as proved
+     - 159 s
+     - 600 s
    * - ``mshr.ages``
      - smtbmc (Bitwuzla)
-     - k-induction, depth 2, T\ :sub:`M` and T\ :sub:`T`, steps and helpers
-       taken as proved
-     - 14 s
+     - k-induction, depth 2, T\ :sub:`M` and T\ :sub:`T` with replays held
+       up to W\ :sub:`R`, steps and helpers taken as proved
+     - 17 s
      - 120 s
    * - ``mshr.cover``
      - smtbmc (Yices)
      - cover, up to 24 cycles (all reached by 17)
-     - 92 s
+     - 100 s
      - 600 s
    * - ``steal.prove``
      - abc pdr
