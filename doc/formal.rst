@@ -551,8 +551,9 @@ Not proved
   that kind failed on ``age_ends_step``, while the count's limit was still
   NUM_MSHRS + 1, which the bounded run later showed to be too low. Run by
   hand with holds and the present limit, abc pdr proved the fetch and
-  last-beat budgets (``age_fetch_step`` and ``age_queue_step``) within 3
-  minutes and had not decided the other three when it was stopped. The
+  last-beat budgets (``age_fetch_step`` and ``age_queue_step``) within 4
+  minutes and had decided neither the beat and pass budgets nor the count
+  when it reached its limit of 15 minutes of processor time. The
   first pass starts in cycle 10 or later, so the bounded run covers only
   early passes with few held cycles. The ``ages``
   task thus proves T\ :sub:`M` and T\ :sub:`T` on step budgets that are
