@@ -4,10 +4,11 @@
 // registers and raise a configuration drain; once the tag pipeline and
 // prediction engine report idle, the shadow copies move to the live
 // configuration and the epoch increments in the same cycle. A re-seed rides on
-// the same drain and starts the leader walk in the cycle after the copy. Read
-// data and PSLVERR are registered in the APB setup phase, so every access
-// completes without wait states and no port-to-port path runs through the
-// read mux.
+// the same drain and starts the leader walk in the cycle after the copy. The
+// APB setup phase registers the transfer and its address decode, and the
+// access phase reads and writes from those registers, so the read mux runs
+// from registers to PRDATA and every access still completes without wait
+// states.
 
 module hs_regs
   import hs_pkg::*;
@@ -333,49 +334,35 @@ module hs_regs
   /* verilator lint_on UNUSEDSIGNAL */
 
   // APB phases
-  logic                  setup;
-  logic                  access;
-  logic                  write;
-  logic [APB_DATA_W-1:0] byte_mask;
+  logic setup;
+  logic access;
+  logic write;
 
   assign setup  = psel_i && !penable_i;
   assign access = psel_i && penable_i;
-  assign write  = access && pwrite_i;
 
-  always_comb begin
-    for (int b = 0; b < APB_DATA_W / 8; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb_i[b]}};
-    end
-  end
-
-  // Address decode
+  // Setup phase decode, from the ports
   logic                     aligned;
-  logic                     in_part;
-  logic                     in_cnt;
-  logic                     in_err_kind;
-  logic                     in_policy;
-  logic [       PART_W-1:0] part_index;
-  logic [  CNT_INDEX_W-1:0] cnt_index;
-  logic [   ERR_KIND_W-1:0] err_kind_index;
-  logic                     cnt_hi;
-  logic [              1:0] policy_index;
-  logic [POLICY_WORD_W-1:0] policy_word;
-  logic                     policy_built;
+  logic                     setup_part;
+  logic                     setup_cnt;
+  logic                     setup_err_kind;
+  logic                     setup_policy;
   logic                     mapped;
+  logic [  CNT_INDEX_W-1:0] setup_cnt_index;
+  logic [   ERR_KIND_W-1:0] setup_err_kind_index;
+  logic [POLICY_WORD_W-1:0] setup_policy_word;
 
   assign aligned = (paddr_i[1:0] == 2'b00);
-  assign part_index = paddr_i[5:2];
-  assign cnt_index = paddr_i[7:3];
-  assign cnt_hi = paddr_i[2];
-  assign err_kind_index = paddr_i[4:2];
-  assign policy_index = paddr_i[9:8];
-  assign policy_word = paddr_i[7:2];
-  assign policy_built = (32'(policy_index) < NUM_POLICIES);
-  assign in_part = (paddr_i[11:6] == PART_REGION);
-  assign in_cnt = (paddr_i[11:8] == CNT_REGION) && (32'(cnt_index) < NUM_COUNTERS);
-  assign in_err_kind = (paddr_i[11:5] == ERR_KIND_REGION) && (32'(err_kind_index) < ERR_KINDS);
-  assign in_policy    = (paddr_i[11:10] == POLICY_REGION) &&
-                        (policy_word <= POLICY_WORD_W'(WORD_SAMPLE_OFFSET));
+  assign setup_cnt_index = paddr_i[7:3];
+  assign setup_err_kind_index = paddr_i[4:2];
+  assign setup_policy_word = paddr_i[7:2];
+  assign setup_part = aligned && (paddr_i[11:6] == PART_REGION);
+  assign setup_cnt = aligned && (paddr_i[11:8] == CNT_REGION) &&
+      (32'(setup_cnt_index) < NUM_COUNTERS);
+  assign setup_err_kind = aligned && (paddr_i[11:5] == ERR_KIND_REGION) &&
+      (32'(setup_err_kind_index) < ERR_KINDS);
+  assign setup_policy = aligned && (paddr_i[11:10] == POLICY_REGION) &&
+      (setup_policy_word <= POLICY_WORD_W'(WORD_SAMPLE_OFFSET));
 
   always_comb begin
     unique case (paddr_i)
@@ -386,9 +373,83 @@ module hs_regs
       ADDR_ERR_ADDR_HI, ADDR_MAINT_CTRL, ADDR_MAINT_ADDR_LO, ADDR_MAINT_ADDR_HI,
       ADDR_MAINT_SETWAY, ADDR_MAINT_STATUS:
       mapped = 1'b1;
-      default: mapped = aligned && (in_part || in_cnt || in_err_kind || in_policy);
+      default: mapped = setup_part || setup_cnt || setup_err_kind || setup_policy;
     endcase
   end
+
+  // Transfer registers. The APB protocol keeps PADDR, PWRITE, PWDATA and
+  // PSTRB stable from the setup phase through the access phase, so the access
+  // phase takes them from here and the ports only reach registers in the
+  // setup phase.
+  logic [  APB_ADDR_W-1:0] addr_q;
+  logic                    write_q;
+  logic [  APB_DATA_W-1:0] wdata_q;
+  logic [APB_DATA_W/8-1:0] strb_q;
+  logic                    mapped_q;
+  logic                    in_part_q;
+  logic                    in_cnt_q;
+  logic                    in_err_kind_q;
+  logic                    in_policy_q;
+  logic                    read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q        <= '0;
+      write_q       <= 1'b0;
+      wdata_q       <= '0;
+      strb_q        <= '0;
+      mapped_q      <= 1'b0;
+      in_part_q     <= 1'b0;
+      in_cnt_q      <= 1'b0;
+      in_err_kind_q <= 1'b0;
+      in_policy_q   <= 1'b0;
+    end else if (setup) begin
+      addr_q        <= paddr_i;
+      write_q       <= pwrite_i;
+      wdata_q       <= pwdata_i;
+      strb_q        <= pstrb_i;
+      mapped_q      <= mapped;
+      in_part_q     <= setup_part;
+      in_cnt_q      <= setup_cnt;
+      in_err_kind_q <= setup_err_kind;
+      in_policy_q   <= setup_policy;
+    end
+  end
+
+  // Read data is driven only in the access phase of a mapped read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= setup && !pwrite_i && mapped;
+    end
+  end
+
+  assign write = access && write_q;
+
+  // Access phase fields, from the transfer registers
+  logic [   APB_DATA_W-1:0] byte_mask;
+  logic [       PART_W-1:0] part_index;
+  logic [  CNT_INDEX_W-1:0] cnt_index;
+  logic                     cnt_hi;
+  logic [   ERR_KIND_W-1:0] err_kind_index;
+  logic [              1:0] policy_index;
+  logic [POLICY_WORD_W-1:0] policy_word;
+  logic                     policy_built;
+
+  always_comb begin
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      byte_mask[8*b+:8] = {8{strb_q[b]}};
+    end
+  end
+
+  assign part_index = addr_q[5:2];
+  assign cnt_index = addr_q[7:3];
+  assign cnt_hi = addr_q[2];
+  assign err_kind_index = addr_q[4:2];
+  assign policy_index = addr_q[9:8];
+  assign policy_word = addr_q[7:2];
+  assign policy_built = (32'(policy_index) < NUM_POLICIES);
 
   // State
   logic                                                 force_lru_shadow_q;
@@ -426,6 +487,7 @@ module hs_regs
   half_t          [ NUM_COUNTERS-1:0]                   count_hi_q;
   logic           [ NUM_COUNTERS-1:0]                   carry_q;
   half_t                                                cnt_hold_q;
+  half_t                                                cnt_lo_sample_q;
   logic                                                 cnt_clear;
 
   logic           [        IRQ_W-1:0]                   irq_status_q;
@@ -438,7 +500,6 @@ module hs_regs
   hs_err_evt_t                                          err_evt_q;
   logic           [    ERR_SRC_W-1:0]                   err_source_q;
 
-  logic           [   APB_DATA_W-1:0]                   rdata_q;
   logic                                                 slverr_q;
 
   // Read mux
@@ -516,70 +577,61 @@ module hs_regs
   logic                                   maint_error_q;
   logic                                   maint_start_q;
 
+  // Read mux. The regions and the named registers never overlap, so their
+  // values are ORed rather than chained.
+  logic           [                 31:0] named_value;
+  logic           [                 31:0] part_value;
+  logic           [                 31:0] cnt_value;
+  logic           [                 31:0] err_kind_value;
+  logic           [                 31:0] policy_value;
+
   always_comb begin
-    read_value = '0;
-    if (in_part) begin
-      read_value = 32'(part_mask_shadow_q[part_index]);
-    end else if (in_cnt) begin
-      read_value = cnt_hi ? cnt_hold_q : count_lo_read(cnt_index);
-    end else if (in_err_kind) begin
-      read_value = err_kind_read(err_kind_index);
-    end else if (in_policy) begin
-      if (policy_built) begin
-        read_value = policy_read(policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word);
-      end
-    end else begin
-      case (paddr_i)
-        ADDR_ID:              read_value = ID_VALUE;
-        ADDR_VERSION:         read_value = VERSION_VALUE;
-        ADDR_BUILD:           read_value = BUILD_VALUE;
-        ADDR_CTRL:            read_value = {31'b0, force_lru_shadow_q};  // RESEED reads 0
-        ADDR_STATUS:          read_value = {30'b0, drain_q, init_done_i};
-        ADDR_EPOCH:           read_value = epoch_q;
-        ADDR_LEADERS_MIN:     read_value = 32'(leader_min_shadow_q);
-        ADDR_LEADERS_0:       read_value = leaders_read(0);
-        ADDR_LEADERS_1:       read_value = leaders_read(1);
-        ADDR_LEADERS_2:       read_value = leaders_read(2);
-        ADDR_LEADERS_3:       read_value = leaders_read(3);
-        ADDR_STEAL_THRESHOLD: read_value = 32'(threshold_shadow_q);
-        ADDR_IRQ_STATUS:      read_value = 32'(irq_status_q);
-        ADDR_IRQ_ENABLE:      read_value = 32'(irq_enable_q);
-        ADDR_ERR_COUNT:       read_value = err_count_q;
-        ADDR_ERR_STATUS:      read_value = {30'b0, err_overflow_q, err_valid_q};
-        ADDR_ERR_INFO:        read_value = err_info;
-        ADDR_ERR_ADDR_LO:     read_value = err_addr[31:0];
-        ADDR_ERR_ADDR_HI:     read_value = 32'(err_addr[ADDR_W-1:32]);
-        ADDR_MAINT_CTRL:      read_value = {28'b0, maint_mode_q, maint_kind_q};
-        ADDR_MAINT_ADDR_LO:   read_value = maint_addr_lo_q;
-        ADDR_MAINT_ADDR_HI:   read_value = 32'(maint_addr_hi_q);
-        ADDR_MAINT_SETWAY:    read_value = {12'b0, maint_way_q, 5'b0, maint_set_q};
-        ADDR_MAINT_STATUS:    read_value = {29'b0, maint_error_q, maint_done_q, maint_busy_q};
-        default:              read_value = '0;
-      endcase
-    end
+    case (addr_q)
+      ADDR_ID:              named_value = ID_VALUE;
+      ADDR_VERSION:         named_value = VERSION_VALUE;
+      ADDR_BUILD:           named_value = BUILD_VALUE;
+      ADDR_CTRL:            named_value = {31'b0, force_lru_shadow_q};  // RESEED reads 0
+      ADDR_STATUS:          named_value = {30'b0, drain_q, init_done_i};
+      ADDR_EPOCH:           named_value = epoch_q;
+      ADDR_LEADERS_MIN:     named_value = 32'(leader_min_shadow_q);
+      ADDR_LEADERS_0:       named_value = leaders_read(0);
+      ADDR_LEADERS_1:       named_value = leaders_read(1);
+      ADDR_LEADERS_2:       named_value = leaders_read(2);
+      ADDR_LEADERS_3:       named_value = leaders_read(3);
+      ADDR_STEAL_THRESHOLD: named_value = 32'(threshold_shadow_q);
+      ADDR_IRQ_STATUS:      named_value = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE:      named_value = 32'(irq_enable_q);
+      ADDR_ERR_COUNT:       named_value = err_count_q;
+      ADDR_ERR_STATUS:      named_value = {30'b0, err_overflow_q, err_valid_q};
+      ADDR_ERR_INFO:        named_value = err_info;
+      ADDR_ERR_ADDR_LO:     named_value = err_addr[31:0];
+      ADDR_ERR_ADDR_HI:     named_value = 32'(err_addr[ADDR_W-1:32]);
+      ADDR_MAINT_CTRL:      named_value = {28'b0, maint_mode_q, maint_kind_q};
+      ADDR_MAINT_ADDR_LO:   named_value = maint_addr_lo_q;
+      ADDR_MAINT_ADDR_HI:   named_value = 32'(maint_addr_hi_q);
+      ADDR_MAINT_SETWAY:    named_value = {12'b0, maint_way_q, 5'b0, maint_set_q};
+      ADDR_MAINT_STATUS:    named_value = {29'b0, maint_error_q, maint_done_q, maint_busy_q};
+      default:              named_value = '0;
+    endcase
   end
 
-  // Write decode. A write keeps the bytes its strobes leave out, and their
-  // old value is taken from the read mux in the setup phase, so the address
-  // port does not pass through the read mux into the write. Only APB writes
-  // change the registers that merge, and none lands between the setup and
-  // access phases of one transfer.
-  logic [31:0] old_value_q;
+  assign part_value = in_part_q ? 32'(part_mask_shadow_q[part_index]) : '0;
+  assign cnt_value = !in_cnt_q ? '0 : cnt_hi ? cnt_hold_q : cnt_lo_sample_q;
+  assign err_kind_value = in_err_kind_q ? err_kind_read(err_kind_index) : '0;
+  assign policy_value = (in_policy_q && policy_built) ? policy_read(
+      policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word
+  ) : '0;
+  assign read_value = named_value | part_value | cnt_value | err_kind_value | policy_value;
+
+  // Write decode. A write keeps the bytes its strobes leave out, taking
+  // their old value from the read mux in the access phase.
   logic [31:0] merged;
   logic [IRQ_W-1:0] clear_bits;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      old_value_q <= '0;
-    end else if (setup) begin
-      old_value_q <= read_value;
-    end
-  end
-
-  assign merged     = (old_value_q & ~byte_mask) | (pwdata_i & byte_mask);
+  assign merged     = (read_value & ~byte_mask) | (wdata_q & byte_mask);
   // The clear registers are all mapped, so their decode skips the map check
-  assign clear_bits = write ? pwdata_i[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
-  assign cnt_clear  = write && (paddr_i == ADDR_CNT_CLEAR) && clear_bits[0];
+  assign clear_bits = write ? wdata_q[IRQ_W-1:0] & byte_mask[IRQ_W-1:0] : '0;
+  assign cnt_clear  = write && (addr_q == ADDR_CNT_CLEAR) && clear_bits[0];
 
   always_comb begin
     force_lru_shadow_d  = force_lru_shadow_q;
@@ -591,32 +643,32 @@ module hs_regs
     reseed_req_d        = reseed_req_q && !copy;
     min_written_d       = min_written_q && !copy;
     shadow_write        = 1'b0;
-    if (write && mapped) begin
-      if (paddr_i == ADDR_CTRL) begin
+    if (write && mapped_q) begin
+      if (addr_q == ADDR_CTRL) begin
         force_lru_shadow_d = merged[CTRL_FORCE_LRU];
         shadow_write       = 1'b1;
         if (merged[CTRL_RESEED]) begin
           reseed_req_d = 1'b1;
         end
-      end else if (paddr_i == ADDR_LEADERS_MIN) begin
+      end else if (addr_q == ADDR_LEADERS_MIN) begin
         leader_min_shadow_d = clamp_count(merged);
         min_written_d       = 1'b1;
         shadow_write        = 1'b1;
-      end else if (paddr_i == ADDR_STEAL_THRESHOLD) begin
+      end else if (addr_q == ADDR_STEAL_THRESHOLD) begin
         threshold_shadow_d = merged;
         shadow_write       = 1'b1;
-      end else if (paddr_i inside {ADDR_LEADERS_0, ADDR_LEADERS_1, ADDR_LEADERS_2, ADDR_LEADERS_3})
+      end else if (addr_q inside {ADDR_LEADERS_0, ADDR_LEADERS_1, ADDR_LEADERS_2, ADDR_LEADERS_3})
       begin
         for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
-          if (paddr_i[3:2] == 2'(p)) begin
+          if (addr_q[3:2] == 2'(p)) begin
             leaders_shadow_d[p] = clamp_count(merged);
             shadow_write        = 1'b1;
           end
         end
-      end else if (in_part) begin
+      end else if (in_part_q) begin
         part_mask_shadow_d[part_index] = merged[NUM_WAYS-1:0];
         shadow_write                   = 1'b1;
-      end else if (in_policy && policy_built) begin
+      end else if (in_policy_q && policy_built) begin
         policy_shadow_d[policy_index[POLICY_W-1:0]] =
             policy_write(policy_shadow_q[policy_index[POLICY_W-1:0]], policy_word, merged);
         shadow_write = 1'b1;
@@ -745,22 +797,30 @@ module hs_regs
     end
   end
 
+  // Low words are sampled in the setup phase, so a read of CYCLES gives its
+  // value in that cycle. This mux takes only the five index bits of the port,
+  // and the access phase adds the region check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_lo_sample_q <= '0;
+    end else if (setup) begin
+      cnt_lo_sample_q <= count_lo_read(setup_cnt_index);
+    end
+  end
+
   // A read of a low word keeps the high word for the following read. The
-  // counter's index is registered in the setup phase and its high word taken
-  // in the access phase, so the address port does not reach the counter mux.
-  // A carry in flight at setup has reached the high word by then, and later
-  // carries belong to later low words. The access phase of a read never
-  // clears the counters, and the next read's setup comes a cycle after it.
-  logic                   hold_load_q;
-  logic [CNT_INDEX_W-1:0] hold_index_q;
+  // high word is taken in the access phase, from the index in the transfer
+  // register. A carry in flight at setup has reached the high word by then,
+  // and later carries belong to later low words. The access phase of a read
+  // never clears the counters, and the next read's setup comes a cycle after
+  // it.
+  logic hold_load_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_load_q  <= 1'b0;
-      hold_index_q <= '0;
+      hold_load_q <= 1'b0;
     end else begin
-      hold_load_q  <= setup && !pwrite_i && aligned && in_cnt && !cnt_hi;
-      hold_index_q <= cnt_index;
+      hold_load_q <= setup && !pwrite_i && setup_cnt && !paddr_i[2];
     end
   end
 
@@ -768,7 +828,7 @@ module hs_regs
     if (!rst_ni) begin
       cnt_hold_q <= '0;
     end else if (hold_load_q) begin
-      cnt_hold_q <= count_hi_read(hold_index_q);
+      cnt_hold_q <= count_hi_read(cnt_index);
     end
   end
 
@@ -783,12 +843,12 @@ module hs_regs
 
   assign maint_refuse = setup && pwrite_i && (paddr_i == ADDR_MAINT_CTRL) && pwdata_i[MAINT_START]
       && pstrb_i[MAINT_START/8] && maint_busy_q;
-  assign maint_ctrl_write = write && (paddr_i == ADDR_MAINT_CTRL) && !slverr_q;
+  assign maint_ctrl_write = write && (addr_q == ADDR_MAINT_CTRL) && !slverr_q;
   assign maint_start = maint_ctrl_write && merged[MAINT_START];
   assign maint_malformed = (hs_maint_mode_e'(merged[3:2]) == MAINT_RESERVED) ||
       ((hs_maint_mode_e'(merged[3:2]) != MAINT_FLUSH) && (hs_maint_kind_e'(merged[1:0]) == MAINT_NONE));
   assign maint_complete = (maint_start && maint_malformed) || (maint_busy_q && maint_done_i);
-  assign maint_clear = (paddr_i == ADDR_MAINT_STATUS) ? clear_bits[STATUS_ERROR:STATUS_DONE] : '0;
+  assign maint_clear = (addr_q == ADDR_MAINT_STATUS) ? clear_bits[STATUS_ERROR:STATUS_DONE] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -807,13 +867,13 @@ module hs_regs
         maint_kind_q <= hs_maint_kind_e'(merged[1:0]);
         maint_mode_q <= hs_maint_mode_e'(merged[3:2]);
       end
-      if (write && paddr_i == ADDR_MAINT_ADDR_LO) begin
+      if (write && addr_q == ADDR_MAINT_ADDR_LO) begin
         maint_addr_lo_q <= merged;
       end
-      if (write && paddr_i == ADDR_MAINT_ADDR_HI) begin
+      if (write && addr_q == ADDR_MAINT_ADDR_HI) begin
         maint_addr_hi_q <= merged[MAINT_ADDR_HI_W-1:0];
       end
-      if (write && paddr_i == ADDR_MAINT_SETWAY) begin
+      if (write && addr_q == ADDR_MAINT_SETWAY) begin
         maint_set_q <= merged[MAINT_SET_FIELD_W-1:0];
         maint_way_q <= merged[MAINT_WAY_LSB+:MAINT_WAY_FIELD_W];
       end
@@ -934,9 +994,9 @@ module hs_regs
   end
 
   assign irq_set = IRQ_W'(err_kinds);
-  assign irq_clear = (paddr_i == ADDR_IRQ_STATUS) ? clear_bits : '0;
+  assign irq_clear = (addr_q == ADDR_IRQ_STATUS) ? clear_bits : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set | (IRQ_W'(maint_complete) << IRQ_MAINT_DONE);
-  assign err_clear = (paddr_i == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
+  assign err_clear = (addr_q == ADDR_ERR_STATUS) ? clear_bits[1:0] : '0;
   assign err_overflow = err_any && (err_valid_q || (err_events > ERR_ADD_W'(1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -951,7 +1011,7 @@ module hs_regs
       err_source_q     <= '0;
     end else begin
       irq_status_q <= irq_status_d;
-      if (write && paddr_i == ADDR_IRQ_ENABLE) begin
+      if (write && addr_q == ADDR_IRQ_ENABLE) begin
         irq_enable_q <= merged[IRQ_W-1:0] & IRQ_MASK;
       end
       err_count_q      <= err_count_next;
@@ -967,17 +1027,12 @@ module hs_regs
 
   assign irq_o = |(irq_status_q & irq_enable_q);
 
-  // APB response, taken in the setup phase
+  // PSLVERR is taken in the setup phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q  <= '0;
       slverr_q <= 1'b0;
-    end else if (setup) begin
-      rdata_q  <= (!pwrite_i && mapped) ? read_value : '0;
-      slverr_q <= !mapped || maint_refuse;
     end else begin
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
+      slverr_q <= setup && (!mapped || maint_refuse);
     end
   end
 
@@ -993,12 +1048,14 @@ module hs_regs
   end
 
   assign pready_o  = alive_q;
-  assign prdata_o  = rdata_q;
+  assign prdata_o  = read_q ? read_value : '0;
   assign pslverr_o = slverr_q;
 
   // Protocol checks
   `HS_ASSERT(apb_access_after_setup, access |-> $past(setup))
   `HS_ASSERT(apb_stable_in_access, access |-> $stable(paddr_i) && $stable(pwrite_i))
+  `HS_ASSERT(apb_write_stable_in_access, access && pwrite_i |-> $stable(pwdata_i) && $stable
+                                         (pstrb_i))
   `HS_ASSERT(apb_enable_needs_select, penable_i |-> psel_i)
   `HS_ASSERT_KNOWN(apb_select_known, psel_i)
   `HS_ASSERT_KNOWN(irq_known, irq_o)
