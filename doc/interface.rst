@@ -181,11 +181,16 @@ Ports
    * - ``pready_o``
      - out
      - 1
-     - always high
-   * - ``prdata_o``, ``pslverr_o``
+     - high from the first cycle after reset, low in reset
+   * - ``prdata_o``
      - out
-     - 32, 1
-     - read data and error, registered; zero outside an access phase
+     - 32
+     - read data, selected from registers in the access phase of a mapped
+       read; zero otherwise
+   * - ``pslverr_o``
+     - out
+     - 1
+     - error, registered in the setup phase; zero outside an access phase
 
 Subordinate port
 ----------------
@@ -688,6 +693,14 @@ phase (PREADY is high from the first cycle after reset and low while the
 slice is in reset). PPROT is ignored. PSTRB is honoured on writes,
 so a byte lane whose strobe is low keeps its old value. This also holds for
 the write-one-to-clear registers and for ``CNT_CLEAR``.
+
+The slice registers PADDR, PWRITE, PWDATA and PSTRB in the setup phase,
+together with the address decode, and the access phase works from those
+copies. The requester must therefore hold them until the end of the access
+phase, as the APB protocol requires. PSLVERR is decided in the setup phase.
+A read of a ``CNT_LO`` register returns the counter as it stood in the setup
+phase, and a read of any other register returns its value in the access
+phase. A write takes effect at the end of its access phase.
 
 An access to an offset that is not in the table below, or whose two low
 address bits are not zero, gets PSLVERR. Its write is ignored and its read
