@@ -360,7 +360,7 @@ who read only the specification, the interface and this document. Each was
 checked against the RTL before it was fixed. L10 was already the RTL's
 behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
-against the RTL before the fix. L12 and L14 have no fix yet.
+against the RTL before the fix. L12 was fixed later, and L14 has no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -538,17 +538,29 @@ against the RTL before the fix. L12 and L14 have no fix yet.
        eligible when the alternation gives the queue its turn, so it waits
        for the whole walk, about 32,768 cycles in the full build.
      - medium
-     - None yet. A hold of maintenance in the cycles in which the other bank
-       takes the prediction slot and the queue has an eligible read or
-       atomic removed the wait (``starve_flush_read`` passed with it), but
-       it slowed flushes under traffic so that ``maint_flush_random`` ran
-       past its 200,000 cycles, so it was taken out again. Wider rules tried
-       before it slowed the walk more: a queue's turn that stood from any
-       cycle in which it had a candidate and did not issue made the first
-       flush of ``maint_flush_drain`` end at cycle 51,495 against 43,500.
-       The wait is bounded by the walk.
-     - open
-     - ``starve_flush_read``, listed as a known issue
+     - Each bank counts the maintenance operations that issue while its
+       queue has an eligible lookup, and after ``MAINT_PASS_LIMIT`` (8) of
+       them with no lookup of the queue in between, no maintenance issues
+       until one has. The specification states the rule, and the tag bank
+       asserts it (``maint_pass_in_limit``, ``maint_yields``). Two rules
+       were tried first and taken out. A hold of maintenance in every cycle
+       in which the other bank took the prediction slot and the queue had an
+       eligible read or atomic made ``maint_flush_random`` run past its
+       200,000 cycles, and a queue's turn that stood from any cycle in which
+       it had a candidate and did not issue made the first flush of
+       ``maint_flush_drain`` end at cycle 51,495 against 43,500. A limit of
+       4 passes gave X at most 37 cycles but slowed the first flush under
+       traffic by 2.3% to 3.7%, where 8 slows it by 1.7% to 1.9%.
+     - built
+     - ``starve_flush_read`` (X answered at most 51 cycles after its AR
+       handshake against its limit of 100 at all 8 offsets, where before the
+       fix none was answered within 400 cycles); the two assertions in every
+       top-level test; ``fig_flush`` (8,235 cycles before and after);
+       ``maint_flush_random`` and ``maint_flush_drain``, whose flushes at
+       seeds 1 and 2 took 0.4% less to 1.9% more from START to done than
+       before, the first flush of each the most (43,572 cycles against
+       42,855 and 43,475 against 42,659 at seed 1). The flush times were
+       printed by a copy of the testbench with one added line.
    * - L13
      - With partition 1 uncached, read R0 of line L allocates an MSHR with no
        way. The requester keeps 8 partial writes of L outstanding and sends

@@ -657,10 +657,10 @@ the outcome wherever requests meet on one resource.
      - Sent with every strobe low and logged as ``DATA_UE``. The operation
        completes with ``ERROR`` set.
    * - Maintenance operation and a queued request eligible in one bank
-     - The bank alternates between them. Replays go ahead of both. A read
-       of a bank whose flush walk issues in every cycle in which the other
-       bank has the prediction slot can wait until the walk ends (see the
-       specification's maintenance section).
+     - The bank alternates between them. Replays go ahead of both. Between
+       two lookups of the queue, at most 8 maintenance operations issue
+       while the queue has an eligible lookup, so a read beside a flush walk
+       is not kept waiting until the walk ends.
    * - Maintenance operation by address waiting for the MSHR of its line
        while accesses to that line keep arriving
      - The MSHR takes no further appends. The accesses wait in the bank

@@ -1731,18 +1731,22 @@ when the queue issues and back to the queue when maintenance issues, and
 maintenance issues on the queue's turn only while the queue had nothing to
 issue in the cycle before.
 
-The alternation does not keep a read from waiting for a whole walk. Bank 0's
-walk can issue in every cycle in which bank 1 has the priority for the
-prediction slot. Each of its operations that rewrites its set row closes bank
-0's lookup slot three cycles later, in a cycle in which bank 0 has priority,
-so read X of bank 0 is closed out in the cycles of one parity and loses the
-prediction slot in the others. X is never eligible in the cycle before a walk
-operation, so the alternation never gives it a turn, and it waits until the
-walk ends (about 32,768 cycles in the full build, 4,096 in the 256-set
-build). A hold of maintenance in the cycles in which the other bank takes the
-prediction slot and the queue has an eligible read or atomic removed the
-wait, but it slowed flushes under traffic enough that ``maint_flush_random``
-ran past its 200,000 cycles, so it is not built.
+The alternation alone does not keep a read from waiting for a whole walk.
+Bank 0's walk can issue in every cycle in which bank 1 has the priority for
+the prediction slot. Each of its operations that rewrites its set row closes
+bank 0's lookup slot three cycles later, in a cycle in which bank 0 has
+priority, so read X of bank 0 is closed out in the cycles of one parity and
+loses the prediction slot in the others. X is never eligible in the cycle
+before a walk operation, so the alternation never gives it a turn.
+
+Each bank therefore counts the maintenance operations that it issues while
+its queue has an eligible lookup. After ``MAINT_PASS_LIMIT`` (8) of them with
+no lookup of the queue in between, the bank issues no maintenance until its
+queue has issued a lookup, and each lookup of the queue sets the count back
+to zero. An append of the queue does not reset it, because a stream of
+appends, each handing the turn back to maintenance, would keep X out in the
+same way. In the case above the walk passes X 8 times and stops, and X issues
+in the next cycle in which bank 0 has priority and an open lookup slot.
 
 While an operation by address waits for the MSHR of its line, that MSHR takes
 no appends. Requests of the line wait in the queue and issue as lookups after
