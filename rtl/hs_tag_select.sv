@@ -299,11 +299,43 @@ module hs_tag_select
 
   // An operation by address that waits for its line's MSHR stops appends to
   // it, so the list drains and the MSHR frees even while requests of the
-  // line keep coming
-  logic maint_in_bank;
+  // line keep coming. An operation by set and way stops the appends of the
+  // MSHR that holds its way only once that MSHR has taken MSHR_TARGETS
+  // appends during the wait, so that a read arriving during a short wait
+  // still merges onto the fill instead of fetching again after the
+  // operation.
+  localparam int unsigned WAY_APPENDS_W = $clog2(MSHR_TARGETS + 1);
 
-  assign maint_in_bank = maint_valid_q && (maint_q.line[0] == 1'(BANK));
-  assign append_stop   = (maint_in_bank && maint_by_addr) ? (maint_mshr_q & mshr_valid_i) : '0;
+  logic                     maint_in_bank;
+  logic [WAY_APPENDS_W-1:0] maint_way_appends_q;
+  logic                     maint_way_stop;
+  logic [    NUM_MSHRS-1:0] maint_way_live;
+
+  assign maint_in_bank  = maint_valid_q && (maint_q.line[0] == 1'(BANK));
+  assign maint_way_live = maint_way_q & mshr_holds_way_i;
+  assign maint_way_stop = maint_way_appends_q == WAY_APPENDS_W'(MSHR_TARGETS);
+
+  always_comb begin
+    if (!maint_in_bank) begin
+      append_stop = '0;
+    end else if (maint_by_addr) begin
+      append_stop = maint_mshr_q & mshr_valid_i;
+    end else if (maint_way_stop) begin
+      append_stop = maint_way_live;
+    end else begin
+      append_stop = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_way_appends_q <= '0;
+    end else if (!maint_in_bank || maint_by_addr || maint_issue_o) begin
+      maint_way_appends_q <= '0;
+    end else if (append_valid_o && maint_way_live[append_o.mshr] && !maint_way_stop) begin
+      maint_way_appends_q <= maint_way_appends_q + 1'b1;
+    end
+  end
 
   // Maintenance is never predicted. It takes turns with the queue, behind
   // the replays. The queue's eligibility of the cycle before picks between
@@ -575,6 +607,7 @@ module hs_tag_select
   // Maintenance passes a queued lookup at most MAINT_PASS_LIMIT times running
   `HS_ASSERT(maint_pass_in_limit, 32'(maint_pass_q) <= MAINT_PASS_LIMIT)
   `HS_ASSERT(maint_yields, maint_yield |-> !maint_issue_o)
+  `HS_ASSERT(way_appends_in_limit, 32'(maint_way_appends_q) <= MSHR_TARGETS)
 `endif
 
 endmodule
