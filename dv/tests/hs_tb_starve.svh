@@ -396,6 +396,119 @@ task automatic test_starve_maint_append(hs_maint_kind_e kind);
   check_counters();
 endtask
 
+// Maintenance by set and way beside appends. Memory answers every fetch of
+// line L with SLVERR. Read R0 of L misses and allocates a way, and the
+// requester keeps 8 partial writes of L outstanding and sends a new one for
+// every B. Each failed fill answers the targets it holds and invalidates its
+// way, and the writes appended since re-arm the MSHR, which allocates a way
+// and fetches again, so the MSHR stays live for as long as the writes come.
+// 1,000 cycles after R0's handshake a clean and invalidate, the kind that a
+// flush issues, is started on the set and the way of the latest allocation
+// of L, while L is still being fetched again and again. The way is free
+// only between a failed fill's OP_FILL_INVAL and the next re-arm.
+//
+// We take the limit of the test by address. The operation waits at most
+// for the rounds of fetch, failed fill and error completions that the
+// MSHR_TARGETS appends allowed during its wait can start.
+localparam int unsigned WAY_SET = 10;
+localparam int unsigned WAY_FETCH_WINDOW = 100;
+
+task automatic test_starve_maint_way();
+  hs_addr_t line_addr = make_addr(72, WAY_SET);
+  hs_line_t line = line_at(line_addr);
+  hs_txn writes[$];
+  hs_txn first_read;
+  string what = "maint_way";
+  int unsigned way;
+  int unsigned sent = 0;
+  int unsigned answered_before;
+  int unsigned answered_during;
+  int unsigned fetches_before = 0;
+  int first_log;
+  longint limit;
+  longint start;
+  longint done_cycle = -1;
+  bit found = 0;
+  bit stop = 0;
+  bit error;
+  bit [31:0] status;
+
+  maint_irq_only();
+  reg_write(REG_CTRL, 32'h1 << CTRL_FORCE_LRU);
+  u_mem.write_latency = APPEND_WRITE_LATENCY;
+  cycles(2);
+  limit = (MSHR_TARGETS + 2) * (u_bound.budget_data + u_bound.budget_owt) + PIPE_STAGES;
+
+  first_log = commit_log.size();
+  u_mem.fail_next_read[line] = '1;
+  first_read = read_line(line_addr, 12'h620, make_user(16'h7620));
+  fork
+    begin : failing_fetches
+      while (!stop) begin
+        if (!u_mem.fail_next_read.exists(line)) u_mem.fail_next_read[line] = '1;
+        @(posedge clk);
+      end
+    end
+
+    begin : write_stream
+      while (!stop) begin
+        drop_answered(writes);
+        while (pending(writes) < APPEND_WRITES) begin
+          writes.push_back(write_bytes(line_addr + 8 * (sent % 8), 3, sid_t'(12'h630 + sent % 16),
+                                       make_user(16'h7630)));
+          sent++;
+        end
+        @(posedge clk);
+      end
+    end
+
+    begin : operation
+      while (first_read.t_addr == 0 && cycle < max_cycles) @(posedge clk);
+      while (cycle < first_read.t_addr + APPEND_START) @(posedge clk);
+
+      // The way of L's latest allocation, and L's fetches just before the
+      // START
+      for (int i = first_log; i < commit_log.size(); i++)
+      if (commit_log[i].line == line && commit_log[i].outcome == OUT_MISS) begin
+        way   = commit_log[i].way;
+        found = 1;
+      end
+      foreach (u_mem.read_log[i])
+      if (u_mem.read_log[i].line == line && u_mem.read_log[i].ar_cycle >= cycle - WAY_FETCH_WINDOW)
+        fetches_before++;
+      check(found, $sformatf("%s: a commit of L allocated a way", what));
+      check(fetches_before > 0, $sformatf("%s: L was fetched in the %0d cycles before the START",
+                                          what, WAY_FETCH_WINDOW));
+
+      answered_before = sent - pending(writes);
+      maint_start(MAINT_CINV, MAINT_MODE_SETWAY, '0, WAY_SET, way, error);
+      check(!error, $sformatf("%s: START answered OKAY", what));
+      start = cycle;
+      do u_apb.read(REG_MAINT_STATUS, status);
+      while (!status[MAINT_STATUS_DONE] && cycle - start <= 2 * limit);
+      if (status[MAINT_STATUS_DONE]) done_cycle = cycle;
+      answered_during = sent - pending(writes) - answered_before;
+      stop = 1;
+    end
+  join
+
+  $display(
+      "maint_way: clean and invalidate of way %0d of L's set %s %0d cycles after START (limit %0d), %0d fetches of L in the %0d cycles before it, %0d writes of L answered meanwhile, %0d sent in all",
+      way, done_cycle >= 0 ? "done" : "still not done", (done_cycle >= 0) ? done_cycle - start :
+      cycle - start, limit, fetches_before, WAY_FETCH_WINDOW, answered_during, sent);
+  check(done_cycle >= 0 && done_cycle - start <= limit, $sformatf(
+        "%s: MAINT_STATUS shows the operation done within %0d cycles of START while the writes went on",
+        what, limit));
+  check(answered_during > 0, $sformatf("%s: the writes of L went on during the operation", what));
+
+  // Without the stream the operation must finish
+  u_mem.fail_next_read.delete(line);
+  maint_wait(1, status, what);
+  maint_clear(what);
+  wait_idle();
+  check_counters();
+endtask
+
 // Dispatch
 task automatic run_starve_test(string name, output bit found);
   found = 1;
@@ -404,6 +517,7 @@ task automatic run_starve_test(string name, output bit found);
     "starve_flush_read":  test_starve_flush_read();
     "starve_maint_clean": test_starve_maint_append(MAINT_CLEAN);
     "starve_maint_inval": test_starve_maint_append(MAINT_INVAL);
+    "starve_maint_way":   test_starve_maint_way();
     default:              found = 0;
   endcase
 endtask
