@@ -360,7 +360,8 @@ who read only the specification, the interface and this document. Each was
 checked against the RTL before it was fixed. L10 was already the RTL's
 behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
-against the RTL before the fix. L12 was fixed later, and L14 has no fix yet.
+against the RTL before the fix. L12 and the set and way case of L13 were
+fixed later, and L14 has no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -575,14 +576,31 @@ against the RTL before the fix. L12 was fixed later, and L14 has no fix yet.
        that MSHR takes no appends. Requests of the line wait in the queue
        and issue as lookups once the MSHR frees. The queue asserts that no
        append goes to a stopped MSHR (``append_not_stopped``). The same stop
-       for an operation by set and way changed the order that
-       ``maint_offer_rearm`` checks (a merged read then waited in the queue
-       and fetched again after an invalidate), so it was left out, and the
-       set and way case remains open.
-     - built by address, open by set and way
+       at once for an operation by set and way changed the order that
+       ``maint_offer_rearm`` checks: in 3 of its 22 rounds a read merged
+       behind A waited in the queue and fetched L again after an invalidate,
+       and the test's fill check, which takes the last fetch of L, failed.
+       The specification allows that order, but the stop now starts only
+       once the MSHR holding the way has taken ``MSHR_TARGETS`` appends
+       during the wait, so short waits keep their merges and the test passes
+       as it was. The tag bank asserts the count's limit
+       (``way_appends_in_limit``).
+     - built
      - ``append_not_stopped`` in every top-level test; ``maint_lines``,
        ``maint_random`` and ``maint_flush_random``; ``starve_maint_clean``
-       and ``starve_maint_inval``, the review's case at the top level
+       and ``starve_maint_inval``, the review's case at the top level;
+       ``starve_maint_way``, a clean and invalidate by set and way of the
+       way of an MSHR that re-arms after every failed fetch while 8 writes
+       of its line stay outstanding (done 66 cycles after its START). That
+       test passes without the set and way stop as well, because a failed
+       fill frees the way at its ``OP_FILL_INVAL`` and the operation issues
+       there, and a list whose fill succeeds replays back to back ahead of
+       appends and frees. The stop is needed only while the replays wait
+       for a WBB index or a data queue credit and appends refill the list.
+       No test is known to reach that: a run of ``starve_maint_way`` with a
+       print added to a copy of the RTL counted no append during the wait,
+       and a trial with the WBB kept full by write-arounds froze the line's
+       writes as well, so the stop itself is not exercised.
    * - L14
      - The MSHR round budget R counts one cycle for each replay through the
        replay port, and the MSHR proof takes every replay in the cycle it is

@@ -665,8 +665,12 @@ the outcome wherever requests meet on one resource.
        while accesses to that line keep arriving
      - The MSHR takes no further appends. The accesses wait in the bank
        queue and issue after the MSHR frees, and the operation completes.
-       An operation by set and way gets no such stop (see the known issues
-       of the README).
+   * - Maintenance operation by set and way waiting for the MSHR that holds
+       its way while accesses to that MSHR's line keep arriving
+     - The MSHR takes at most 8 appends during the wait and then none until
+       the operation has issued. Later accesses wait in the bank queue and
+       issue after the MSHR frees, and their order with the operation is
+       free. An access that follows an invalidate misses and fetches again.
    * - ``START`` while ``BUSY``
      - PSLVERR; the write is ignored and the running operation goes on.
    * - Maintenance and a configuration drain or re-seed walk

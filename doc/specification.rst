@@ -303,8 +303,11 @@ the second halves are mostly appended in the cycles whose lookup slot is
 kept empty for the tag writes of misses.
 
 While a maintenance operation by address of the bank waits for the MSHR of
-its line, that MSHR takes no appends ("Maintenance", "Issue"). Requests of
-the line then wait in the queue and issue as lookups once it frees.
+its line, that MSHR takes no appends ("Maintenance", "Issue"). An operation
+by set and way that waits for the MSHR holding its way lets that MSHR take
+``MSHR_TARGETS`` appends during the wait and then stops its appends in the
+same way. Requests of the line then wait in the queue and issue as lookups
+once the MSHR frees.
 
 A bank never appends to one MSHR in two cycles running. The MSHR file's full
 flag includes every append up to the cycle before, and skipping a cycle
@@ -1760,10 +1763,24 @@ frees once the targets it holds are done. If an access of L then takes a new
 MSHR before the operation's turn comes, that MSHR takes no appends either, and
 the operation issues in its turn once it frees.
 
-An operation by set and way still lets the MSHR that holds its way take
-appends, so the same supply of accesses to the line in that way, with a way
-allocated, keeps it waiting. A flush can meet this case, and it is listed as
-a known issue.
+An operation by set and way waits for the MSHR that holds its way. Such a
+list usually empties soon, because after a good fill its targets replay back
+to back ahead of any append, and a failed fill releases the way at its
+``OP_FILL_INVAL``, where the operation can issue. While the replays wait for
+a WBB index or a data queue credit, though, appends can refill the list, and
+a requester that keeps accesses to the line outstanding could keep the MSHR
+live, and a clean and invalidate of that way or a flush that reaches it
+waiting, for as long as such waits recur. The bank therefore counts the
+appends that the MSHR takes while such an operation waits for it, and after
+``MSHR_TARGETS`` (8) the MSHR takes no more until the operation has issued,
+when the count starts again. A short wait, such as one for a fill with a
+few merged reads, is left as it was, so those reads are still served from
+the fill.
+
+An access to the line whose append is stopped waits in the queue and issues
+as a lookup after the MSHR has freed. Its order with the operation is then
+free, as for an operation by address. If the operation goes first and
+invalidates the line, the access misses and fetches the line again.
 
 Each bank registers the engine's operation one cycle before it can issue,
 together with the operation's searches of the MSHRs, the WBB and the OWT, and
