@@ -81,10 +81,12 @@ The equivalence check of the layout netlist is described in
 * Maintenance through registers: clean, invalidate and clean-and-invalidate by
   address or by set and way, and a full flush that walks both tag banks,
   each issuing an operation at most every other cycle, while traffic goes
-  on and without holding off a read that could issue. Completion waits for
-  the B response of every writeback the operation covers, an operation by
-  address stops appends to its line's MSHR while it waits, and an
-  invalidate by set and way clears a way held by an uncorrectable tag.
+  on and without holding off a read that could issue for more than eight of
+  its bank's walk operations. Completion waits for the B response of every
+  writeback the operation covers, an operation stops appends to the MSHR
+  that it waits for (by set and way once that MSHR has taken eight during
+  the wait), and an invalidate by set and way clears a way held by an
+  uncorrectable tag.
 * APB registers for every threshold, feature descriptor, partition mask and
   leader count, applied at a configuration drain, plus event counters, error
   counts per kind, an error log that keeps the first event, and an interrupt.
@@ -287,17 +289,17 @@ This tree is not a release. The full slice misses timing in synthesis, the
 256-set build's layout has not passed its release check, the routed netlist
 of the present RTL is not yet proved equal to its RTL, and no per-request
 completion bound is proved. Nothing listed below is a known data
-corruption. One case is known in which an operation can wait for as long as
-a competing stream of requests lasts (maintenance by set and way, below),
-and one in which a read waits for the length of a flush walk.
+corruption.
 
-* `starve_flush_read` (256-set build, listed as a known issue): during a
-  full flush whose bank-0 walk issues in the cycles in which bank 1 has the
-  prediction slot, a read hit to bank 0 is not answered within 100 cycles at
-  any of eight arrival offsets and waits until the walk ends. A hold of
-  maintenance for an eligible read fixed it, but slowed flushes under
-  traffic so that `maint_flush_random` ran past its 200,000 cycles, so it is
-  not built (design review row L12).
+* A bank's maintenance yields to its queue after passing an eligible lookup
+  eight times, so a read beside a flush walk waits for at most eight walk
+  operations (`starve_flush_read`, at most 51 cycles from AR to the first R
+  beat, `make test`). This slows flushes under traffic. The first flush of
+  `maint_flush_random` and of `maint_flush_drain` took 1.7% to 1.9% longer
+  at seeds 1 and 2, timed by a print added to a copy of the testbench, and
+  the last flush of `maint_flush_random` now completes at cycle 198,071
+  (197,349 before), close to the testbench's limit of 200,000 cycles a
+  test (design review row L12).
 * `make ci` is at or over its processor budget of about 90 core-minutes.
   The last `.ci/run`, on eight cores, used 90.4 core-minutes; before this
   round the one on six cores used 140.7 and the one held to two cores 123.0
@@ -356,12 +358,11 @@ and one in which a read waits for the length of a flush walk.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. During a flush
   maintenance and queued requests take turns in each bank.
-* A maintenance operation by set and way waits while an MSHR holds its way,
-  and that MSHR keeps taking appends. A requester that keeps accesses to the
-  line in that way outstanding, sending a new one whenever one completes,
-  can keep the MSHR live and the operation, a flush included, waiting for as
-  long as it does. Operations by address stop the appends of their MSHR and
-  do not wait this way (design review row L13).
+* An access whose append a waiting maintenance operation has stopped waits
+  in the queue until the MSHR frees, and after an invalidate it fetches its
+  line again. The stop for an operation by set and way, which starts after
+  eight appends during the wait, is reached by no test, because the cases
+  tried let the operation issue first (design review row L13).
 * The MSHR budgets of the completion bound count one cycle for each replay
   through the replay port, and the MSHR proof takes every replay in the
   cycle it is offered. In the slice a replay can wait at the port for a set
