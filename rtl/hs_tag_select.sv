@@ -299,11 +299,43 @@ module hs_tag_select
 
   // An operation by address that waits for its line's MSHR stops appends to
   // it, so the list drains and the MSHR frees even while requests of the
-  // line keep coming
-  logic maint_in_bank;
+  // line keep coming. An operation by set and way stops the appends of the
+  // MSHR that holds its way only once that MSHR has taken MSHR_TARGETS
+  // appends during the wait, so that a read arriving during a short wait
+  // still merges onto the fill instead of fetching again after the
+  // operation.
+  localparam int unsigned WAY_APPENDS_W = $clog2(MSHR_TARGETS + 1);
 
-  assign maint_in_bank = maint_valid_q && (maint_q.line[0] == 1'(BANK));
-  assign append_stop   = (maint_in_bank && maint_by_addr) ? (maint_mshr_q & mshr_valid_i) : '0;
+  logic                     maint_in_bank;
+  logic [WAY_APPENDS_W-1:0] maint_way_appends_q;
+  logic                     maint_way_stop;
+  logic [    NUM_MSHRS-1:0] maint_way_live;
+
+  assign maint_in_bank  = maint_valid_q && (maint_q.line[0] == 1'(BANK));
+  assign maint_way_live = maint_way_q & mshr_holds_way_i;
+  assign maint_way_stop = maint_way_appends_q == WAY_APPENDS_W'(MSHR_TARGETS);
+
+  always_comb begin
+    if (!maint_in_bank) begin
+      append_stop = '0;
+    end else if (maint_by_addr) begin
+      append_stop = maint_mshr_q & mshr_valid_i;
+    end else if (maint_way_stop) begin
+      append_stop = maint_way_live;
+    end else begin
+      append_stop = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_way_appends_q <= '0;
+    end else if (!maint_in_bank || maint_by_addr || maint_issue_o) begin
+      maint_way_appends_q <= '0;
+    end else if (append_valid_o && maint_way_live[append_o.mshr] && !maint_way_stop) begin
+      maint_way_appends_q <= maint_way_appends_q + 1'b1;
+    end
+  end
 
   // Maintenance is never predicted. It takes turns with the queue, behind
   // the replays. The queue's eligibility of the cycle before picks between
@@ -316,6 +348,7 @@ module hs_tag_select
   logic q_np_valid_q;
   logic maint_any;
   logic maint_np;
+  logic maint_yield;
 
   assign maint_cleans_req = maint_cleans(maint_q.maint.kind);
   assign maint_ok = maint_in_bank && !maint_hold && !set_held(
@@ -323,8 +356,10 @@ module hs_tag_select
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
       maint_q.line
   )]));
-  assign maint_any = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_any_valid_q);
-  assign maint_np = maint_ok && lookup_open_i && !replay_ok && (maint_turn_q || !q_np_valid_q);
+  assign maint_any = maint_ok && lookup_open_i && !replay_ok && !maint_yield &&
+      (maint_turn_q || !q_any_valid_q);
+  assign maint_np = maint_ok && lookup_open_i && !replay_ok && !maint_yield &&
+      (maint_turn_q || !q_np_valid_q);
 
   assign any_valid_o = issue_en_i && (replay_any || maint_any || q_any_valid);
   assign any_pred_o = replay_any ? replay_pred : (!maint_any && q_any_pred);
@@ -415,6 +450,35 @@ module hs_tag_select
       maint_turn_q <= 1'b0;
     end else if (pop_any || pop_np) begin
       maint_turn_q <= 1'b1;
+    end
+  end
+
+  // Passes of a queued lookup. The turn reads the queue's eligibility of the
+  // cycle before, and a walk whose row writes close the lookup slot in every
+  // other cycle leaves a read eligible only in the cycles in which
+  // maintenance issues. We count the operations that issue while the queue
+  // has an eligible lookup, and after MAINT_PASS_LIMIT of them with no lookup
+  // of the queue in between, maintenance yields until one has issued.
+  // The limit is twice the queue's own, which slowed the first flush under
+  // traffic by about 3% against 2%.
+  localparam int unsigned MAINT_PASS_LIMIT = 2 * QUEUE_PASS_LIMIT;
+  localparam int unsigned MAINT_PASS_W = $clog2(MAINT_PASS_LIMIT + 1);
+
+  logic [MAINT_PASS_W-1:0] maint_pass_q;
+  logic                    q_lookup_ready;
+  logic                    q_lookup_issue;
+
+  assign q_lookup_ready = q_any_valid && !q_any_append;
+  assign q_lookup_issue = (pop_any && !q_any_append) || (pop_np && !q_np_append);
+  assign maint_yield    = maint_pass_q == MAINT_PASS_W'(MAINT_PASS_LIMIT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_pass_q <= '0;
+    end else if (q_lookup_issue) begin
+      maint_pass_q <= '0;
+    end else if (maint_issue_o && q_lookup_ready) begin
+      maint_pass_q <= maint_pass_q + 1'b1;
     end
   end
 
@@ -528,7 +592,7 @@ module hs_tag_select
   logic maint_eligible;
   logic maint_passed_q;
 
-  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok;
+  assign maint_eligible = maint_ok && lookup_open_i && !replay_ok && !maint_yield;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -539,6 +603,11 @@ module hs_tag_select
   end
 
   `HS_ASSERT(maint_alternates, (maint_passed_q && maint_eligible) |-> !(pop_any || pop_np))
+
+  // Maintenance passes a queued lookup at most MAINT_PASS_LIMIT times running
+  `HS_ASSERT(maint_pass_in_limit, 32'(maint_pass_q) <= MAINT_PASS_LIMIT)
+  `HS_ASSERT(maint_yields, maint_yield |-> !maint_issue_o)
+  `HS_ASSERT(way_appends_in_limit, 32'(maint_way_appends_q) <= MSHR_TARGETS)
 `endif
 
 endmodule
