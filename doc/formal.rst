@@ -312,7 +312,9 @@ Anything not listed here is a free input, including the whole configuration
    The target RAMs are the RTL's own. The front end does not take a row of
    a memory in a property, so the harness copies the operation and PC of
    every row of both RAMs out in an ``always_comb`` block and the helpers
-   name those copies. Nothing is assumed about what the RAMs return. They
+   name those copies. A row whose append is still in the RAM's pending
+   register is copied from that register, because the RAM takes the write
+   one cycle after the append. Nothing is assumed about what the RAMs return. They
    are not reset, so a row that no append wrote may hold anything, as in
    the slice.
 

@@ -1229,10 +1229,13 @@ replay loaded in the cycle in which the AW of its line's write-around goes
 out waits for that write in its first cycle at the port, although the OWT
 shows the entry only from then on.
 
-An append writes its target into the RAM in its own cycle, and the request
-bits see it one cycle after its count does, so the target is picked two
-cycles after the append and read three cycles after it at the earliest. A
-read and a write of one row never fall in one cycle.
+An append arrives late in the cycle from the tag pipeline's grant, and its
+row needs the list's tail, so the target RAM takes the row and the target
+from registers and writes them in the next cycle. A read of that row in the
+write cycle gets the registered target instead of the RAM's old contents,
+so every read sees the appends that its list's count includes. The request
+bits see an append one cycle after its count does, so the target is picked
+two cycles after the append and read three cycles after it at the earliest.
 
 Request bits and kinds
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -342,8 +342,15 @@ module hs_fv_mshr
       logic [STORED_W-1:0] stored;
       hs_target_t          target;
 
+      // An append reaches the RAM a cycle after its count, from the
+      // pending register, which holds the row's contents until then
       always_comb begin
-        stored = u_dut.u_targets.g_ram[b].u_ram.g_flops.mem_q[r];
+        if (u_dut.u_targets.g_ram[b].pend_valid_q
+            && (u_dut.u_targets.g_ram[b].pend_row_q == ROW_W'(r))) begin
+          stored = u_dut.u_targets.g_ram[b].pend_target_q;
+        end else begin
+          stored = u_dut.u_targets.g_ram[b].u_ram.g_flops.mem_q[r];
+        end
       end
 
       assign target          = {1'b0, stored};

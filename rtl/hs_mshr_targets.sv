@@ -3,9 +3,10 @@
 // Each MSHR keeps the head and length of a circular list of merged targets in
 // flip-flops, and the targets themselves sit in one RAM per tag bank at row
 // {mshr, slot}. Only the bank of an MSHR's line appends to it, so each RAM has
-// one writer. Each RAM has one read port, addressed by a slot that the reader
-// holds in a register, and the read data stays on the port until the next
-// read of that RAM.
+// one writer. An append is written into its RAM one cycle after its count
+// moves, from a register. Each RAM has one read port, addressed by a slot
+// that the reader holds in a register, and the read data stays on the port
+// until the next read of that RAM.
 
 module hs_mshr_targets
   import hs_pkg::*;
@@ -170,20 +171,56 @@ module hs_mshr_targets
     end
   end
 
-  // Target RAMs
+  // Target RAMs. The append choice arrives late in the cycle, so the row,
+  // which also needs the list's tail, and the target are registered and
+  // written in the next cycle. A read of that row in the write cycle takes
+  // the registered target instead of the RAM's old contents.
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram
     logic [   ROW_W-1:0] read_row;
     logic [   ROW_W-1:0] write_row;
     logic [TARGET_W-1:0] write_target;
+    logic [STORED_W-1:0] ram_stored;
     logic [STORED_W-1:0] read_stored;
     logic                unused_op_top;
 
+    logic                pend_valid_q;
+    logic [   ROW_W-1:0] pend_row_q;
+    logic [STORED_W-1:0] pend_target_q;
+    logic                fwd_q;
+    logic [STORED_W-1:0] fwd_target_q;
+    logic                read_pending;
+
     assign write_target = append_i[b].target;
     assign unused_op_top = write_target[TARGET_W-1];
-    assign read_data_o[b] = {1'b0, read_stored};
 
     assign read_row = row_of(read_mshr_i[b], read_slot_i[b]);
     assign write_row = row_of(append_i[b].mshr, tail[b]);
+    assign read_pending = read_valid_i[b] && pend_valid_q && (read_row == pend_row_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pend_valid_q  <= 1'b0;
+        pend_row_q    <= '0;
+        pend_target_q <= '0;
+        fwd_q         <= 1'b0;
+        fwd_target_q  <= '0;
+      end else begin
+        pend_valid_q <= append_valid_i[b];
+        if (append_valid_i[b]) begin
+          pend_row_q    <= write_row;
+          pend_target_q <= write_target[STORED_W-1:0];
+        end
+        if (read_valid_i[b]) begin
+          fwd_q <= read_pending;
+        end
+        if (read_pending) begin
+          fwd_target_q <= pend_target_q;
+        end
+      end
+    end
+
+    assign read_stored = fwd_q ? fwd_target_q : ram_stored;
+    assign read_data_o[b] = {1'b0, read_stored};
 
     hs_ram_1r1w #(
         .DEPTH(ROWS),
@@ -193,10 +230,10 @@ module hs_mshr_targets
         .rst_ni (rst_ni),
         .re_i   (read_valid_i[b]),
         .raddr_i(read_row),
-        .rdata_o(read_stored),
-        .we_i   (append_valid_i[b]),
-        .waddr_i(write_row),
-        .wdata_i(write_target[STORED_W-1:0])
+        .rdata_o(ram_stored),
+        .we_i   (pend_valid_q),
+        .waddr_i(pend_row_q),
+        .wdata_i(pend_target_q)
     );
 
     `HS_ASSERT(append_not_full, append_valid_i[b] |-> !full_q[append_i[b].mshr])
