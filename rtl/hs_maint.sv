@@ -213,6 +213,26 @@ module hs_maint
   // Tracked writebacks. A flush tracks what is in flight at its start and
   // every allocation up to its last commit. A single clean tracks its own
   // allocation and, one cycle after its commit, every entry of its line.
+  // The AW that moves a WBB entry into the OWT is taken a cycle late, from
+  // registers, because it comes out of the memory port's arbiter. The entry
+  // is still valid in the WBB then, and its B cannot come before the cycle
+  // after, so tracking, poison and completion see the same writebacks.
+  logic                   aw_valid_q;
+  hs_wbb_idx_t            aw_wbb_q;
+  hs_owt_idx_t            aw_owt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_wbb_q   <= '0;
+      aw_owt_q   <= '0;
+    end else begin
+      aw_valid_q <= owt_alloc_valid_i;
+      aw_wbb_q   <= owt_alloc_wbb_i;
+      aw_owt_q   <= owt_alloc_idx_i;
+    end
+  end
+
   logic                   compare_q;
   hs_line_t               compare_line_q;
   logic     [NUM_WBB-1:0] wbb_track_q;
@@ -256,10 +276,10 @@ module hs_maint
       end
     end
 
-    // An entry whose AW goes out now is followed into the OWT
+    // An entry whose AW went out in the cycle before is followed into the OWT
     wbb_held = wbb_track_q | wbb_new;
-    if (owt_alloc_valid_i && wbb_held[owt_alloc_wbb_i]) begin
-      owt_new[owt_alloc_idx_i] = 1'b1;
+    if (aw_valid_q && wbb_held[aw_wbb_q]) begin
+      owt_new[aw_owt_q] = 1'b1;
     end
   end
 
@@ -289,8 +309,8 @@ module hs_maint
       wbb_poison_now[wbb_poison_idx_i] = 1'b1;
     end
     owt_poison_now = owt_poison_q;
-    if (owt_alloc_valid_i) begin
-      owt_poison_now[owt_alloc_idx_i] = wbb_poison_now[owt_alloc_wbb_i];
+    if (aw_valid_q) begin
+      owt_poison_now[aw_owt_q] = wbb_poison_now[aw_wbb_q];
     end
   end
 
@@ -348,6 +368,8 @@ module hs_maint
   `HS_ASSERT(single_one_bank, (state_q == ST_ISSUE) && !flush |-> $onehot0(walk_q))
   `HS_ASSERT(error_needs_tracking, b_error |-> (state_q != ST_IDLE))
   `HS_ASSERT(poison_to_held_entry, wbb_poison_valid_i |-> !wbb_fresh[wbb_poison_idx_i])
+  `HS_ASSERT(aw_entry_kept, aw_valid_q |-> (wbb_valid_i[aw_wbb_q] && !wbb_fresh[aw_wbb_q]))
+  `HS_ASSERT(aw_no_early_b, (aw_valid_q && b_valid_i) |-> (b_idx_i != aw_owt_q))
   `HS_ASSERT_KNOWN(done_known, done_o)
 
 endmodule
