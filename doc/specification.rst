@@ -229,8 +229,9 @@ Hold rules
 ~~~~~~~~~~
 
 An operation issues only when all of the following hold, so nothing is
-refused after issue. Every check reflects every allocation and free up to the
-cycle before issue.
+refused after issue. Every check reflects every allocation and free up to
+the cycle before issue, except that rule 4 sees the end of a write one cycle
+late in two places (below).
 
 #. Initialisation is done and no configuration drain is requested.
 #. No operation on the same set is in the lookup, check, decide or commit
@@ -259,6 +260,20 @@ An OWT entry is added when the memory port sends the AW of one of the kept
 WBB entries, and it is dropped in the cycle of the B response that retires
 it, because its valid bit falls in the next cycle. For the same reason the
 search at push leaves out an OWT entry whose B arrives in that cycle.
+
+Rule 4 is checked without the WBB's and the OWT's valid bits in two places.
+A queued lookup takes the write-around flags of its kept WBB entries as
+they are, and a replay takes its kept WBB and OWT entries as the replay
+register holds them ("Replay port"). The kept entries drop every entry whose
+valid bit has fallen, so a write-around that leaves the WBB, or for a replay
+an OWT entry that retires, still holds its line for one more cycle, and the
+operation issues one cycle later than a full search would let it. Nothing
+issues earlier. The valid bits are left out because otherwise they would
+run through both banks' choice into the MSHR file and the queues' pass
+counts within one cycle. For example, when the WBB entry of a write-around
+frees in cycle c and its B has come by then, a read of the line queued
+behind it could issue in cycle c + 1 by a full search and issues in cycle
+c + 2 at the earliest.
 
 Maintenance operations follow these rules with the differences given in
 "Maintenance".
@@ -361,8 +376,12 @@ still go, because they take no set hold, reservation or credit, and older
 entries are not held back. The count starts at zero when the entry is pushed
 and stops at the limit. Lookups that pass an entry while its line is held
 are not counted, so an entry that has waited for its MSHR is not held
-against the requests behind it. The queue asserts the rule
-(``starved_not_passed``).
+against the requests behind it. For the same reason the hold on younger
+lookups lapses while an older entry of its line is queued or an MSHR or an
+OWT entry holds its line. It stays while only a write-around WBB entry
+holds the line, which lasts until the write-around's AW goes out, because
+the WBB's valid bits would otherwise reach the issue decision. The queue
+asserts the rule (``starved_not_passed``).
 
 Without the limit a read can wait for good. For example, bank 0's queue
 holds read X to set 0 and, behind it, a steady supply of full-line write hits
@@ -1223,11 +1242,13 @@ cycle is added, and so is the OWT entry given to a WBB entry of the line
 whose AW goes out in that cycle, because neither is valid until the next
 cycle. While the replay waits in the register, the kept entries follow the
 same two rules and drop every entry whose valid bit has fallen. The tag
-pipeline masks them with the valid bits of the cycle it checks in, so the
-check is the one a full search in that cycle would give. For example, a
-replay loaded in the cycle in which the AW of its line's write-around goes
-out waits for that write in its first cycle at the port, although the OWT
-shows the entry only from then on.
+pipeline masks them with the WBB's valid bits of the cycle it checks in for
+the pin, which must name a live entry. For hold rule 4 it takes them as
+they are, so the check is the one a full search would give with every
+allocation up to the cycle before and every free up to the cycle before
+that ("Hold rules"). For example, a replay loaded in the cycle in which the
+AW of its line's write-around goes out waits for that write in its first
+cycle at the port, although the OWT shows the entry only from then on.
 
 An append arrives late in the cycle from the tag pipeline's grant, and its
 row needs the list's tail, so the target RAM takes the row and the target
@@ -1339,7 +1360,8 @@ A replay that hold rule 4 holds (a write-around WBB entry or an OWT entry for
 its line) can wait for a memory write response, hundreds of cycles, so it
 does not wait at the port. Every kind that the port sends obeys hold rule 4,
 the invalidate included. The tag pipeline reports the replay as waiting in
-any cycle in which it is in the replay register and hold rule 4 holds it.
+any cycle in which it is in the replay register and hold rule 4 holds it,
+as its kept entries give it ("Hold rules").
 In that cycle the file drops it from the replay register, drops every other
 target of the same MSHR in the read copy and the pick register, drops a
 pick of that MSHR made in the same cycle, and marks the MSHR waiting.
@@ -1369,8 +1391,11 @@ line can start, because every access to the line is one of its targets and
 maintenance by address waits for the MSHR, so it is offered at most once
 more per write of the line that was outstanding when it first waited. A
 release can also come from a write of the line that retired in the cycle
-before the report, which costs one more pass through the port. An MSHR is
-never waiting when it is allocated.
+before the report, which costs one more pass through the port. A report
+that sees only a write that left its table in the cycle before is released
+that way too, and always in a later cycle, because an OWT entry is released
+two cycles after its B and a write-around's WBB entry frees no earlier than
+the cycle of its B. An MSHR is never waiting when it is allocated.
 
 Giving way adds the wait for every write of the line outstanding when a
 target is first offered to the time that target leaves its MSHR. The

@@ -1,8 +1,11 @@
 // Replay hazards and the one-prediction-per-cycle rule across the two banks
 //
-// The MSHR file keeps the WBB and OWT entries that hold the replay's line,
-// and here they are masked with the valid bits of this cycle. Each bank offers its best candidate and its best
-// unpredicted one. The bank with priority issues its best, and when that is
+// The MSHR file keeps the WBB and OWT entries that hold the replay's line.
+// The hold takes them as they are, so a write that left its table in the
+// cycle before still holds the replay for this cycle, and the WBB's and the
+// OWT's valid bits stay off the issue path. The pin is masked with the WBB's
+// valid bits, because it must name a live entry. Each bank offers its best
+// candidate and its best unpredicted one. The bank with priority issues its best, and when that is
 // predicted the other bank may issue only an unpredicted one. A bank offering
 // a predicted replay gets priority; otherwise priority alternates every cycle.
 
@@ -36,10 +39,8 @@ module hs_tag_issue
   // Replay hazards
   logic [NUM_WBB-1:0] replay_wbb;
   logic [NUM_WBB-1:0] replay_pin_vec;
-  logic [NUM_OWT-1:0] replay_owt;
 
   assign replay_wbb = replay_wbb_i & wbb_valid_i;
-  assign replay_owt = replay_owt_i & owt_valid_i;
 
   always_comb begin
     replay_pin_vec = replay_wbb & ~wbb_around_i & wbb_newest_i;
@@ -51,7 +52,7 @@ module hs_tag_issue
     end
   end
 
-  assign replay_hold_o      = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
+  assign replay_hold_o      = ((replay_wbb_i & wbb_around_i) != '0) || (replay_owt_i != '0);
   assign replay_pin_valid_o = replay_pin_vec != '0;
 
   // Prediction slot
@@ -91,12 +92,21 @@ module hs_tag_issue
   end
 
   `HS_ASSERT(one_pin, $onehot0(replay_pin_vec))
-  `HS_ASSERT(one_owt, $onehot0(replay_owt))
 
   // At most one predicted operation issues in a cycle
   `HS_ASSERT(one_prediction, !(grant_any_o[0] && any_pred_i[0] && grant_any_o[1] && any_pred_i[1]))
 
 `ifndef HS_NO_ASSERT
+  // The hold covers the one of the tables' present state
+  logic [NUM_OWT-1:0] replay_owt;
+  logic               replay_hold_now;
+
+  assign replay_owt = replay_owt_i & owt_valid_i;
+  assign replay_hold_now = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
+
+  `HS_ASSERT(one_owt, $onehot0(replay_owt))
+  `HS_ASSERT(replay_hold_covers, replay_hold_now |-> replay_hold_o)
+
   // A bank that offers a predicted candidate in two cycles running, with no
   // predicted replay in the other bank, is granted in one of them
   logic [NUM_TAG_BANKS-1:0] pred_offer;
@@ -112,6 +122,10 @@ module hs_tag_issue
     `HS_ASSERT(pred_slot_fair,
                (pred_offer[b] && $past(pred_offer[b] && !grant_any_o[b])) |-> grant_any_o[b])
   end
+`else
+  // The OWT's valid bits are read by the assertions only
+  logic unused_owt_valid;
+  assign unused_owt_valid = ^owt_valid_i;
 `endif
 
 endmodule

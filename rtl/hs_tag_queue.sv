@@ -9,7 +9,11 @@
 // exact without a line or set compare on the issue path. An entry whose line
 // has a live MSHR is appended to that MSHR instead of entering lookup.
 // The OWT flag is cleared by the B response that retires its entry, so the
-// OWT's valid bits are not on the issue path either.
+// OWT's valid bits are not on the issue path either. A lookup waits for a
+// write-around by the kept WBB flags and the WBB's write-around bits alone.
+// The kept flags drop an entry one cycle after its valid bit falls, so the
+// lookup may wait one cycle longer, and the WBB's valid bits stay off the
+// issue path as well.
 
 module hs_tag_queue
   import hs_pkg::*;
@@ -201,6 +205,7 @@ module hs_tag_queue
   logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
   logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
   logic [DEPTH-1:0]              around;
+  logic [DEPTH-1:0]              around_held;
   logic [DEPTH-1:0]              same_wait;
   logic [DEPTH-1:0]              set_busy;
   logic [DEPTH-1:0]              credit_ok;
@@ -221,6 +226,7 @@ module hs_tag_queue
       owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
       pin_vec[i] = wbb_live[i] & ~wbb_around_i & wbb_newest_i & {NUM_WBB{!mshr_live[i]}};
       around[i] = (wbb_live[i] & wbb_around_i) != '0;
+      around_held[i] = (wbb_hit_q[i] & wbb_around_i) != '0;
       same_wait[i] = (same_q[i] & valid_q) != '0;
       set_busy[i] = (held_q[i] & busy_valid_i) != '0;
 
@@ -267,12 +273,18 @@ module hs_tag_queue
   // its set, its reservations or its credits whenever it could use them,
   // and keep it waiting for as long as they come.
   slot_mask_t line_free;
+  slot_mask_t guard_free;
   slot_mask_t starved;
   slot_mask_t guarded;
   pass_vec_t  pass_q;
   pass_vec_t  pass_d;
 
   assign line_free = valid_q & ~same_wait & ~mshr_live & ~owt_live & ~around;
+
+  // The guard leaves out the write-around, which keeps the WBB's valid bits
+  // off the issue path. A starved entry then also holds younger lookups
+  // while a write-around of its line waits for its AW, which is short.
+  assign guard_free = valid_q & ~same_wait & ~mshr_live & ~owt_live;
 
   // Entries whose MSHR takes no appends while maintenance waits for it
   slot_mask_t stopped;
@@ -288,13 +300,13 @@ module hs_tag_queue
       starved[i] = pass_q[i] == PASS_W'(QUEUE_PASS_LIMIT);
     end
     for (int i = 0; i < DEPTH; i++) begin
-      guarded[i] = (older_q[i] & starved & line_free) != '0;
+      guarded[i] = (older_q[i] & starved & guard_free) != '0;
     end
   end
 
   assign base_ready = valid_q & ~same_wait & ~set_busy;
-  assign lookup_ready = base_ready & {DEPTH{lookup_open_i}} & ~mshr_live & ~owt_live & ~around &
-      credit_ok & ~guarded;
+  assign lookup_ready = base_ready & {DEPTH{lookup_open_i}} & ~mshr_live & ~owt_live &
+      ~around_held & credit_ok & ~guarded;
   assign lookup_np_ready = lookup_ready & ~predicted;
   assign append_ready = base_ready & append_ok & ~stopped;
   assign first_ready = lookup_ready | append_ready;
@@ -652,6 +664,7 @@ module hs_tag_queue
     `HS_ASSERT(owt_flag_exact, valid_q[i] |-> (owt_live[i] == (owt_match != '0)))
     `HS_ASSERT(set_flag_exact, valid_q[i] |-> (set_busy[i] == set_match))
     `HS_ASSERT(mshr_flag_exact, valid_q[i] |-> (mshr_live[i] == (mshr_match != '0)))
+    `HS_ASSERT(around_flag_covers, around[i] |-> around_held[i])
   end
 `endif
 

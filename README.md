@@ -48,7 +48,9 @@ The equivalence check of the layout netlist is described in
   fill, or are computed on the fill data and written around when no way is
   allocated.
 * Two tag-pipeline banks of five stages that never stall after issue, with
-  exact MSHR, writeback-buffer and outstanding-write checks at issue. The
+  MSHR, writeback-buffer and outstanding-write checks at issue that see
+  every allocation of the cycle before, and the end of a write at most one
+  cycle late. The
   prediction slot alternates between the banks, and a queued request that
   younger lookups have passed four times is not passed again.
 * 64 MSHRs, each holding up to 8 targets. A request to a line with a live
