@@ -174,7 +174,9 @@ module hs_mshr_targets
   // Target RAMs. The append choice arrives late in the cycle, so the row,
   // which also needs the list's tail, and the target are registered and
   // written in the next cycle. A read of that row in the write cycle takes
-  // the registered target instead of the RAM's old contents.
+  // the registered target instead of the RAM's old contents. The row and
+  // target registers load in every cycle, which keeps the late append valid
+  // off their enables.
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_ram
     logic [   ROW_W-1:0] read_row;
     logic [   ROW_W-1:0] write_row;
@@ -205,11 +207,9 @@ module hs_mshr_targets
         fwd_q         <= 1'b0;
         fwd_target_q  <= '0;
       end else begin
-        pend_valid_q <= append_valid_i[b];
-        if (append_valid_i[b]) begin
-          pend_row_q    <= write_row;
-          pend_target_q <= write_target[STORED_W-1:0];
-        end
+        pend_valid_q  <= append_valid_i[b];
+        pend_row_q    <= write_row;
+        pend_target_q <= write_target[STORED_W-1:0];
         if (read_valid_i[b]) begin
           fwd_q <= read_pending;
         end
