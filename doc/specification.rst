@@ -1393,8 +1393,8 @@ more per write of the line that was outstanding when it first waited. A
 release can also come from a write of the line that retired in the cycle
 before the report, which costs one more pass through the port. A report
 that sees only a write that left its table in the cycle before is released
-that way too, and always in a later cycle, because an OWT entry is released
-two cycles after its B and a write-around's WBB entry frees no earlier than
+that way too, and always in a later cycle, because a write's release comes
+two cycles after its B and a write-around's WBB entry frees no later than
 the cycle of its B. An MSHR is never waiting when it is allocated.
 
 Giving way adds the wait for every write of the line outstanding when a
