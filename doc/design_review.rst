@@ -37,9 +37,11 @@ First review
        append to an MSHR that has just freed, or let a read pass a fresh
        write-around.
      - high
-     - The same-set hold covers lookup to commit, and every issue check is
-       exact: the registered searches are corrected with the commit stage's
-       allocations and the tables' frees.
+     - The same-set hold covers lookup to commit, and no issue check lets an
+       access issue early: the registered searches are corrected with the
+       commit stage's allocations and the tables' frees. The end of a
+       write-around or an outstanding write is seen one cycle late, so such
+       an access can issue a cycle later than a full search would allow.
      - ``same_line``, ``seq_fill_write``, ``seq_bypass_write``,
        ``seq_around_read``, ``seq_wb_aw``, ``seq_wb_w``;
        ``dv/unit/tag_pipe`` (issue checks against the tables); pipeline
