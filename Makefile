@@ -84,10 +84,12 @@ FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.tag.rows    := 120
-# Run by hand only: the queue budget's induction step does not finish, and
+# Run by hand only: the queue gap that the queue tasks assert does not hold, and
 # the file-free allocation rule takes about 31 minutes
 FORMAL_LIMIT.tag.queue0  := 3600
 FORMAL_LIMIT.tag.queue1  := 3600
+# Run by hand only: a directed bounded run that breaks the queue gap
+FORMAL_LIMIT.tag.queue_case := 600
 FORMAL_LIMIT.tag.lines   := 5600
 FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120

@@ -77,10 +77,10 @@ further.
        conditions are given below, under `Completion bound`_
      - ``hs_fv_tag`` (``queue0`` and ``queue1`` tasks, one bank each,
        without the MSHR file)
-     - smtbmc (Yices), k-induction, depth 8, with helper invariants
-     - not proved: the base case of ``queue0`` passes at depth 8, and its
-       induction step was stopped by its limit of 30 minutes of processor
-       time (see `Not proved`_)
+     - smtbmc (Yices), k-induction, depth 8, with helper invariants, and
+       a directed bounded run of 27 cycles (``queue_case`` task)
+     - fails: the gap reaches 9 in the directed run, so neither property
+       is proved (see `Bank queue budget`_)
    * - Every operation that issues commits exactly 4 cycles later
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
@@ -271,6 +271,10 @@ Anything not listed here is a free input, including the whole configuration
    of the model. Every operation may then close the lookup slot at its
    decide stage and allocate anything at its commit. The real decisions are
    among these, so the budget proved this way holds for them too.
+   The ``queue_case`` task builds ``queue0`` with ``HS_FV_QUEUE_CASE``,
+   which fixes every push, the MSHR inputs, bank 1's offers and the
+   followed bank's MSHR allocations cycle by cycle and ties the rest of the
+   cut commit record to zero (see `Bank queue budget`_).
 
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
@@ -417,21 +421,19 @@ Anything not listed here is a free input, including the whole configuration
 Not proved
 ----------
 
-* The queue budget T\ :sub:`Q` is stated but not proved. The ``queue0``
-  and ``queue1`` tasks run k-induction at depth 8 with the helper
-  invariants of `Bank queue budget`_. For ``queue0`` the base case passes,
-  so no state within 8 cycles of reset breaks the gap, the bound or a
-  helper, but the induction step was stopped by its limit of 30 minutes of
-  processor time (47 minutes of wall time on a machine with a load near
-  40) before it reached the full depth.
-  ``queue1`` has not been run. Earlier step runs with fewer helpers failed
-  on states that no reset reaches: an entry flagged as waiting on itself
-  in the same-line matrix, and a followed entry recorded in the other
-  bank. A run over both banks at depth 12, with only the matrix helpers
-  and nothing cut, passed its base case of 12 cycles (4.7 minutes of wall
-  time) and was stopped in its step. Before that, PDR on the old ``queue`` task
-  had no result after 21 and 30 minutes of processor time. None of these
-  runs found a fault in the RTL. The simulation binds check the gap and the
+* The queue budget T\ :sub:`Q` is stated but not proved, and the gap
+  G = 8 that it is built on does not hold. The ``queue_case`` task is a
+  bounded run of 27 cycles from reset whose stimulus is fixed, and it fails
+  ``queue_wait_gap`` with a gap of 9 (see `Bank queue budget`_). The
+  ``queue0`` and ``queue1`` tasks therefore cannot pass as they stand. Run
+  at depth 3, the induction step of ``queue0`` failed ``queue_wait_gap``
+  within 20 seconds on a state that no reset reaches, with the gap at 7 and
+  the lookup slot closed by an operation that had issued at gap 4. A helper
+  that bounds the gap by each stage's issue would rule that state out, but
+  was not added, because the property itself fails. Earlier step runs at
+  depth 8 were stopped by their limit of 30 minutes of processor time, and
+  PDR on the old ``queue`` task had no result after 21 and 30 minutes.
+  ``queue1`` has not been run. The simulation binds check the gap and the
   bound on every queue entry.
 * The whole slice is not run through a proof. The data array, prediction
   engine and register file have no formal harness, and the ingress has
@@ -578,8 +580,8 @@ every reachable state. The parts stand as follows:
    * - Bank queue to issue (T\ :sub:`Q`), under the conditions below
      - 143
      - ``hs_fv_tag`` (``queue_wait_bound``)
-     - stated and checked in simulation, not proved (the k-induction step
-       did not finish)
+     - stated and checked in simulation, not proved (the gap G = 8 that
+       it is built on fails in the directed run ``queue_case``)
    * - Issue to commit
      - 4, exactly
      - ``hs_fv_tag`` (``commit_after_issue``)
@@ -739,6 +741,41 @@ push, with the entry's own reservations and credits in place of the bank's.
 Under the pass limit an older line-free entry that lacks a reservation, a
 credit or the engine can hold the entry back, so the bind also leaves out an
 entry in any cycle in which such an older entry is queued.
+
+The hand count above misses one case, which the ``queue_case`` task shows.
+An older entry S of another line can take a hazard of its line and lose it
+again while the followed request waits. While S has the hazard it neither
+guards the followed request nor holds its own set, so a younger request of
+S's set may issue. If S has been passed ``QUEUE_PASS_LIMIT`` times, it
+guards the followed request from the cycle its hazard ends, and it waits
+itself until that younger request has left S's set. Its issue can then lose
+the prediction slot to the other bank, which takes the gap one cycle past G.
+The task fixes its stimulus cycle by cycle and runs the ``queue0``
+properties to 27 cycles (cycles counted from 0, the reset cycle). It takes
+S's hazard from an MSHR that the cut commit record allocates, so the same
+sequence in the slice would need the line's MSHR, OWT entry or write-around
+entry to come and go in the same cycles, which has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stimulus
+     - Expected
+     - Seen
+   * - Bank 0 is pushed read S (set 2) in cycle 3 and four full-line writes
+       to sets 0 and 2 in cycles 4 to 7, which pass S while it has no MSHR
+       reservation, so S is starved from cycle 12. The commit of cycle 14
+       gives S's line MSHR 0, whose list is full and which frees in cycle
+       20. Write X (set 0) is pushed in cycle 8 and issues in cycle 15, in
+       which the followed read T (set 0) is pushed. Write Q (set 2) is
+       pushed in cycle 18 and issues in cycle 19. From cycle 24 bank 1
+       offers a predicted request in every cycle.
+     - T or an older entry issues within G = 8 cycles of T's push
+       (``queue_wait_gap``).
+     - The gap reaches 9 in cycle 25. S guards T from cycle 20 and waits for
+       set 2 until Q's commit in cycle 23. In cycle 24 bank 1 has priority
+       and takes the prediction slot, and S issues in cycle 25.
 
 Later pushes to the bank are free. An earlier version of the budget also
 needed that no request join the bank queue of a waiting read or atomic,
@@ -1008,7 +1045,7 @@ did ``tag.prove`` (89 s), ``tag.cover`` (97 s) and ``tag.bmc`` (301 s),
 each run alone with its make target.
 
 The ``queue0`` and ``queue1`` tasks are not part of ``make formal``,
-because their induction steps do not finish, and ``lines``, which passes,
+because the gap that they assert does not hold, and ``lines``, which passes,
 takes 1,854 s of processor time, far over the 5 minutes aimed at for a task
 of ``make formal``. They run by hand with ``make formal-tag.queue0``,
 ``make formal-tag.queue1`` and ``make formal-tag.lines``, with limits of an
@@ -1018,6 +1055,12 @@ The runs reported above were made by hand from ``formal/`` with a limit of
 used a copy of ``tag.sby`` that differed only in its depth and engine,
 which ``tag.sby`` now has, on the harness as committed but for one comment
 and a blank line.
+
+``queue_case`` is run by hand too (``make formal-tag.queue_case``, limit
+600 s), and it is expected to fail. Timed with ``time``, it failed
+``queue_wait_gap`` after 138 s of processor time (124 s user, 14 s system)
+and 178 s of wall time, reporting the failure in its step 26 on the gap of
+9 in cycle 25.
 
 .. list-table::
    :header-rows: 1

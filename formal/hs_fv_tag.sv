@@ -596,6 +596,81 @@ module hs_fv_tag
     end
   end
 
+`ifdef HS_FV_QUEUE_CASE
+  // Directed case of the gap, for the queue_case task. Read S (line 2, set 2)
+  // waits for an MSHR reservation while four younger writes pass it, so it is
+  // starved, and then its line takes an MSHR whose list is full. The followed
+  // read T (line 0, set 0) is pushed while write X of set 0 issues, write Q
+  // of set 2 issues three cycles later, and S's MSHR frees in the next cycle.
+  // S then holds T back as a starved entry while Q holds set 2, and when the
+  // set is free bank 1 takes the prediction slot.
+  logic           [5:0] case_cycle_q;
+  hs_tag_commit_t       case_commit;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q) begin
+      case_cycle_q <= 6'd1;
+    end else if (case_cycle_q != '1) begin
+      case_cycle_q <= case_cycle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    case_commit = u_pipe.g_bank[0].u_bank.commit_d;
+    case_commit.mshr_alloc_valid = 1'b0;
+    case_commit.mshr_alloc = '0;
+    if (!first_q) begin
+      assume (rst_ni);
+
+      // Quiet environment
+      assume (case_commit == '0);
+      assume (!u_pipe.g_bank[0].u_bank.may_write);
+      assume (!req_valid_i[1] && (maint_valid_i == '0) && !replay_valid_i);
+      assume (!cfg_drain_req_i && owner_init_done_i && pred_ready_i);
+      assume ((wbb_valid_i == '0) && (owt_valid_i == '0) && !owt_alloc_valid_i);
+      assume ((owt_retire_i == '0) && (dq_pop_i == '0) && wbb_rsv_valid_i[0]);
+
+      // Bank 1 offers a predicted request from cycle 24 on, and nothing before
+      if (case_cycle_q < 6'd24) begin
+        assume (!u_pipe.g_bank[1].u_bank.any_valid_o && !u_pipe.g_bank[1].u_bank.np_valid_o);
+      end else begin
+        assume (u_pipe.g_bank[1].u_bank.any_valid_o && u_pipe.g_bank[1].u_bank.any_pred_o);
+      end
+
+      // MSHR 0 takes line 2 at the commit of cycle 14 and frees in cycle 20
+      assume (mshr_valid_i[NUM_MSHRS-1:1] == '0);
+      assume (mshr_valid_i[0] == ((case_cycle_q >= 6'd15) && (case_cycle_q <= 6'd19)));
+      assume (mshr_line_i[0] == hs_line_t'(2));
+      assume (mshr_full_i[0]);
+      assume (mshr_rsv_valid_i[0] == (case_cycle_q >= 6'd15));
+      assume (u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc_valid == (case_cycle_q == 6'd13));
+      if (case_cycle_q == 6'd13) begin
+        assume (u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc.idx == '0);
+        assume (u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc.line == hs_line_t'(2));
+        assume (!u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc.rearm);
+      end
+
+      // Pushes: S, four passing writes, X, T (followed) and Q
+      assume (track_i == (case_cycle_q == 6'd15));
+      case (case_cycle_q)
+        6'd3, 6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd15, 6'd18: assume (req_valid_i[0]);
+        default: assume (!req_valid_i[0]);
+      endcase
+      case (case_cycle_q)
+        6'd3, 6'd15: assume (req_i[0].op == OP_READ);
+        default: assume ((req_i[0].op == OP_WRITE) && req_i[0].full_line);
+      endcase
+      case (case_cycle_q)
+        6'd3: assume (req_i[0].line[2:0] == 3'd2);
+        6'd4, 6'd6, 6'd8: assume (req_i[0].line[2:0] == 3'd4);
+        6'd5, 6'd7, 6'd18: assume (req_i[0].line[2:0] == 3'd6);
+        6'd15: assume (req_i[0].line[2:0] == 3'd0);
+        default: ;
+      endcase
+    end
+  end
+`endif
+
   // Each older entry that leaves buys QUEUE_GAP + 1 cycles, so the age stays
   // within the bound
   queue_wait_gap :
