@@ -511,8 +511,8 @@ Not proved
   allocation rule, and that no two MSHRs hold one line, on the file's
   guarantees listed under `Assumptions`_. ``mshr.prove`` proves one MSHR
   per line in the real file on the allocation rule. One of the file's
-  guarantees, that a re-arm replay carries its MSHR's line, is checked in
-  simulation and in no proof. The ``lines`` task took 1,854 s of processor
+  guarantees, that a re-arm replay carries its MSHR's line, is proved in
+  ``mshr.prove`` (``helper_replay_line``), like the others. The ``lines`` task took 1,854 s of processor
   time (36 minutes of wall time on a machine with a load near 40), nearly
   all in its last induction step, so it is not in ``make formal``, whose
   tasks aim at 5 minutes each. With Yices the same step had not ended after
@@ -522,8 +522,26 @@ Not proved
   the reservations in flight (each held once, never by a valid MSHR, and
   released by an allocation). Runs with fewer helpers failed the step
   within a few minutes on states that no reset reaches, and each failure
-  named the helper that was missing. At depth 2 the step fails within a
-  minute on ``helper_rsv_free``, on a state that has not been examined. A
+  named the helper that was missing. Run at depth 2, the step first failed
+  within a minute on ``helper_line_queue`` and then twice on
+  ``helper_line_free``, and each of those states gave one more helper. A
+  commit record's allocation carries the committed line, and its set is
+  that line's set (``helper_line_stages``, from ``commit_m_q``). Queued and
+  in-flight lines keep to the 8 tags per set of the run (``helper_line_queue``
+  and ``helper_line_stages``). Each queue entry's hold flag of the commit
+  stage agrees with the committed set (``helper_queue_held``, from
+  ``held_q``, ``busy_valid`` and ``busy_set``), which the queue tasks leave
+  out because they cut the commit record. The issue stage's registered
+  maintenance offer is the engine's current operation
+  (``helper_maint_offer``, from ``u_select.maint_valid_q`` and
+  ``u_select.maint_q``). With these the step at depth 2 did not fail, but
+  had not ended after about 13 minutes of processor time when it was
+  stopped, and at depth 3 ``make formal-tag.lines`` passed in 1,400 s of
+  processor time (1,395 s user, 5 s system, timed with ``time``) and 33
+  minutes of wall time, against 1,854 s before. It stays out of
+  ``make formal``. At depth 1 every property fails the step at once,
+  because a clocked assertion is checked on the values of the cycle before,
+  so the step at depth k assumes the properties over k - 1 cycles. A
   run that dropped the transitivity of the age matrix, the costly helper,
   ended its step in about a minute but failed, because a cycle in the age
   matrix lets a bank grant an issue with no entry selected. None of these
@@ -1046,10 +1064,11 @@ each run alone with its make target.
 
 The ``queue0`` and ``queue1`` tasks are not part of ``make formal``,
 because the gap that they assert does not hold, and ``lines``, which passes,
-takes 1,854 s of processor time, far over the 5 minutes aimed at for a task
-of ``make formal``. They run by hand with ``make formal-tag.queue0``,
-``make formal-tag.queue1`` and ``make formal-tag.lines``, with limits of an
-hour for the queue tasks and 5,600 s for ``lines``, three times its time.
+took 1,854 s of processor time and, with the helpers added since, 1,400 s,
+far over the 5 minutes aimed at for a task of ``make formal``. They run by
+hand with ``make formal-tag.queue0``, ``make formal-tag.queue1`` and ``make
+formal-tag.lines``, with limits of an hour for the queue tasks and 5,600 s
+for ``lines``, three times its longest time.
 The runs reported above were made by hand from ``formal/`` with a limit of
 30 minutes of processor time for each process. The passing ``lines`` run
 used a copy of ``tag.sby`` that differed only in its depth and engine,

@@ -717,12 +717,17 @@ module hs_fv_tag
   // its stage hold flags agree with the sets in the pipeline. Without them an
   // induction step may start from a cycle in the age matrix, which selects
   // nothing, or from a same-line flag that waits on an entry of another line.
+  //
+  // The queue tasks cut the commit record, so the commit stage's set is free
+  // there and only the lines task checks the hold flag of that stage.
 `ifdef HS_FV_QUEUE
   localparam int unsigned HELPER_FIRST = TRACK_BANK;
   localparam int unsigned HELPER_LAST = TRACK_BANK;
+  localparam int unsigned HELD_STAGES = HOLD_STAGES - 1;
 `else
   localparam int unsigned HELPER_FIRST = 0;
   localparam int unsigned HELPER_LAST = NUM_TAG_BANKS - 1;
+  localparam int unsigned HELD_STAGES = HOLD_STAGES;
 `endif
   for (genvar b = HELPER_FIRST; b <= HELPER_LAST; b++) begin : g_queue_helper
     logic    [REQ_QUEUE_DEPTH-1:0]                      q_valid;
@@ -763,7 +768,7 @@ module hs_fv_tag
             end
           end
         end
-        for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+        for (int unsigned s = 0; s < HELD_STAGES; s++) begin
           if (busy_valid[s]) begin
             held_ok[i] &= q_held[i][s] == (busy_set[s] == line_set(q_req[i].line));
           end
@@ -913,10 +918,10 @@ module hs_fv_tag
   end
 
   // Induction helpers. Queued lines and the lines in flight stay in their
-  // own bank, no two operations in a bank's pipeline share a set, a new
-  // access in flight finds its line free of MSHRs, a re-arm in flight names
-  // a live MSHR of its line, and a queue entry flags every live MSHR of its
-  // line.
+  // own bank and the run's tags, a commit allocates with its own line and
+  // set, no two operations in a bank's pipeline share a set, a new access in
+  // flight finds its line free of MSHRs, a re-arm in flight names a live
+  // MSHR of its line, and a queue entry flags every live MSHR of its line.
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_line_helper
     logic    [REQ_QUEUE_DEPTH-1:0]                q_valid;
     hs_req_t [REQ_QUEUE_DEPTH-1:0]                q_req;
@@ -952,6 +957,7 @@ module hs_fv_tag
       for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
         if (q_valid[i]) begin
           queue_ok &= (q_req[i].line[0] == 1'(b)) && !q_req[i].replay && !q_req[i].rearm;
+          queue_ok &= q_req[i].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0;
           for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
             if (mshr_valid[m] && (mshr_line[m] == q_req[i].line)) begin
               queue_ok &= q_mshr[i][m];
@@ -973,6 +979,7 @@ module hs_fv_tag
       for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
         if (stage_valid[s]) begin
           stage_ok &= stage_req[s].line[0] == 1'(b);
+          stage_ok &= stage_req[s].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0;
           stage_ok &= busy_set[s] == line_set(stage_req[s].line);
           stage_ok &= stage_req[s].replay || !stage_req[s].rearm;
           stage_ok &= flight_op[b][s].mshr_took == needs_mshr(
@@ -990,8 +997,19 @@ module hs_fv_tag
       end
       if (u_pipe.g_bank[b].u_bank.valid_m_q) begin
         stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.rec.line[0] == 1'(b);
+        stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.mshr_alloc.line ==
+            u_pipe.g_bank[b].u_bank.commit_m_q.rec.line;
+        stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.rec.set ==
+            line_set(u_pipe.g_bank[b].u_bank.commit_m_q.rec.line);
       end
     end
+
+    // The issue stage's registered maintenance offer is the engine's current
+    // operation (u_select.maint_valid_q and maint_q)
+    helper_maint_offer :
+    assert property (@(posedge clk_i) !rst_ni || !u_pipe.g_bank[b].u_bank.u_select.maint_valid_q
+                     || (maint_valid_i[b]
+                         && (u_pipe.g_bank[b].u_bank.u_select.maint_q == maint_i[b])));
 
     helper_line_queue :
     assert property (@(posedge clk_i) !rst_ni || queue_ok);
