@@ -512,10 +512,10 @@ Not proved
   guarantees listed under `Assumptions`_. ``mshr.prove`` proves one MSHR
   per line in the real file on the allocation rule. One of the file's
   guarantees, that a re-arm replay carries its MSHR's line, is proved in
-  ``mshr.prove`` (``helper_replay_line``), like the others. The ``lines`` task took 1,854 s of processor
-  time (36 minutes of wall time on a machine with a load near 40), nearly
-  all in its last induction step, so it is not in ``make formal``, whose
-  tasks aim at 5 minutes each. With Yices the same step had not ended after
+  ``mshr.prove`` (``helper_replay_line``), like the others. The ``lines``
+  task took 1,854 s of processor time (36 minutes of wall time on a
+  machine with a load near 40), nearly all in its last induction step, so
+  it is not in ``make formal``, whose tasks aim at 5 minutes each. With Yices the same step had not ended after
   about 14 minutes of processor time when it was stopped. The helpers cover
   the queue (order, matrices, stage holds and MSHR flags), the pipeline
   stages (bank, set, MSHR flag and re-arm of every operation in flight) and
@@ -539,10 +539,11 @@ Not proved
   stopped, and at depth 3 ``make formal-tag.lines`` passed in 1,400 s of
   processor time (1,395 s user, 5 s system, timed with ``time``) and 33
   minutes of wall time, against 1,854 s before. It stays out of
-  ``make formal``. At depth 1 every property fails the step at once,
-  because a clocked assertion is checked on the values of the cycle before,
-  so the step at depth k assumes the properties over k - 1 cycles. A
-  run that dropped the transitivity of the age matrix, the costly helper,
+  ``make formal``. At depth 1 every property failed the step at once, on a
+  trace whose last cycle is in reset. A clocked assertion appears to be
+  checked on the values of the cycle before (``queue_case`` also reports
+  its failure one step after the cycle of the gap), so the step at depth k
+  assumes the properties over k - 1 cycles. A run that dropped the transitivity of the age matrix, the costly helper,
   ended its step in about a minute but failed, because a cycle in the age
   matrix lets a bank grant an issue with no entry selected. None of these
   runs found a fault in the RTL. Before the ``lines`` task, PDR on the tag
