@@ -539,7 +539,10 @@ Not proved
   stopped, and at depth 3 ``make formal-tag.lines`` passed in 1,400 s of
   processor time (1,395 s user, 5 s system, timed with ``time``) and 33
   minutes of wall time, against 1,854 s before. It stays out of
-  ``make formal``. At depth 1 every property failed the step at once, on a
+  ``make formal``. A copy of the task run by hand with the read data of
+  both banks' tag and state arrays cut to free values also passed at depth
+  3, in 1,462 s of processor time, so the arrays and their decoders are not
+  where the step spends its time. At depth 1 every property failed the step at once, on a
   trace whose last cycle is in reset. A clocked assertion appears to be
   checked on the values of the cycle before (``queue_case`` also reports
   its failure one step after the cycle of the gap), so the step at depth k
