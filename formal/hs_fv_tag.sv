@@ -596,6 +596,81 @@ module hs_fv_tag
     end
   end
 
+`ifdef HS_FV_QUEUE_CASE
+  // Directed case of the gap, for the queue_case task. Read S (line 2, set 2)
+  // waits for an MSHR reservation while four younger writes pass it, so it is
+  // starved, and then its line takes an MSHR whose list is full. The followed
+  // read T (line 0, set 0) is pushed while write X of set 0 issues, write Q
+  // of set 2 issues three cycles later, and S's MSHR frees in the next cycle.
+  // S then holds T back as a starved entry while Q holds set 2, and when the
+  // set is free bank 1 takes the prediction slot.
+  logic           [5:0] case_cycle_q;
+  hs_tag_commit_t       case_commit;
+
+  always_ff @(posedge clk_i) begin
+    if (first_q) begin
+      case_cycle_q <= 6'd1;
+    end else if (case_cycle_q != '1) begin
+      case_cycle_q <= case_cycle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    case_commit = u_pipe.g_bank[0].u_bank.commit_d;
+    case_commit.mshr_alloc_valid = 1'b0;
+    case_commit.mshr_alloc = '0;
+    if (!first_q) begin
+      assume (rst_ni);
+
+      // Quiet environment
+      assume (case_commit == '0);
+      assume (!u_pipe.g_bank[0].u_bank.may_write);
+      assume (!req_valid_i[1] && (maint_valid_i == '0) && !replay_valid_i);
+      assume (!cfg_drain_req_i && owner_init_done_i && pred_ready_i);
+      assume ((wbb_valid_i == '0) && (owt_valid_i == '0) && !owt_alloc_valid_i);
+      assume ((owt_retire_i == '0) && (dq_pop_i == '0) && wbb_rsv_valid_i[0]);
+
+      // Bank 1 offers a predicted request from cycle 24 on, and nothing before
+      if (case_cycle_q < 6'd24) begin
+        assume (!u_pipe.g_bank[1].u_bank.any_valid_o && !u_pipe.g_bank[1].u_bank.np_valid_o);
+      end else begin
+        assume (u_pipe.g_bank[1].u_bank.any_valid_o && u_pipe.g_bank[1].u_bank.any_pred_o);
+      end
+
+      // MSHR 0 takes line 2 at the commit of cycle 14 and frees in cycle 20
+      assume (mshr_valid_i[NUM_MSHRS-1:1] == '0);
+      assume (mshr_valid_i[0] == ((case_cycle_q >= 6'd15) && (case_cycle_q <= 6'd19)));
+      assume (mshr_line_i[0] == hs_line_t'(2));
+      assume (mshr_full_i[0]);
+      assume (mshr_rsv_valid_i[0] == (case_cycle_q >= 6'd15));
+      assume (u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc_valid == (case_cycle_q == 6'd13));
+      if (case_cycle_q == 6'd13) begin
+        assume (u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc.idx == '0);
+        assume (u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc.line == hs_line_t'(2));
+        assume (!u_pipe.g_bank[0].u_bank.commit_d.mshr_alloc.rearm);
+      end
+
+      // Pushes: S, four passing writes, X, T (followed) and Q
+      assume (track_i == (case_cycle_q == 6'd15));
+      case (case_cycle_q)
+        6'd3, 6'd4, 6'd5, 6'd6, 6'd7, 6'd8, 6'd15, 6'd18: assume (req_valid_i[0]);
+        default: assume (!req_valid_i[0]);
+      endcase
+      case (case_cycle_q)
+        6'd3, 6'd15: assume (req_i[0].op == OP_READ);
+        default: assume ((req_i[0].op == OP_WRITE) && req_i[0].full_line);
+      endcase
+      case (case_cycle_q)
+        6'd3: assume (req_i[0].line[2:0] == 3'd2);
+        6'd4, 6'd6, 6'd8: assume (req_i[0].line[2:0] == 3'd4);
+        6'd5, 6'd7, 6'd18: assume (req_i[0].line[2:0] == 3'd6);
+        6'd15: assume (req_i[0].line[2:0] == 3'd0);
+        default: ;
+      endcase
+    end
+  end
+`endif
+
   // Each older entry that leaves buys QUEUE_GAP + 1 cycles, so the age stays
   // within the bound
   queue_wait_gap :
@@ -642,12 +717,17 @@ module hs_fv_tag
   // its stage hold flags agree with the sets in the pipeline. Without them an
   // induction step may start from a cycle in the age matrix, which selects
   // nothing, or from a same-line flag that waits on an entry of another line.
+  //
+  // The queue tasks cut the commit record, so the commit stage's set is free
+  // there and only the lines task checks the hold flag of that stage.
 `ifdef HS_FV_QUEUE
   localparam int unsigned HELPER_FIRST = TRACK_BANK;
   localparam int unsigned HELPER_LAST = TRACK_BANK;
+  localparam int unsigned HELD_STAGES = HOLD_STAGES - 1;
 `else
   localparam int unsigned HELPER_FIRST = 0;
   localparam int unsigned HELPER_LAST = NUM_TAG_BANKS - 1;
+  localparam int unsigned HELD_STAGES = HOLD_STAGES;
 `endif
   for (genvar b = HELPER_FIRST; b <= HELPER_LAST; b++) begin : g_queue_helper
     logic    [REQ_QUEUE_DEPTH-1:0]                      q_valid;
@@ -688,7 +768,7 @@ module hs_fv_tag
             end
           end
         end
-        for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
+        for (int unsigned s = 0; s < HELD_STAGES; s++) begin
           if (busy_valid[s]) begin
             held_ok[i] &= q_held[i][s] == (busy_set[s] == line_set(q_req[i].line));
           end
@@ -838,10 +918,10 @@ module hs_fv_tag
   end
 
   // Induction helpers. Queued lines and the lines in flight stay in their
-  // own bank, no two operations in a bank's pipeline share a set, a new
-  // access in flight finds its line free of MSHRs, a re-arm in flight names
-  // a live MSHR of its line, and a queue entry flags every live MSHR of its
-  // line.
+  // own bank and the run's tags, a commit allocates with its own line and
+  // set, no two operations in a bank's pipeline share a set, a new access in
+  // flight finds its line free of MSHRs, a re-arm in flight names a live
+  // MSHR of its line, and a queue entry flags every live MSHR of its line.
   for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_line_helper
     logic    [REQ_QUEUE_DEPTH-1:0]                q_valid;
     hs_req_t [REQ_QUEUE_DEPTH-1:0]                q_req;
@@ -877,6 +957,7 @@ module hs_fv_tag
       for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
         if (q_valid[i]) begin
           queue_ok &= (q_req[i].line[0] == 1'(b)) && !q_req[i].replay && !q_req[i].rearm;
+          queue_ok &= q_req[i].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0;
           for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
             if (mshr_valid[m] && (mshr_line[m] == q_req[i].line)) begin
               queue_ok &= q_mshr[i][m];
@@ -898,6 +979,7 @@ module hs_fv_tag
       for (int unsigned s = 0; s < HOLD_STAGES - 1; s++) begin
         if (stage_valid[s]) begin
           stage_ok &= stage_req[s].line[0] == 1'(b);
+          stage_ok &= stage_req[s].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0;
           stage_ok &= busy_set[s] == line_set(stage_req[s].line);
           stage_ok &= stage_req[s].replay || !stage_req[s].rearm;
           stage_ok &= flight_op[b][s].mshr_took == needs_mshr(
@@ -915,8 +997,19 @@ module hs_fv_tag
       end
       if (u_pipe.g_bank[b].u_bank.valid_m_q) begin
         stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.rec.line[0] == 1'(b);
+        stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.mshr_alloc.line ==
+            u_pipe.g_bank[b].u_bank.commit_m_q.rec.line;
+        stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.rec.set ==
+            line_set(u_pipe.g_bank[b].u_bank.commit_m_q.rec.line);
       end
     end
+
+    // The issue stage's registered maintenance offer is the engine's current
+    // operation (u_select.maint_valid_q and maint_q)
+    helper_maint_offer :
+    assert property (@(posedge clk_i) !rst_ni || !u_pipe.g_bank[b].u_bank.u_select.maint_valid_q
+                     || (maint_valid_i[b]
+                         && (u_pipe.g_bank[b].u_bank.u_select.maint_q == maint_i[b])));
 
     helper_line_queue :
     assert property (@(posedge clk_i) !rst_ni || queue_ok);
