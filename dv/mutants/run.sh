@@ -47,18 +47,24 @@ make_copy() {
   cp -r Makefile tools rtl dv sw formal "$1"/
 }
 
-# The Makefile's target of a test: unit.NAME, or full.NAME.SEED with the seed
-# that dv/tests.list gives it
+# The Makefile's target of a test: unit.NAME, full.NAME.SEED with the seed
+# that dv/tests.list gives it, or pnr.NAME.SEED for a test that only
+# dv/tests_pnr.list holds
 test_target() {
   local test=$1 seed
   if [[ $test == unit_* ]]; then
     [ -f "dv/unit/${test#unit_}/files.f" ] || return 3
     echo "unit.${test#unit_}"
-  else
-    seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests.list)
-    [ -n "$seed" ] || return 3
-    echo "full.$test.$seed"
+    return
   fi
+  seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests.list)
+  if [ -n "$seed" ]; then
+    echo "full.$test.$seed"
+    return
+  fi
+  seed=$(awk -v t="$test" '$1 == t { print $2; exit }' dv/tests_pnr.list)
+  [ -n "$seed" ] || return 3
+  echo "pnr.$test.$seed"
 }
 
 # Run one test in a copy through the Makefile's own target for that test
