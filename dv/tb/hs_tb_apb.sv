@@ -1,6 +1,7 @@
 // APB4 requester with blocking read and write tasks
 module hs_tb_apb
   import hs_pkg::*;
+  import hs_tb_pkg::*;
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -17,6 +18,9 @@ module hs_tb_apb
 );
 
   bit busy;
+  longint cycle;
+
+  always_ff @(posedge clk_i) cycle <= cycle + 1;
 
   initial begin
     psel_o    = 1'b0;
@@ -46,6 +50,32 @@ module hs_tb_apb
     rdata = prdata_i;
     error = pslverr_i;
     @(negedge clk_i);
+    psel_o    = 1'b0;
+    penable_o = 1'b0;
+    busy = 0;
+  endtask
+
+  // A run of transfers with no idle cycle between them: each setup phase
+  // follows the previous access phase at once, with PSEL kept high
+  task automatic transfers(ref hs_apb_xfer_t xfers[$]);
+    while (busy) @(posedge clk_i);
+    busy = 1;
+    @(negedge clk_i);
+    foreach (xfers[i]) begin
+      psel_o    = 1'b1;
+      penable_o = 1'b0;
+      pwrite_o  = xfers[i].write;
+      paddr_o   = APB_ADDR_W'(xfers[i].addr);
+      pwdata_o  = xfers[i].wdata;
+      pstrb_o   = xfers[i].write ? xfers[i].strb : '0;
+      @(negedge clk_i);
+      penable_o = 1'b1;
+      do @(posedge clk_i); while (!pready_i);
+      xfers[i].rdata = prdata_i;
+      xfers[i].error = pslverr_i;
+      xfers[i].done  = cycle;
+      @(negedge clk_i);
+    end
     psel_o    = 1'b0;
     penable_o = 1'b0;
     busy = 0;

@@ -24,6 +24,18 @@ package hs_tb_pkg;
     return int'($ceil(-27.7 / $ln(real'(low_pct) / 100.0)));
   endfunction
 
+  // One APB transfer of a back-to-back run, with its read data, its PSLVERR
+  // and the cycle in which its access phase completed
+  typedef struct {
+    bit          write;
+    bit [11:0]   addr;
+    bit [31:0]   wdata;
+    bit [3:0]    strb;
+    bit [31:0]   rdata;
+    bit          error;
+    longint      done;
+  } hs_apb_xfer_t;
+
   localparam bit [1:0] BURST_FIXED = 2'd0;
   localparam bit [1:0] BURST_INCR = 2'd1;
   localparam bit [1:0] BURST_WRAP = 2'd2;
