@@ -146,9 +146,13 @@ task automatic test_meet_append_gap();
   port_log_on = 0;
   port_log.delete();
   $display("meet_append_gap: %0d cases with C queued ahead of B", swapped);
-  foreach (spacing[apart])
+  foreach (spacing[apart]) begin
     $display("meet_append_gap: appends of B and C %0d cycles apart in %0d cases", apart,
              spacing[apart]);
+    check(apart >= 2, $sformatf("B and C both appended, never in two cycles running (%0d apart)",
+                                apart));
+  end
+  check(spacing.exists(2), "C appended in the second cycle after B's append");
   check_counters();
 endtask
 
@@ -254,6 +258,99 @@ task automatic test_meet_list_full();
            x_before_last, x_after_last);
   check(x_before_last > 0 && x_after_last > 0,
         "the sweep covers X before and after the last target of the full list commits");
+  check_counters();
+endtask
+
+// Read A of L is bypassed and B of L is appended to its MSHR. Read C of L is
+// sent from 12 cycles before A's last fill beat to 16 after it, so that its
+// append falls before the fill's first beat, in the cycle of that beat, in
+// each cycle that B spends in the replay port and around the free or the
+// re-arm. With B a read, B is served from A's fill, and so is C exactly when
+// it was appended before the first beat. Later, C re-arms the MSHR or issues
+// after the free, and either way fetches L again. Whether C is served must
+// change with the offset once, and the sweep must see both. With B a
+// partial write, B re-arms the MSHR with a way after the fill and C, behind
+// B in every case, hits the way that B's fill wrote, so L is fetched twice.
+localparam int SERVED_FIRST = -12;
+localparam int SERVED_LAST = 16;
+
+task automatic test_meet_served_slot();
+  longint fill_time;
+  bit served[int];
+  int unsigned kinds_seen[commit_kind_e];
+  u_mem.read_latency = 40;
+  u_mem.jitter = 0;
+  bypass_all(1);
+
+  // One fetch measures the time from the AR handshake to the last fill beat
+  begin
+    hs_addr_t l = merge_addr(900, 1900);
+    longint t0 = cycle;
+    hs_txn a = read_line(l, 12'h9a0, make_user(16'h9a00));
+    wait_idle();
+    fill_time = fetch_done(line_at(l), t0) - a.t_addr;
+  end
+
+  for (int variant = 0; variant < 2; variant++) begin
+    for (int offset = SERVED_FIRST; offset <= SERVED_LAST; offset++) begin
+      int k = variant * 40 + offset - SERVED_FIRST;
+      hs_addr_t l = merge_addr(901 + k, 1902 + 2 * k);
+      hs_line_t line = line_at(l);
+      int unsigned pc = 16'h9b00 + 16 * k;
+      string what = $sformatf("%s B, offset %0d", variant ? "write" : "read", offset);
+      int start = commit_log.size();
+      longint t0 = cycle;
+      int c[$];
+      hs_txn a;
+      a = read_line(l, 12'h9a1, make_user(pc));
+      sent_and_settled(a, 2);
+      void'(meet_send(variant ? MEET_WRITE : MEET_READ, l, 12'h9a2, pc + 1, 1));
+      while (cycle < a.t_addr + fill_time + offset) @(posedge clk);
+      void'(read_half(l, 12'h9a3, make_user(pc + 2)));
+      wait_idle();
+
+      line_commits(start, line, c);
+      check(c.size() == 3 + variant, $sformatf("%s: %0d commits of L", what, c.size()));
+      for (int i = 0; i < c.size(); i++)
+      check(commit_log[c[i]].pc == PC_W'(pc + i - ((variant && i > 1) ? 1 : 0)), $sformatf(
+            "%s: commit %0d of L is of request %0d", what, i, int'(commit_log[c[i]].pc) - int'(pc)));
+      if (c.size() != 3 + variant) continue;
+      expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, {what, ": A"});
+      if (variant == 0) begin
+        commit_kind_e kind = commit_kind(c[2]);
+        expect_commit(c[1], OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, {what, ": B served"});
+        check(kind != COMMIT_REPLAY && commit_log[c[2]].outcome == OUT_BYPASS, $sformatf(
+              "%s: C bypassed, %s", what, commit_text(c[2])));
+        kinds_seen[kind] = kinds_seen.exists(kind) ? kinds_seen[kind] + 1 : 1;
+        served[offset] = kind == COMMIT_FROM_FILL;
+        check(line_fetches(line, t0) == (served[offset] ? 1 : 2), $sformatf(
+              "%s: L fetched %0d times for C %s, AR at %s", what, line_fetches(line, t0),
+              commit_text(c[2]), fetch_cycles(line, t0)));
+      end else begin
+        expect_commit(c[1], OP_WRITE, COMMIT_MERGED, OUT_MISS, {what, ": B re-arms"});
+        expect_commit(c[2], OP_WRITE, COMMIT_REPLAY, OUT_HIT, {what, ": B replays"});
+        expect_commit(c[3], OP_READ, COMMIT_MERGED, OUT_HIT, {what, ": C"});
+        check(line_fetches(line, t0) == 2, $sformatf(
+              "%s: L fetched %0d times, AR at %s", what, line_fetches(line, t0),
+              fetch_cycles(line, t0)));
+      end
+    end
+  end
+  bypass_all(0);
+  begin
+    bit late[int];
+    int at;
+    foreach (served[o]) late[o] = !served[o];
+    at = meet_threshold(late);
+    foreach (kinds_seen[kind])
+      $display("meet_served_slot: C after a served B committed as %s %0d times", kind.name(),
+               kinds_seen[kind]);
+    $display("meet_served_slot: C served up to offset %0d", at - 1);
+    check(at > SERVED_FIRST && at <= SERVED_LAST, $sformatf(
+          "C is served at the early offsets and never after the first late one (threshold %0d)", at));
+  end
+  check(kinds_seen.exists(COMMIT_MERGED) && kinds_seen.exists(COMMIT_NEW),
+        "the sweep covers C re-arming the MSHR and C after the free");
   check_counters();
 endtask
 
@@ -740,6 +837,7 @@ task automatic run_meet_test(string name, output bit found);
   case (name)
     "meet_append_gap": test_meet_append_gap();
     "meet_list_full":  test_meet_list_full();
+    "meet_served_slot": test_meet_served_slot();
     "meet_banks":      test_meet_banks();
     "meet_apb":        test_meet_apb();
     "meet_w1c":        test_meet_w1c();
