@@ -581,6 +581,79 @@ task automatic test_meet_apb();
   check_counters();
 endtask
 
+// CNT_CLEAR written back to back with reads of PRED_HIT and ERR_COUNT while
+// reads hit. Commits that appear in the record in the cycle of the clear's
+// access phase or later are counted after it and earlier ones are not, so
+// each read must give the hits from that cycle up to two or three cycles
+// before its own access phase, as in meet_apb. The sweep must see hits in
+// the clear's own cycle and in the cycle before it. The model's counters are
+// cleared with the slice's once the traffic has drained, and checked after a
+// little more.
+localparam int unsigned CLEAR_RUNS = 150;
+
+task automatic test_meet_clear();
+  bit done = 0;
+  int unsigned at_clear = 0;
+  int unsigned before_clear = 0;
+  int unsigned reads = 0;
+  u_mem.read_latency = 30;
+  for (int i = 0; i < 12; i++) void'(read_line(make_addr(i, 300 + i % 6), 12'h9c0, make_user(16'h9c00)));
+  wait_idle();
+
+  fork
+    begin
+      for (int i = 0; i < 4000; i++) begin
+        void'(read_line(make_addr($urandom_range(11), 300 + $urandom_range(5)), sid_t'($urandom_range(7)),
+                        make_user(16'h9c01 + $urandom_range(3))));
+        wait_transfers(16);
+      end
+      done = 1;
+    end
+
+    begin
+      for (int run = 0; run < CLEAR_RUNS; run++) begin
+        hs_apb_xfer_t xfers[$];
+        longint cleared;
+        xfers.push_back('{write: 1, addr: REG_CNT_CLEAR, wdata: CNT_CLEAR_ALL, strb: '1, default: 0});
+        for (int j = 0; j < $urandom_range(2, 5); j++)
+        xfers.push_back('{addr: reg_cnt_lo(CNT_PRED_HIT), strb: '1, default: 0});
+        xfers.push_back('{addr: REG_ERR_COUNT, strb: '1, default: 0});
+        u_apb.transfers(xfers);
+        cleared = xfers[0].done;
+        if (meet_hits_by(cleared) != meet_hits_by(cleared - 1)) at_clear++;
+        if (meet_hits_by(cleared - 1) != meet_hits_by(cleared - 2)) before_clear++;
+        foreach (xfers[j]) begin
+          string what = $sformatf("run %0d transfer %0d", run, j);
+          check(!xfers[j].error, $sformatf("%s: PSLVERR", what));
+          if (xfers[j].addr == REG_ERR_COUNT)
+            check(xfers[j].rdata == 0, $sformatf("%s: ERR_COUNT reads %0d", what, xfers[j].rdata));
+          else if (xfers[j].addr == reg_cnt_lo(CNT_PRED_HIT)) begin
+            longint low = meet_hits_by(xfers[j].done - 3) - meet_hits_by(cleared - 1);
+            longint high = meet_hits_by(xfers[j].done - 2) - meet_hits_by(cleared - 1);
+            reads++;
+            check(longint'(xfers[j].rdata) >= low && longint'(xfers[j].rdata) <= high, $sformatf(
+                  "%s: PRED_HIT reads %0d %0d cycles after the clear, the record gives %0d to %0d",
+                  what, xfers[j].rdata, xfers[j].done - cleared, low, high));
+          end
+        end
+        cycles($urandom_range(5));
+      end
+      wait (done);
+    end
+  join
+  wait_idle();
+  reg_write(REG_CNT_CLEAR, CNT_CLEAR_ALL);
+  for (int i = 0; i < 200; i++)
+  void'(read_line(make_addr($urandom_range(15), 300 + $urandom_range(5)), sid_t'(i % 8),
+                  make_user(16'h9c05)));
+  wait_idle();
+  $display("meet_clear: %0d clears, %0d PRED_HIT reads, hits in the clear's cycle in %0d runs and in the cycle before in %0d",
+           CLEAR_RUNS, reads, at_clear, before_clear);
+  check(at_clear > 0 && before_clear > 0,
+        "the sweep has hits in the clear's own cycle and in the cycle before it");
+  check_counters();
+endtask
+
 // First cycle at or after a cycle in which irq_o is high, kept by a monitor
 longint meet_irq_from;
 longint meet_irq_rise;
@@ -631,9 +704,12 @@ endfunction
 // and it ends clear only when the clear came after the event. ERR_STATUS
 // .VALID, with the log holding an older event: a clear before the new event
 // lets the log take it, and a clear in its cycle or later leaves the log
-// empty with OVERFLOW set, so the event is never lost. Both outcomes move
-// with the offset at one threshold, and the two thresholds lie one cycle
-// apart, because the log is empty only from the cycle after the clear.
+// empty with OVERFLOW set, so the event is never lost. ERR_STATUS.OVERFLOW,
+// with the log full: a clear in the event's cycle leaves it set, as for
+// IRQ_STATUS. Each outcome moves with the offset at one threshold. The
+// thresholds of IRQ_STATUS and OVERFLOW are the same, and that of VALID lies
+// one cycle earlier, because the log is empty only from the cycle after the
+// clear.
 localparam int W1C_FIRST = -4;
 localparam int W1C_LAST = 4;
 
@@ -643,8 +719,10 @@ task automatic test_meet_w1c();
   longint rise;
   bit irq_late[int];
   bit log_late[int];
+  bit overflow_late[int];
   int irq_at;
   int log_at;
+  int overflow_at;
   int k = 0;
   hs_txn a;
   bit [31:0] value;
@@ -715,9 +793,40 @@ task automatic test_meet_w1c();
     u_apb.write(REG_IRQ_STATUS, IRQ_ALL);
   end
 
+  // ERR_STATUS.OVERFLOW cleared around a third event, with the log full
+  for (int offset = W1C_FIRST; offset <= W1C_LAST; offset++) begin
+    longint done;
+    int rel;
+    hs_txn earlier;
+    for (int e = 0; e < 2; e++) meet_fill_event(k++, -1, 0, 12'h0, 32'h0, unused_done, rise, earlier);
+    u_apb.write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_read(REG_ERR_STATUS, value);
+    check(value == (ERR_STATUS_VALID | ERR_STATUS_OVERFLOW), $sformatf(
+          "OVERFLOW clear at offset %0d: the log holds an event and OVERFLOW is set (%h)", offset,
+          value));
+    meet_fill_event(k++, delay, offset, REG_ERR_STATUS, ERR_STATUS_OVERFLOW, done, rise, a);
+    reg_read(REG_ERR_STATUS, value);
+    rel = int'(done - rise);
+    $display("meet_w1c: ERR_STATUS.OVERFLOW clear %0d cycles after irq_o rose, ERR_STATUS %h", rel,
+             value);
+    check(rise >= 0, $sformatf("OVERFLOW clear at offset %0d: irq_o rose for the event", offset));
+    check((value & ERR_STATUS_VALID) != 0, $sformatf(
+          "OVERFLOW clear at offset %0d: the log still holds the first event (%h)", offset, value));
+    if (rise >= 0) overflow_late[rel] = (value & ERR_STATUS_OVERFLOW) == 0;
+    u_apb.write(REG_ERR_STATUS, ERR_STATUS_VALID | ERR_STATUS_OVERFLOW);
+    u_apb.write(REG_IRQ_STATUS, IRQ_ALL);
+  end
+
   u_apb.write(REG_IRQ_ENABLE, 32'h0);
   irq_at = meet_threshold(irq_late);
   log_at = meet_threshold(log_late);
+  overflow_at = meet_threshold(overflow_late);
+  $display("meet_w1c: OVERFLOW clears from %0d cycles after irq_o's rise", overflow_at);
+  check(overflow_at == irq_at, $sformatf(
+        "OVERFLOW ends clear exactly when the clear follows the event (threshold %0d, IRQ %0d)",
+        overflow_at, irq_at));
+  check(overflow_late.exists(overflow_at - 1) && overflow_late.exists(overflow_at),
+        "the OVERFLOW sweep covers both sides of its threshold");
   $display("meet_w1c: IRQ_STATUS clears from %0d cycles after irq_o's rise, the log takes the event up to %0d",
            irq_at, log_at - 1);
   check(irq_at == 0 || irq_at == -1, $sformatf(
@@ -840,6 +949,7 @@ task automatic run_meet_test(string name, output bit found);
     "meet_served_slot": test_meet_served_slot();
     "meet_banks":      test_meet_banks();
     "meet_apb":        test_meet_apb();
+    "meet_clear":      test_meet_clear();
     "meet_w1c":        test_meet_w1c();
     "meet_maint_way":  test_meet_maint_way();
     default:           found = 0;
