@@ -850,8 +850,11 @@ endtask
 // invalidate. The operation is started 1,000 cycles after R0's
 // handshake and must complete within the limit that starve_maint_append
 // takes from the specification's rules. The stream then stops, and the
-// operation must complete in any case.
-task automatic test_meet_maint_way();
+// operation must complete in any case. In the second form the fills are
+// good and the operation is started 50 cycles after R0's handshake, while
+// R0's fetch is out and the writes are being appended, so it must wait for
+// that MSHR and then complete. Its writes hit way 0 after the fill.
+task automatic test_meet_maint_way(bit fail_fills = 1, int unsigned start_after = APPEND_START);
   hs_addr_t line_addr = make_addr(72, 10);
   hs_line_t line = line_at(line_addr);
   int unsigned set = 10;
@@ -873,7 +876,7 @@ task automatic test_meet_maint_way();
 
   maint_irq_only();
   reg_write(reg_part(1), 32'h0000_0001);
-  u_mem.read_latency = 100;
+  u_mem.read_latency = fail_fills ? 100 : 200;
   u_mem.write_latency = APPEND_WRITE_LATENCY;
   u_mem.fail_resp = RESP_SLVERR;
   cycles(2);
@@ -884,7 +887,7 @@ task automatic test_meet_maint_way();
   fork
     begin : write_stream
       while (!stop) begin
-        if (!u_mem.fail_next_read.exists(line)) u_mem.fail_next_read[line] = '1;
+        if (fail_fills && !u_mem.fail_next_read.exists(line)) u_mem.fail_next_read[line] = '1;
         drop_answered(writes);
         while (pending(writes) < APPEND_WRITES) begin
           writes.push_back(write_bytes(line_addr + 8 * (sent % 8), 3, sid_t'(12'h980 + sent % 16),
@@ -898,7 +901,7 @@ task automatic test_meet_maint_way();
 
     begin : operation
       while (first_read.t_addr == 0 && cycle < max_cycles) @(posedge clk);
-      while (cycle < first_read.t_addr + APPEND_START) @(posedge clk);
+      while (cycle < first_read.t_addr + start_after) @(posedge clk);
       answered_before = sent - pending(writes);
       fetches_during = line_fetches(line, 0);
       maint_start(MAINT_CINV, MAINT_MODE_SETWAY, 0, set, 0, error);
@@ -929,7 +932,10 @@ task automatic test_meet_maint_way();
         "maint_way: MAINT_STATUS shows the operation done within %0d cycles of START while the writes went on",
         limit));
   check(answered_during > 0, "maint_way: the writes of L went on during the operation");
-  check(allocations > 1, "maint_way: writes of L took way 0 again after a failed fill");
+  if (fail_fills)
+    check(allocations > 1, "maint_way: writes of L took way 0 again after a failed fill");
+  else
+    check(done_cycle > fetch_done(line, 0), "maint_way: the operation completes after R0's fill");
 
   // Without the stream the operation must finish
   maint_wait(1, status, "maint_way");
@@ -952,6 +958,7 @@ task automatic run_meet_test(string name, output bit found);
     "meet_clear":      test_meet_clear();
     "meet_w1c":        test_meet_w1c();
     "meet_maint_way":  test_meet_maint_way();
+    "meet_maint_way_fill": test_meet_maint_way(0, 50);
     default:           found = 0;
   endcase
 endtask
