@@ -433,6 +433,7 @@ task automatic test_meet_banks(int unsigned count = 3000);
   $display(
       "meet_banks: all four data banks owed work in %0d of %0d cycles, R held back in %0d, %0d atomic values checked",
       all_busy, run_cycles, r_held, sb.atomic_values_checked);
+  // These two floors check the stimulus, not the slice
   check(all_busy * 10 >= run_cycles, "all four data banks owed work in a tenth of the cycles");
   check(r_held * 10 >= run_cycles, "R was held back in a tenth of the cycles");
   check_counters();
