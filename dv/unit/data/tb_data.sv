@@ -156,6 +156,13 @@ module tb;
   longint unsigned ue_logged = 0;
   longint unsigned bresp_slverr = 0;
 
+  // Arrival and credit return cycles of each bank's data operations
+  bit              timing_on = 1'b0;
+  longint unsigned arrival_open         [NUM_DATA_BANKS] [$];
+  longint unsigned arrival_done         [NUM_DATA_BANKS] [$];
+  longint unsigned pop_done             [NUM_DATA_BANKS] [$];
+  longint unsigned rdb_done             [$];
+
   function automatic int key_of(int unsigned bank, hs_data_row_t row);
     return int'(bank * DATA_BANK_ROWS) + int'(row);
   endfunction
@@ -607,7 +614,18 @@ module tb;
       end
     end
 
+    if (rdb_wr_valid && timing_on) begin
+      rdb_done.push_back(cycle);
+    end
+
     for (int unsigned b = 0; b < NUM_DATA_BANKS; b++) begin
+      if (dq_pop[b] && (arrival_open[b].size() != 0)) begin
+        longint unsigned arrived = arrival_open[b].pop_front();
+        if (timing_on) begin
+          arrival_done[b].push_back(arrived);
+          pop_done[b].push_back(cycle);
+        end
+      end
       if (dq_pop[b]) begin
         credits[b]++;
         if (credits[b] > DATA_QUEUE_DEPTH) begin
@@ -645,6 +663,7 @@ module tb;
     end
     for (int i = 0; i < NUM_DATA_BANKS; i++) begin
       credits[i] = DATA_QUEUE_DEPTH;
+      arrival_open[i].delete();
     end
     dop_script0.delete();
     dop_script1.delete();
@@ -702,6 +721,7 @@ module tb;
       for (int unsigned t = 0; t < NUM_TAG_BANKS; t++) begin
         if (dop_valid[t]) begin
           model_dop(dop[t]);
+          arrival_open[bank_of(dop[t].set)].push_back(cycle);
         end
       end
       if (fill_valid && fill_ready) begin
@@ -1042,6 +1062,100 @@ module tb;
     wait_idle("fill stream");
   endtask
 
+  function automatic void timing_clear();
+    for (int unsigned b = 0; b < NUM_DATA_BANKS; b++) begin
+      arrival_done[b].delete();
+      pop_done[b].delete();
+    end
+    rdb_done.delete();
+  endfunction
+
+  // An operation with nothing to move (an invalidate, or no action, without a
+  // readout) takes one issue cycle, and a credit comes back one cycle after the
+  // operation's last row access issues. On an idle bank its credit therefore
+  // returns as soon after arrival as that of a one-beat read, and a run of
+  // them sent back to back leaves the bank as fast as it arrives, so a read
+  // queued behind the run starts as it would on an idle bank.
+  localparam int unsigned EMPTY_RUN = 6;
+
+  task automatic empty_ops();
+    for (int unsigned bank = 0; bank < NUM_DATA_BANKS; bank++) begin
+      hs_set_t         set = pool_set(bank, (bank + 3) % POOL_SETS);
+      longint unsigned read_credit;
+      longint unsigned read_rdb;
+      string           what = $sformatf("empty operations, bank %0d", bank);
+
+      // Reference: one one-beat read on the idle bank
+      timing_clear();
+      timing_on = 1'b1;
+      push_dop(make_dop(DACT_READ, set, 0, 1'b0, 2'b01, 0, 0));
+      wait_idle({what, ", lone read"});
+      timing_on = 1'b0;
+      if ((pop_done[bank].size() != 1) || (rdb_done.size() != 1)) begin
+        $error("%s: lone read gave %0d credits and %0d RDB beats", what, pop_done[bank].size(),
+               rdb_done.size());
+        errors++;
+        continue;
+      end
+      read_credit = pop_done[bank][0] - arrival_done[bank][0];
+      read_rdb    = rdb_done[0] - arrival_done[bank][0];
+
+      // Each kind alone
+      for (int unsigned k = 0; k < 2; k++) begin
+        hs_dact_e act = (k == 0) ? DACT_INVAL : DACT_NONE;
+        timing_clear();
+        timing_on = 1'b1;
+        push_dop(make_dop(act, set, 1, 1'b0, 2'b00, 0, 0));
+        wait_idle({what, ", lone empty operation"});
+        timing_on = 1'b0;
+        if (pop_done[bank].size() != 1) begin
+          $error("%s: lone %s gave %0d credits", what, act.name(), pop_done[bank].size());
+          errors++;
+        end else if (pop_done[bank][0] - arrival_done[bank][0] != read_credit) begin
+          $error("%s: credit of a lone %s back %0d cycles after arrival, a one-beat read's %0d",
+                 what, act.name(), pop_done[bank][0] - arrival_done[bank][0], read_credit);
+          errors++;
+        end
+      end
+
+      // A run back to back with a one-beat read behind it
+      timing_clear();
+      timing_on = 1'b1;
+      for (int unsigned n = 0; n < EMPTY_RUN; n++) begin
+        push_dop(make_dop((n % 2 == 0) ? DACT_INVAL : DACT_NONE, set, hs_way_t'(n % POOL_WAYS),
+                          1'b0, 2'b00, 0, 0));
+      end
+      push_dop(make_dop(DACT_READ, set, 2, 1'b0, 2'b01, 0, 0));
+      wait_idle({what, ", run"});
+      timing_on = 1'b0;
+      if ((pop_done[bank].size() != EMPTY_RUN + 1) || (rdb_done.size() != 1)) begin
+        $error("%s: run gave %0d credits and %0d RDB beats", what, pop_done[bank].size(),
+               rdb_done.size());
+        errors++;
+        continue;
+      end
+      if (arrival_done[bank][EMPTY_RUN] - arrival_done[bank][0] != EMPTY_RUN) begin
+        $error("%s: run not sent back to back (%0d cycles for %0d operations)", what,
+               arrival_done[bank][EMPTY_RUN] - arrival_done[bank][0], EMPTY_RUN + 1);
+        errors++;
+        continue;
+      end
+      for (int unsigned n = 0; n <= EMPTY_RUN; n++) begin
+        if (pop_done[bank][n] - arrival_done[bank][n] != read_credit) begin
+          $error("%s: credit of operation %0d of the run back %0d cycles after arrival, expected %0d",
+                 what, n, pop_done[bank][n] - arrival_done[bank][n], read_credit);
+          errors++;
+        end
+      end
+      if (rdb_done[0] - arrival_done[bank][EMPTY_RUN] != read_rdb) begin
+        $error("%s: read behind the run wrote the RDB %0d cycles after arrival, on an idle bank %0d",
+               what, rdb_done[0] - arrival_done[bank][EMPTY_RUN], read_rdb);
+        errors++;
+      end
+      $display("%s: credit %0d and RDB beat %0d cycles after arrival", what, read_credit, read_rdb);
+    end
+  endtask
+
   task automatic random_phase(int unsigned cycles, bit with_reset);
     int unsigned reset_at = $urandom_range(cycles - 1, cycles / 4);
     // Errors in a few idle rows first
@@ -1099,6 +1213,7 @@ module tb;
     wait_idle("read back");
     directed_ecc();
     throughput();
+    empty_ops();
     for (int unsigned p = 0; p < phases; p++) begin
       random_phase(1500, (p % 4) == 3);
     end
