@@ -1078,6 +1078,56 @@ module hs_steal_ctrl_props
 
 endmodule
 
+// Maintenance and the queued requests of a bank take turns. The turn passes
+// to maintenance when the queue issues and back to the queue when maintenance
+// issues. The turn after reset is left free, so nothing is checked until the
+// first issue of either.
+module hs_maint_turn_props (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic grant_any,
+    input logic grant_np,
+    input logic maint_issue,
+    input logic queue_issue,
+    input logic queue_any,
+    input logic queue_np
+);
+
+  `include "hs_assert.svh"
+
+  logic turn_known_q;
+  logic maint_turn_q;
+  logic queue_any_q;
+  logic queue_np_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_known_q <= 1'b0;
+      maint_turn_q <= 1'b0;
+      queue_any_q  <= 1'b0;
+      queue_np_q   <= 1'b0;
+    end else begin
+      if (maint_issue) begin
+        turn_known_q <= 1'b1;
+        maint_turn_q <= 1'b0;
+      end else if (queue_issue) begin
+        turn_known_q <= 1'b1;
+        maint_turn_q <= 1'b1;
+      end
+      queue_any_q <= queue_any;
+      queue_np_q  <= queue_np;
+    end
+  end
+
+  // On the queue's turn maintenance issues in a slot only if the queue had
+  // nothing to issue in that slot in the cycle before
+  `HS_ASSERT(maint_turn_any,
+             (turn_known_q && !maint_turn_q && maint_issue && grant_any) |-> !queue_any_q)
+  `HS_ASSERT(maint_turn_np,
+             (turn_known_q && !maint_turn_q && maint_issue && grant_np) |-> !queue_np_q)
+
+endmodule
+
 // The replacement decision and the row rewrite are combinational, so their
 // properties are bound into the tag bank and sampled on the bank clock.
 bind hs_tag_bank hs_repl_props u_repl_props (
@@ -1139,6 +1189,17 @@ bind hs_tag_select hs_tag_queue_props #(
     .data_credit (credit_ok_i),
     .pop_vec     (u_queue.pop_vec),
     .older_q     (u_queue.older_q)
+);
+
+bind hs_tag_select hs_maint_turn_props u_maint_turn_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .grant_any  (grant_any_i),
+    .grant_np   (grant_np_i),
+    .maint_issue(maint_issue_o),
+    .queue_issue(u_queue.pop_any_i || u_queue.pop_np_i),
+    .queue_any  (u_queue.any_valid_o),
+    .queue_np   (u_queue.np_found_o)
 );
 
 bind hs_tag_pipe hs_tag_file_props u_tag_file_props (
