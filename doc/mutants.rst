@@ -265,6 +265,44 @@ cycle (``pred_eligible_ready``), and ``dv/mutants/run.sh m89`` then killed
 the row through that assertion in ``maint_flush_drain``. The row left when the hold was
 taken out again, because it slowed flushes under traffic past the limit of
 ``maint_flush_random``, and its line and the assertion went with it.
+Rows m90 to m97 were drawn from the lines added for the data queue's head
+register, the APB setup registers and the maintenance pass limit. Two of them
+survived their first run against the tests they were drawn with. Row m90 gives
+a data operation with nothing to move (an invalidate, or no action, without a
+readout) two empty beat steps, so it holds its bank for two issue cycles
+instead of one and everything queued behind it starts later. It changes no
+data, and the data unit test checked only data. That test now sends to each
+bank a lone one-beat read, a lone invalidate, a lone operation with no action,
+and then six such operations back to back with a one-beat read behind them
+(``empty_ops``). Because an empty operation takes one issue cycle and a credit
+comes back one cycle after the operation's last row access issues, every one of
+those credits must come back as soon after its operation arrives as the lone
+read's does, and the read behind the run must write its RDB row as soon after
+arrival as on an idle bank. Without the row that is 2 and 4 cycles on every
+bank. Under the row the lone invalidate's credit comes back after 3 cycles,
+the run falls one cycle further behind with each operation, and the read
+behind it writes its row after 10, so ``run.sh m90`` kills it.
+
+Row m96 inverts the queue's eligibility of the cycle before in maintenance's
+choice of the unpredicted slot. On the queue's turn maintenance then takes that
+slot when the queue could have used it, and leaves it when the queue had
+nothing. Only the first half breaks a rule that the RTL asserts in part
+(``maint_alternates`` stops a second queued request, not a second
+maintenance operation), and the row survived the tag pipeline unit test,
+which drives no maintenance, and ``maint_turns``, where it only makes the
+invalidate finish sooner. The top-level testbench now binds a checker of the
+turn into each bank's issue stage (``hs_maint_turn_props`` in
+``formal/hs_props_bind.sv``). It keeps the turn as the specification gives it,
+passing to maintenance when the queue issues and back to the queue when
+maintenance issues, and fails when maintenance issues in either slot on the
+queue's turn while the queue offered a request for that slot in the cycle
+before. The turn after reset is free, so the check starts at the first issue
+of either. The queue's offer is read from the queue's own outputs, so the
+checker trusts the queue's eligibility, and it does not check the other half
+of the fault, because whether maintenance could have issued depends on its
+own hold rules. The row now names ``maint_flush_random``, and ``run.sh m96``
+kills it there through ``maint_turn_np`` in both banks. The same run also
+reached the test's cycle limit, because the flushes under traffic took longer.
 
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
@@ -339,6 +377,8 @@ m85   rtl/hs_rr_arb.sv        45    control  unit_mshr           killed
 m86   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
 m87   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
 m88   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
+m90   rtl/hs_data_queue.sv    98    data     unit_data           killed
+m96   rtl/hs_tag_select.sv    362   control  maint_flush_random  killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
