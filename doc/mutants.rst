@@ -286,9 +286,9 @@ behind it writes its row after 10, so ``run.sh m90`` kills it.
 Row m96 inverts the queue's eligibility of the cycle before in maintenance's
 choice of the unpredicted slot. On the queue's turn maintenance then takes that
 slot when the queue could have used it, and leaves it when the queue had
-nothing. Only the first half breaks a rule that the RTL asserts in part
-(``maint_alternates`` stops a second queued request, not a second
-maintenance operation), and the row survived the tag pipeline unit test,
+nothing. No RTL assertion covers either half, because ``maint_alternates``
+only keeps a second queued request from passing an eligible maintenance
+operation, and the row survived the tag pipeline unit test,
 which drives no maintenance, and ``maint_turns``, where it only makes the
 invalidate finish sooner. The top-level testbench now binds a checker of the
 turn into each bank's issue stage (``hs_maint_turn_props`` in
