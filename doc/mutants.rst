@@ -289,8 +289,8 @@ slot when the queue could have used it, and leaves it when the queue had
 nothing. No RTL assertion covers either half, because ``maint_alternates``
 only keeps a second queued request from passing an eligible maintenance
 operation, and the row survived the tag pipeline unit test,
-which drives no maintenance, and ``maint_turns``, where it only makes the
-invalidate finish sooner. The top-level testbench now binds a checker of the
+which drives no maintenance, and ``maint_turns``, which still passes under
+the row with the checker below bound in. The top-level testbench now binds a checker of the
 turn into each bank's issue stage (``hs_maint_turn_props`` in
 ``formal/hs_props_bind.sv``). It keeps the turn as the specification gives it,
 passing to maintenance when the queue issues and back to the queue when
