@@ -265,9 +265,17 @@ cycle (``pred_eligible_ready``), and ``dv/mutants/run.sh m89`` then killed
 the row through that assertion in ``maint_flush_drain``. The row left when the hold was
 taken out again, because it slowed flushes under traffic past the limit of
 ``maint_flush_random``, and its line and the assertion went with it.
-Rows m90 to m97 were drawn from the lines added for the data queue's head
-register, the APB setup registers and the maintenance pass limit. Two of them
-survived their first run against the tests they were drawn with. Row m90 gives
+Rows m05 and m58 left the table because their lines are gone: the data
+queue's step search gave way to its head register, and the queue's lookup
+check was rewritten when the write-around test lost the WBB's valid bits.
+Rows m90 to m97 were drawn by ``draw.sh 8 BASE`` from the lines added for the
+data queue's head register, the APB setup registers and the maintenance pass
+limit. Three of them survived their first run against the tests they were
+drawn with. Row m97 stops the count of maintenance issues that pass an
+eligible lookup, so maintenance never yields. The tag pipeline unit test
+drives no maintenance, so the row names ``starve_flush_read`` of the
+256-set list, the test of that yield (``run.sh`` now takes a test of either
+list), where the read waits for the walk and the test fails. Row m90 gives
 a data operation with nothing to move (an invalidate, or no action, without a
 readout) two empty beat steps, so it holds its bank for two issue cycles
 instead of one and everything queued behind it starts later. It changes no
@@ -310,7 +318,6 @@ id    file                    line  kind     test                result
 m01   rtl/hs_data_array.sv    123   data     unit_data           killed
 m02   rtl/hs_data_array.sv    152   control  unit_data           killed
 m03   rtl/hs_data_bank.sv     384   control  unit_data           killed
-m05   rtl/hs_data_queue.sv    131   data     unit_data           killed
 m06   rtl/hs_evict.sv         372   control  unit_mshr           killed
 m07   rtl/hs_evict_wbb.sv     222   data     unit_mshr           killed
 m09   rtl/hs_ingress_rd.sv    210   data     random              killed
@@ -349,7 +356,6 @@ m52   rtl/hs_mshr_fill.sv     219   data     unit_mshr           equivalent
 m53   rtl/hs_mshr_fill.sv     233   data     unit_mshr           killed
 m54   rtl/hs_mshr_file.sv     626   control  unit_mshr           killed
 m57   rtl/hs_tag_decide.sv    367   data     unit_tag_pipe       killed
-m58   rtl/hs_tag_queue.sv     244   control  unit_tag_pipe       killed
 m60   rtl/hs_tag_select.sv    270   control  maint_flush_random  killed
 m61   rtl/hs_mshr_file.sv     560   data     unit_mshr           killed
 m62   rtl/hs_mshr_replay.sv   157   control  unit_mshr           killed
@@ -378,7 +384,13 @@ m86   rtl/hs_tag_queue.sv     271   control  unit_tag_pipe       killed
 m87   rtl/hs_tag_queue.sv     460   control  unit_tag_pipe       killed
 m88   rtl/hs_tag_queue.sv     497   data     unit_tag_pipe       killed
 m90   rtl/hs_data_queue.sv    98    data     unit_data           killed
+m91   rtl/hs_data_queue.sv    110   control  unit_data           killed
+m92   rtl/hs_data_queue.sv    220   control  unit_data           killed
+m93   rtl/hs_regs.sv          593   data     unit_regs           killed
+m94   rtl/hs_regs.sv          620   data     unit_regs           killed
+m95   rtl/hs_regs.sv          873   control  unit_regs           killed
 m96   rtl/hs_tag_select.sv    362   control  maint_flush_random  killed
+m97   rtl/hs_tag_select.sv    481   data     starve_flush_read   killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
