@@ -107,12 +107,12 @@ The equivalence check of the layout netlist is described in
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,443 cycles (`atomic_pressure`), against a read's bound of 294,269 | `make test` |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -898 ps worst and -160.9 ns total at seed 0 (539,080 cells), -951 ps and -115.6 ns at seed 1, -948 ps and -185.6 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
-| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -435 ps at seed 0 (559,941 cells), -80 ps at seed 1, -234 ps at seed 2 | `make pnr-synth`, with `SYNTH_SEED=1` and `=2` |
+| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,510 cycles (`atomic_pressure`), against a read's bound of 23,276,669 | `make test` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -82.5 ps worst and -0.99 ns total at seed 0 (549,173 cells), -108.8 ps and -7.18 ns at seed 1, +8.2 ps at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
+| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -66.4 ps and -0.88 ns at seed 0 (568,895 cells), -37.6 ps and -0.30 ns at seed 1, -124.2 ps and -23.1 ns at seed 2 | `make pnr-synth`, with `SYNTH_SEED=1` and `=2` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 66 killed, 2 proved equivalent, 2 waived (70 rows) | `make mutants` |
+| Mutants killed | 30 rows, at most two waived | 72 killed, 2 proved equivalent, 2 waived (76 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -120,70 +120,69 @@ build with a 20-cycle memory write latency. Coverage is measured in
 Verilator over the top-level tests of the 256-set build's lists
 (`dv/tests_pnr.list` and `dv/regress_pnr.list`, each test once, 75 runs) and every unit
 test, with the exclusions and their reasons in `dv/coverage/exclusions.txt`.
-The synthesis figures were taken on the tree just before the last change
-of the issue path, which took a maintenance hold out of the tag pipeline
-again (see the known issues).
+Synthesis buffers and sizes every net of four or more data pins before it
+reports (`tools/synth.tcl`). The worst path of each synthesis run:
+
+| Run | Worst endpoint, from |
+| --- | --- |
+| `make synth`, seed 0 | an MSHR's state, from a writeback buffer entry's valid bit through a tag bank's issue decision |
+| `make synth`, seed 1 | an MSHR's target count, from a writeback buffer entry's valid bit through the same decision |
+| `make synth`, seed 2 | an MSHR's state, from the tag commit register (met) |
+| `make pnr-synth`, seed 0 | an MSHR's state, from an MSHR's valid bit through bank 1's queue and the grant |
+| `make pnr-synth`, seed 1 | a writeback buffer entry's newest flag, from an MSHR's valid bit |
+| `make pnr-synth`, seed 2 | a tag bank's commit register, from an MSHR's valid bit |
 
 ### Release checks of the 256-set build
 
 These run outside CI. `make pnr` synthesizes the 256-set build with each unit
 kept as a module of its own (the tag banks, data banks and policies a level
 further down) and lays it out in one command, from synthesis to the flow's
-final report and the release check of its reports. It was run whole four
-times this round on four cores of a shared machine. The first two runs, on
-the netlist of the RTL before the registered ingress read push, stopped in
-global routing, which found too few tracks among the tag pipeline's tag and
-state macros, first at a core utilization of 40% and then at 30%. The third,
-on the RTL with the read push but before the cross-unit changes and the
-issue rules, had a 10 um macro halo and cells padded by two sites in global
-placement. It routed with no violation and met setup at both corners and hold
-at the slow corner, and missed hold at the fast corner by 11.9 ps, so the
-release check failed. The fourth run laid out this round's RTL as it stood
-just before the maintenance hold was taken out of the issue path again (see
-the known issues), with hold repaired to 20 ps of slack before routing
-(`HOLD_SLACK_MARGIN`). It routed clean, met setup at both corners with
-+304.9 ps at WC, and missed hold at the fast corner by 4.7 ps, so the release
-check failed again. A run of the same RTL started before that setting was
-stopped by hand in placement and gave no figures. No layout of the present
-RTL was run.
+final report and the release check of its reports. Synthesis now buffers
+and sizes every net that reaches four or more data pins before it reports,
+as layout will, so its slacks count those trees (`tools/synth.tcl`). Hold
+is repaired to 20 ps of slack on every endpoint and to 60 ps at the
+macros' pins, then checked with the clock's own uncertainty
+(`syn/hs_pre_cts.tcl`, `syn/hs_post_grt.tcl`).
 
-| Figure | Target | Measured | Make target |
+`make pnr` was run whole three times this round, on four cores of a shared
+machine. The first two laid out the RTL as it stood before this round's
+RTL changes. With hold repaired to 40 ps on every endpoint, the first
+routed clean and met setup, but took 81,165 hold buffers and missed hold at
+the fast corner by 3.3 ps at the write data pin of a data bank's macro. A
+probe of its timing found that the wires into the data banks' macros lost
+up to 48 ps of hold slack between global and detailed routing, against a
+mean of 4 ps over the macro pins within 60 ps of the margin, which led to
+the extra margin at the macros. With that setting the second run passed its release
+check (setup +92.9 ps at WC, hold +10.0 ps at BC). The third run laid out
+the present RTL and passed, with the figures below. Its netlist was then
+checked by the equivalence check, the gate-level test and the X-start
+check, each by its own make target.
+
+| Figure | Target | Measured (third run, present RTL) | Make target |
 | --- | --- | --- | --- |
-| Synthesized cells and registers | none set | 555,051 cells, 89,841 registers, 276 macros (third run) | `make pnr-synth` |
-| Core area and utilization after routing | none set | 835,601 um2 at 31.8%, 793,295 standard cells with taps, ties and buffers (third run) | `make pnr` |
-| Router DRC violations and unrouted nets | 0 and 0 | 0 and 0 (third run) | `make pnr` |
-| Setup slack after extraction, WC and BC | 0 ps or better | +85.1 ps and +705.5 ps (third run) | `make pnr` |
-| Hold slack after extraction, WC and BC | 0 ps or better | +14.9 ps, and -11.9 ps at BC (total -73.6 ps), into the write data pins of a data bank's macros (third run) | `make pnr` |
-| Release check of the flow's reports | passes | fails on BC hold (third run) | `make pnr` |
-| Global routing, first and second runs | no overflow | stopped: 163 and then 832 gcell edges short of tracks, worst 147% and 153% of what detailed routing can fill, among the tag pipeline's macros | `make pnr` |
-| Setup and hold after the clock tree and its repair | 0 ps or better | +228.6 and +1.6 ps (first run), +21.2 and +2.2 ps (second run) | `make pnr` |
-| Hold buffers | none set | 4,160 after the clock tree and 5,156 after global routing (third run), against 79,367 and 6,106 at 50 ps of hold uncertainty before | `make pnr` |
-| Flow run time, four cores | none set | 47, 44 and 37 minutes to the stop, the third with 26 minutes of layout | `make pnr` |
-| Synthesized netlist equal to the RTL, module by module | proved | 20 of 20 modules proved, the eviction unit from reset only, 1,464 s (netlist of the first two runs) | `make eqcheck-modules` |
-| Laid-out netlist equal to the synthesized netlist | proved | proved on the placed netlist (53 s) and the clock-tree netlist (94 s) of the first run | `make eqcheck-routed` |
-| Routed netlist equal to the RTL | proved | proved for the routed netlist of the third run against its RTL: every one of its 20 modules (the eviction unit from reset only), then the routed netlist against the synthesized one in 101 s and 2.3 GB, 1,225 s in all | `make eqcheck` |
-| Routed netlist of the fourth run equal to its RTL, in its two steps | proved | every one of its 20 modules (the eviction unit from reset only) in 1,176 s, then the routed netlist against the synthesized one in 120 s and 2.3 GB, each step run by its own target | `make eqcheck-modules`, `make eqcheck-routed` |
-| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 829 cycles compared with no mismatch on every handshake, the interrupt and every valid payload (netlist of the first two runs, 647 s) | `make gatesim` |
-| Control outputs after reset from unknown registers | all known | all known for 200 cycles (netlist of the first two runs) | `make xstart` |
-| Fourth run, RTL with the maintenance hold | as above | routed with no router DRC violation, no unrouted net and no slew violation; setup +304.9 ps at WC and +855.0 ps at BC; hold +25.0 ps at WC and -4.7 ps at BC (total -6.1 ps), into the write data pins of a tag bank's state register file, so the release check fails; 559,941 cells synthesized, 786,087 standard cells and 837,576 um2 after routing, 9,140 and 4,167 hold buffers, 47 minutes with 31 of layout | `make pnr` |
+| Synthesized cells and registers | none set | 568,895 cells, 92,114 registers, 276 macros | `make pnr-synth` |
+| Core area and utilization after routing | none set | 842,377 um2 at 32.0%, 828,541 standard cells with taps, ties and buffers | `make pnr` |
+| Router DRC violations and unrouted nets | 0 and 0 | 0 and 0 | `make pnr` |
+| Setup slack after extraction, WC and BC | 0 ps or better | +176.2 ps and +730.4 ps | `make pnr` |
+| Hold slack after extraction, WC and BC | 0 ps or better | +26.4 ps and +16.9 ps | `make pnr` |
+| Release check of the flow's reports | passes | passes | `make pnr` |
+| Hold buffers | none set | 11,306 after the clock tree and 4,518 after global routing | `make pnr` |
+| Flow run time, four cores | none set | 35 minutes, 25 of them layout | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: every one of its 20 modules (the eviction unit from reset only), then the routed netlist against the synthesized one in 156 s and 2.3 GB, 795 s in all | `make eqcheck` |
+| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 830 cycles compared with no mismatch on every handshake, the interrupt and every valid payload (235 s) | `make gatesim` |
+| Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
+| Second run, RTL before this round's RTL changes | as above | passed its release check: no router DRC violation or unrouted net, setup +92.9 ps at WC and +838.6 ps at BC, hold +27.5 ps at WC and +10.0 ps at BC, 807,172 standard cells, 41 minutes; its routed netlist proved equal to its RTL in 1,428 s (every one of 20 modules, the eviction unit from reset only, then the routed netlist against the synthesized one in 229 s and 2.5 GB) | `make pnr`, `make eqcheck` |
+| First run, RTL before this round's RTL changes, hold repaired to 40 ps everywhere | as above | failed its release check on BC hold (-3.3 ps, one endpoint); setup +65.6 ps at WC, 81,165 and 4,749 hold buffers, 880,887 standard cells, 36 minutes | `make pnr` |
 
-Layout notes. The `fakeregfile_128x64` register file is left out because
-the router cannot enter its pins cleanly. Its M4 supply straps end 0.024 um
-inside the pin edge, where `fakeregfile_64x64` leaves 0.096 um. When the
-router drops a V3 or V4 via onto a pin, the via's M4 pad comes closer to a
-strap end than the 0.024 um that M4 spacing needs, so the pins that lie
-level with or next to a strap (about three in eight) fail. In a trial outside
-the repository, two of these macros with a register on every pin left 236
-violations on their pin edges at the settings of `syn/config.mk`, and other
-halos, orientations, routing layers, router seeds and power grids left
-between 236 and 445. Two `fakeregfile_64x64` in the same trial, as the RAM
-wrapper now builds each 128-entry array, routed clean at every halo, seed
-and placement tried. Hold takes 20 ps of clock uncertainty from the clock
-tree on, where setup keeps 50 ps (`syn/hs_pre_cts.tcl` gives the reason),
-which brought the hold buffers down from about 85,000 to about 9,000. The
-flow's final report of the third run also lists 41 maximum slew violations
-(the worst 447 ps against a limit of 320 ps, mostly in data bank 2) and one
-maximum capacitance violation, which the release check does not read.
+The flow's final report lists 47 maximum slew violations on the third run
+(the worst 402 ps against a limit of 320 ps, in the MSHR file's buffer
+trees) and 513 on the second, which the release check does not read.
+The `fakeregfile_128x64` register file is left out because the router
+cannot enter its pins cleanly: its M4 supply straps end 0.024 um inside the
+pin edge, so a via's M4 pad on a pin level with a strap breaks M4 spacing
+(236 to 445 violations in a trial outside the repository at every setting
+tried), while two `fakeregfile_64x64`, as the RAM wrapper now builds each
+128-entry array, routed clean.
 
 ## Using it
 
@@ -217,30 +216,27 @@ versions are in `tools/README.rst`.
 
 CI allows 120 minutes for one `.ci/run`, and the run must finish on a
 two-core machine with a wide margin, so we budget processor time, about 90
-core-minutes for the whole of `make ci`. Two `.ci/run` on clean clones of
-the same tree ran side by side on one 8-core machine, each held to its own
-cores with `taskset`, so `JOBS` followed the cores each was given:
+core-minutes for the whole of `make ci`. The last `.ci/run`, on a clean
+clone of the present tree with an empty HOME on eight cores of a machine
+that was otherwise nearly idle, passed in 12.8 minutes with 67.8 and 3.6
+core-minutes of user and system time. It passed lint, `make test` (180
+runs: 28 unit, 142 of the full build and 10 of the 256-set build, none
+failed and none known), elab, `make mutants` (76 rows: 72 killed, 2 proved
+equivalent, 2 waived), the 20 proofs of `make formal` (730 s of process
+time by the proof tool's own summaries) and `make coverage` (99.8% of lines
+and 99.4% of branches). Earlier runs, held to their cores with `taskset`
+on the same machine while it was loaded:
 
 | Run | Wall time | Processor time, user and system | Result |
 | --- | --- | --- | --- |
-| Six cores (`taskset -c 2-7`), tree before this round | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
-| Two cores (`taskset -c 0,1`), tree before this round | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
-| Eight cores, present tree | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
+| Six cores (`taskset -c 2-7`), an earlier tree | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
+| Two cores (`taskset -c 0,1`), the same tree | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
+| Eight cores, the tree before this round | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
+| Eight cores, present tree | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
 
-The two runs before this round passed lint, `make test` (158 runs: 28
-unit, 121 of the full build and 9 of the 256-set build, none known), elab,
-`make mutants`, the 17 proofs of `make formal` and `make coverage`. The run
-of the present tree, on a clean clone while the machine's other jobs were
-winding down, passed lint, `make test` (170 runs: 28 unit, 132 of the full
-build and 10 of the 256-set build, 169 passed and one known), elab, `make
-mutants` (70 rows), the 19 proofs of `make formal` and `make coverage`
-(99.8% of lines and 99.4% of branches). No two-core run of the present tree
-was made. The two runs shared the
-machine's memory and its other work, which raises the processor time of a
-job (the same unit build took 1.7 times as long at a load of 30 as at 12),
-and the six-core run, with more jobs at once, used more processor time than
-the two-core one. An earlier run on eight cores, before this round's
-proofs, tests and bound checks, took 37 minutes and 158 core-minutes.
+The runs shared the machine's memory and its other work, which raises the
+processor time of a job (the same unit build took 1.7 times as long at a
+load of 30 as at 12). No two-core run of the present tree was made.
 
 The stage figures below were measured on the same shared machine with our
 runs held to two cores, each after the last change to its stage. They add
@@ -252,13 +248,13 @@ grown since they were taken.
 | Lint, three builds | `make lint` | 1.2 | 5 with elab |
 | Elaboration | `make elab` | under 0.1 | |
 | Unit testbenches, 28 runs | `make test` | 2.2 | 25 |
-| Full build, top-level list | `make test` | 27.1 (102 runs, now 132) | |
+| Full build, top-level list | `make test` | 27.1 (102 runs, now 142) | |
 | 256-set build, top-level list | `make test` | 2.7 (8 runs, now 10) | |
-| Mutants | `make mutants` | 14.2 (59 rows, now 70) | 15 |
+| Mutants | `make mutants` | 14.2 (59 rows, now 76) | 15 |
 | Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests then, 101.2 MB of C++) | 25 |
 | Coverage, unit builds | `make coverage-build` | 13.5 | |
 | Coverage runs | `make coverage-runs` | 7.7 (102 runs) | |
-| Proofs | `make formal` | not measured as a whole, about 23 from the task times in `doc/formal.rst` (19 tasks) | 20 |
+| Proofs | `make formal` | 12.2 by the proof tool's summaries of the last `.ci/run` (20 tasks, eight cores) | 20 |
 
 The coverage build takes only the 75 tests that the coverage runs use,
 compiles the testbench's processes at `-O0`, the design at `-O1` and the unit
@@ -287,12 +283,87 @@ not been run as a whole.
 
 ## Known issues
 
-This tree is not a release. The full slice misses timing in synthesis, the
-256-set build's layout has not passed its release check, the routed netlist
-of the present RTL is not yet proved equal to its RTL, and no per-request
-completion bound is proved. Nothing listed below is a known data
-corruption.
+This tree is not a release. Timing is not closed before layout at five of
+the six synthesis runs, no per-request completion bound is proved, and the
+bank queue's budget rests on a gap that a bounded run has shown false.
+Nothing listed below is a known data corruption.
 
+* Timing is not closed on ideal clocks. `make synth` of the full slice gives
+  -82.5 ps worst and -0.99 ns total at seed 0 (549,173 cells), -108.8 ps and
+  -7.18 ns at seed 1, and meets at seed 2 (+8.2 ps). `make pnr-synth` of the
+  256-set build, units kept, gives -66.4 ps and -0.88 ns at seed 0 (568,895
+  cells), -37.6 ps and -0.30 ns at seed 1 and -124.2 ps and -23.1 ns at
+  seed 2. Every failing path starts at the MSHR file's or the writeback
+  buffer's valid bits and runs through a tag bank's issue decision (its
+  queue's eligibility, the grant and the prediction slot) into the MSHR
+  file's state and target counts, the writeback buffer's newest flags or
+  the tag commit register. The checks at issue need those valid bits in the
+  cycle they change, so cutting the path needs the frees announced a cycle
+  ahead, which changes the units' interfaces and their unit testbenches.
+  This is the second round of RTL changes on these paths. The first
+  registered the ingress read push and the hazard entries that cross units,
+  and this one registered the data banks' heads, the APB inputs and the
+  target list writes and took the tables' valid bits out of the issue
+  path's write checks. Together with the buffering now done in synthesis,
+  the figures went from -898, -951 and -948 ps (full slice) and -435, -80
+  and -234 ps (256-set build) to those above. The layout of the 256-set build
+  meets setup with +176.2 ps at WC all the same (`make pnr`), since layout
+  repairs what synthesis leaves. Each edit of the text draws the gates
+  anew, so a result at one seed says little about the next.
+* The layout's final report lists 47 maximum slew violations (the worst
+  402 ps against 320 ps, in the MSHR file's buffer trees), which the release
+  check does not read.
+* `make eqcheck` proves the eviction unit's netlist equal to its RTL from
+  reset only, because synthesis merged registers that agree only after
+  reset.
+* No per-request completion bound is proved. Of the proof build's bound
+  (`doc/specification.rst`), issue to commit, the writeback budget (80
+  cycles) and both response budgets (16 cycles for B, 3,844 for R) are
+  proved by k-induction. The MSHR and target budgets now count a replay's
+  wait in the replay register (W_R = 221 cycles, counted by hand), which
+  takes them to 13,708 and 9,064 cycles. They are proved by k-induction on
+  step budgets that hold with every replay taken at once, and with replays
+  held up to W_R the step budgets are checked by a bounded run of 30 cycles
+  only (`mshr.holds`), which covers only the first passes. The fetch and
+  fill-operation waits are still taken at once, and the harness's memory
+  returns each owed beat within 2 cycles. The bank queue budget (143 cycles,
+  and the wait for reservations and credits that the pass limit bounds,
+  counted by hand) is not proved, and the gap of 8 cycles from which it is
+  counted does not hold. A bounded run with a fixed stimulus (`make
+  formal-tag.queue_case`, outside `make formal`, which fails as expected)
+  reaches a gap of 9. An older read of another line that has been passed
+  four times loses its line's MSHR while a younger request holds its set.
+  It then holds the followed read back until that set is free, and loses
+  the prediction slot to the other bank when it could issue. The induction
+  tasks `make formal-tag.queue0` and `make formal-tag.queue1` therefore
+  cannot pass. Whether the slice reaches the same sequence has not been
+  run; the simulation bind checks the gap of 8 in every top-level test and
+  no test has reached it.
+* The one-MSHR-per-line property at the pipeline level, with the real MSHR
+  file, is bounded at 15 cycles (`tag.bmc`), short of the 21 cycles of a
+  whole miss, fill and replay, so the first merged replay and re-arm lie
+  beyond it. The tag pipeline's allocation rule, and one MSHR per line, are
+  proved by k-induction without the MSHR file, on the file's guarantees to
+  the pipeline, which `mshr.prove` proves (`make formal-tag.lines`). That
+  run takes 1,400 s of processor time and stays outside `make formal`. The
+  recency rows of both banks, the MSHR file's merged-target and fetch
+  properties, and every writeback property are proved by induction
+  (`doc/formal.rst`).
+* The slice testbench checks the composed bound on every request
+  (`dv/tb/hs_tb_bound.sv`), but a read's bound is now 23,276,669 cycles in
+  both builds against a longest response of 5,510 cycles in the tests (`atomic_pressure`),
+  so it catches hangs only. Requests outstanding across maintenance,
+  configuration drains, resets or stalled models are not checked
+  (221,737 responses of the lists, against 162,496 checked).
+* A predicted replay that waits for the prediction engine does not hold off
+  its bank's unpredicted lookups, so a stream of writes to the replay's set
+  could keep renewing the set hold. This was found by reading and has not
+  been run, and W_R assumes a ready engine.
+* A replay reported one cycle after its line's write has left the tables
+  costs one more pass through the replay port, which the proved MSHR
+  budgets do not count. The queue's write-around guard can hold its
+  younger lookups until the write-around's AW goes out, a case the
+  simulation bind of the queue budget does not exclude.
 * A bank's maintenance yields to its queue after passing an eligible lookup
   eight times, so a read beside a flush walk waits for at most eight walk
   operations (`starve_flush_read`, at most 51 cycles from AR to the first R
@@ -302,74 +373,24 @@ corruption.
   the last flush of `maint_flush_random` now completes at cycle 198,071
   (197,349 before), close to the testbench's limit of 200,000 cycles a
   test (design review row L12).
-* `make ci` is at or over its processor budget of about 90 core-minutes.
-  The last `.ci/run`, on eight cores, used 90.4 core-minutes; before this
-  round the one on six cores used 140.7 and the one held to two cores 123.0
-  in 61.9 minutes of wall time, about half of CI's limit (see CI time). The
-  largest parts are the full build's top-level list, the coverage build and
-  the proofs.
-* Timing is not closed on ideal clocks. On the RTL before the maintenance
-  hold was taken out again (its last change of the issue path), `make
-  synth` of the full slice gives a worst slack of -898 ps and a total of
-  -160.9 ns at seed 0 (539,080 cells), -951 ps and -115.6 ns at seed 1 and
-  -948 ps and -185.6 ns at seed 2 (`make synth SYNTH_SEED=1` and `=2`). At
-  every seed the worst endpoints are the stealing controller's ownership map
-  read registers, reached from the tag pipeline's lookup row register, whose
-  output drives about 55 loads (268 fF) from a register of the smallest
-  size, since the report is taken before any repair. At seed 2 the next are
-  the tag pipeline (-484 ps, the tag RAM's address from the same row) and
-  the MSHR target lists (-198 ps). The ingress meets at +343 ps.
-  Synthesis's own estimate of the layout (wires, clock tree and port
-  buffers) meets the clock with 14 ps to spare at seed 2. `make pnr-synth`
-  of the 256-set build gives -435 ps at seed 0 (559,941 cells), -80 ps at
-  seed 1 and -234 ps at seed 2. At seeds 0 and 2 the worst is the MSHR target RAMs' write address, a path
-  from the MSHR valid bits through the tag pipeline's append choice and back
-  into the MSHR file, and at seed 1 a data bank's RAM address from another
-  bank's queue. On the RTL before this round's changes the full slice gave
-  -381 ps at seed 0 and -111 ps at seed 1. The registered ingress read push
-  and the cross-unit changes moved the ingress and the OWT retirement off
-  the worst paths, but these nets and the MSHR-tag-MSHR append path remain.
-  Each edit of the text draws the gates anew, so a result at one seed says
-  little about the next.
-* The layout of the 256-set build (`make pnr`) has not passed its release
-  check. Of this round's four runs that reached their end, the first two
-  stopped in global routing among the tag pipeline's macros, and the third
-  (RTL before the cross-unit changes and the issue rules) routed with no
-  violation and met setup at both corners, but missed hold at the fast
-  corner by 11.9 ps (total -73.6 ps), at the write data pins of a data
-  bank's macros. Its final report also lists 41 maximum slew violations.
-  The fourth run, of the RTL just before the maintenance hold was taken out
-  again, repaired hold to 20 ps of slack before routing, routed clean and
-  met setup at both corners, and missed hold at the fast corner by 4.7 ps
-  (total -6.1 ps), at the write data pins of a tag bank's state register
-  file, so the routed wires still take more than 20 ps of hold slack at a
-  few macro pins. No layout of the present RTL was run.
-* `make eqcheck` proved the routed netlist of the third run equal to its
-  RTL, but the eviction unit's netlist only from reset, because synthesis
-  merged registers that agree only after reset. Its two steps, each run by
-  its own target, proved the fourth run's routed netlist the same way. No
-  routed netlist of the present RTL exists.
-* Before this round, a unit synthesis of the tag pipeline (`make synth-unit
-  UNIT=hs_tag_pipe`) gave -67 ps on ideal clocks, into the commit register
-  from the `mshr_holds_way_i` port with 15% of the period at the port. Its
-  issue ports met with +45 ps (`wbb_take_o`). Seeds 1 and 2 gave -75 ps and
-  -230 ps, both from `pred_partial_i` into the commit register, a path that
-  moves by the draw alone. It has not been run on the present RTL.
-* 32-byte streaming reaches 90.5% of the read bandwidth against 90%, with
-  the one-prediction slot about 90% busy, so the figure has little margin.
-* After a clean, accesses to the line wait at issue while its writeback is in
-  the outstanding-write table, about one memory write latency. During a flush
-  maintenance and queued requests take turns in each bank.
 * An access whose append a waiting maintenance operation has stopped waits
   in the queue until the MSHR frees, and after an invalidate it fetches its
   line again. The stop for an operation by set and way, which starts after
-  eight appends during the wait, is reached by no test, because the cases
-  tried let the operation issue first (design review row L13).
-* The MSHR budgets of the completion bound count one cycle for each replay
-  through the replay port, and the MSHR proof takes every replay in the
-  cycle it is offered. In the slice a replay can wait at the port for a set
-  hold and for a WBB entry, so the stated budgets do not yet cover that wait
-  (design review row L14).
+  eight appends during the wait, is reached by no test: in
+  `starve_maint_way`, `meet_maint_way` and `meet_maint_way_fill` the
+  operation issued first, and the first two pass on the RTL before the stop
+  was built as well (design review row L13).
+* `make ci` used 71.4 core-minutes in the last `.ci/run` on eight cores
+  (12.8 minutes of wall time), within its processor budget of about 90, but
+  no two-core run of this tree was made, and an earlier tree took 123.0
+  core-minutes in 61.9 minutes when held to two cores on a loaded machine
+  (see CI time).
+* 32-byte streaming reaches 90.5% of the read bandwidth against 90%, with
+  the one-prediction slot about 90% busy, so the figure has little margin.
+* After a clean, accesses to the line wait at issue while its writeback is in
+  the outstanding-write table, about one memory write latency. The end of a
+  write-around or an outstanding write is seen at issue one cycle late.
+  During a flush maintenance and queued requests take turns in each bank.
 * A bank issues maintenance at most every other cycle, so a flush takes at
   least as many cycles as the slice has lines, even when few of them are
   dirty (4,096 cycles on the 256-set build, 32,768 on the full build).
@@ -379,42 +400,12 @@ corruption.
 * Each data bank has one ALU result register, so a second atomic in a bank
   waits until the first one's write has issued. Atomics to one bank run at
   one per five cycles at best, while other accesses of the bank pass them.
+  The data unit testbench (`dv/unit/data`) sends no atomics, so the bank's
+  atomic path is checked by the top-level tests only.
 * Two flipped bits among one way's reuse and lastmiss bits are not
   detected. The row is still a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
   the same trace gives 15% fewer misses than force-LRU.
-* No per-request completion bound is proved. Of the proof build's bound
-  (`doc/specification.rst`), issue to commit, the writeback budget (80
-  cycles), the MSHR and target budgets (448 and 224 cycles, with each write
-  of a line bounded by the writeback budget) and both response budgets (16
-  cycles for B, 3,844 for R) are proved by k-induction. The bank queue
-  budget (143 cycles, and the wait for reservations and credits that the
-  pass limit bounds, which is counted by hand) holds only under conditions
-  stated beside it. Its k-induction with helper invariants (`make
-  formal-tag.queue0` and `make formal-tag.queue1`, outside `make formal`)
-  passes its base case of 8 cycles for bank 0, but the induction step did
-  not end within 30 minutes of processor time, so the budget is not proved.
-  The MSHR proof takes every fetch, fill operation and replay in the cycle it
-  is offered unless the replay gives way, and its memory returns each owed
-  beat within 2 cycles, so the MSHR budgets are proved for that environment
-  only.
-* The one-MSHR-per-line property at the pipeline level is bounded at 15
-  cycles (`tag.bmc`), short of the 21 cycles of a whole miss, fill and
-  replay, so the first merged replay and re-arm lie beyond it. The tag
-  pipeline's allocation rule, and one MSHR per line, are proved by
-  k-induction without the MSHR file, on the file's guarantees to the
-  pipeline (`make formal-tag.lines`), but that run takes 31 minutes of
-  processor time and stays outside `make formal`. One of those guarantees,
-  that a re-arm replay carries its MSHR's line, is checked in simulation
-  only. The recency
-  rows of both banks, the MSHR file's merged-target and fetch properties,
-  and every writeback property are proved by induction (`doc/formal.rst`).
-* The slice testbench checks the composed bound on every request
-  (`dv/tb/hs_tb_bound.sv`), but with the bank queue's interim budget a read's
-  bound is 294,269 cycles in both builds against a longest response of 5,443
-  cycles seen in the tests, so it catches hangs and starvation only.
-  Requests outstanding across maintenance, configuration drains, resets or
-  stalled models are not checked (218,131 of the full list's responses).
 * The R response budget counts a refused burst of 256 beats for every read
   ahead, so it is far above what reads within the rules need.
 * The Murphi pipeline model checks the registered replay port and giving
@@ -425,6 +416,7 @@ corruption.
   P1 at the top level, because the evicted line's write is given its OWT
   entry before the waiting write gives way. The MSHR unit test checks the
   fix directly.
-* `make formal` takes about 23 minutes of processor time by the task times
-  in `doc/formal.rst` (not measured as a whole), over the 20 aimed at for a
-  two-core CI machine.
+* `meet_banks` counts busy banks, and `meet_append_gap` times appends, from
+  signals inside the slice that the testbench probes, so a rename there
+  stops the testbench from compiling. `meet_apb` and `meet_clear` accept a
+  `PRED_HIT` count from two or three cycles before the access phase.
