@@ -459,9 +459,6 @@ module hs_tag_select
   // maintenance issues. We count the operations that issue while the queue
   // has an eligible lookup, and after MAINT_PASS_LIMIT of them with no lookup
   // of the queue in between, maintenance yields until one has issued.
-  // The limit is twice the queue's own, which slowed the first flush under
-  // traffic by about 3% against 2%.
-  localparam int unsigned MAINT_PASS_LIMIT = 2 * QUEUE_PASS_LIMIT;
   localparam int unsigned MAINT_PASS_W = $clog2(MAINT_PASS_LIMIT + 1);
 
   logic [MAINT_PASS_W-1:0] maint_pass_q;
