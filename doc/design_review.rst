@@ -364,7 +364,9 @@ behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
 against the RTL before the fix. L12 and the set and way case of L13 were
 fixed later, and L14's fix is in the budgets and the proof, with the wait
-at the port counted by hand.
+at the port counted by hand. Row L15 was found by reading the RTL against
+the specification and has had no review of its own. It was reproduced by a
+top-level test before it was fixed.
 
 .. list-table::
    :header-rows: 1
@@ -627,3 +629,25 @@ at the port counted by hand.
      - ``mshr.ages`` and ``mshr.prove`` with replays held, ``mshr.holds``
        (bounded, 30 cycles), ``mshr.cover`` (``held_replay_reached``); the
        composed bound in every top-level test
+   * - L15
+     - A merged read of set S in bank 0 waits in the replay register while
+       bank 1's reads of sampled sets keep the prediction engine at its
+       limit. A full-line write to another line of S issues in each cycle in
+       which S is free and the engine is not ready, and holds S again, so
+       writes in step with the engine's busy cycles can keep the replay
+       waiting for as long as they come. An invalidate
+       by set and way of S can take S the same way while the replay waits
+       for a WBB index or a credit. W\ :sub:`R` had taken the engine as
+       ready and missed both.
+     - high
+     - While a replay of the bank that is not giving way is in the
+       register, no maintenance operation of its set issues, and while a
+       predicted one waits and the engine is not ready, the bank's queue
+       issues appends only. The tag bank asserts both
+       (``replay_set_kept``, ``replay_engine_kept``). The specification
+       states the rules and what a not-ready engine adds to
+       W\ :sub:`R`, which it does not bound.
+     - built
+     - ``replay_wait_engine`` (56 lookups of a waiting replay's set and a
+       longest wait of 55 cycles before the fix, none and 7 cycles after);
+       the two assertions in every top-level test

@@ -1372,10 +1372,19 @@ commit of an invalidate or a re-arm 4 cycles after.
 
 A replay in the replay register issues ahead of new requests in its bank,
 and a predicted replay takes the one-prediction slot ahead of the other
-bank. While it waits for a hold, its bank's queue issues as usual. The
-holds it can wait for at the port (the same-set hold, a reserved WBB index,
-a data queue credit, the prediction engine, the lookup slot and a
-configuration drain) end without any action of the MSHR file.
+bank. While it waits for a hold, its bank's queue issues as usual, with two
+exceptions that keep the replay's set and resources from being taken from
+it. No maintenance operation on the replay's set issues while the replay
+is in the register and hold rule 4 does not hold it. While a predicted
+replay waits in the register and the prediction engine is not ready, the
+bank's queue issues appends only. A lookup of the replay's set could
+otherwise issue in every cycle in which its set is free and the engine is
+busy, and hold the set again each time. So no lookup of the replay's set
+issues while the replay waits, and ``hs_tag_select`` asserts both rules
+(``replay_set_kept``, ``replay_engine_kept``). The holds it can wait for at
+the port (the same-set hold, a reserved WBB index, a data queue credit, the
+prediction engine, the lookup slot and a configuration drain) end without
+any action of the MSHR file.
 
 Giving way
 ~~~~~~~~~~
@@ -2056,19 +2065,22 @@ target RAM's port (4) and the waits of its pass in the replay register (P).
 A replay in the replay register issues ahead of its bank's queue in the
 first cycle in which hold rules 2, 5, 6 and 7 let it, and a predicted replay
 takes the prediction slot ahead of the other bank. Hold rule 4 never keeps
-it there, because a replay that rule 4 holds gives way ("Giving way"). Like
-T\ :sub:`Q`, W\ :sub:`R` takes the prediction engine as ready while the
-replay waits, and it adds up the other holds one after the other:
+it there, because a replay that rule 4 holds gives way ("Giving way").
+W\ :sub:`R` takes the prediction engine as ready while the replay waits,
+and it adds up the other holds one after the other:
 
 * The same-set hold lasts at most PIPE_STAGES - 1 = 4 cycles. Only
-  operations that issued before the replay reached the register can hold
-  its set, since no operation on a held set issues and the replay goes
-  first once the set is free.
+  operations that issued
+  before the replay reached the register can hold its set, since no
+  operation on a held set issues, no lookup or maintenance operation of its
+  set issues while it waits ("Throughput"), and the replay goes first once
+  the set is free.
 * A data queue credit comes back within W\ :sub:`C` = 122 cycles, the
   commit of the operation that took it and the data array's budget
   T\ :sub:`D`. Once the replay's data bank has a credit, no other operation
   of the bank takes it first, because every such operation also needs a
-  WBB index and the lookup slot, and the replay goes first.
+  WBB index and the lookup slot, the replay goes first while the engine is
+  ready, and the queue issues appends only while it is not.
 * A WBB index comes within W\ :sub:`W` = 86 cycles. While the bank holds
   none, none of its reads, writes or atomics issues. A taken index is
   allocated or returned at its commit, an allocated entry is released
@@ -2082,10 +2094,28 @@ replay waits, and it adds up the other holds one after the other:
 A lookup of the other data bank may take the WBB index while the replay
 waits for its credit, but once the credit is back the replay waits for the
 index at most once more, which gives W\ :sub:`R` = 4 + 122 + 86 + 9 = 221.
+
 T\ :sub:`D` = 5 (2 DATA_QUEUE_DEPTH + FILL_QUEUE_DEPTH + SCRUB_QUEUE_DEPTH
 + 1) + 3 = 118 is the data array's budget as the testbench counts it (see
 `Full and 256-set builds`_), with queue depths that are the same in every
 build.
+
+The engine's own wait is not counted, because this specification does not
+bound it. The training delay rule ("Training delay") says which updates a
+prediction must see, but not how soon they are written. If no run of cycles
+in which the engine is not ready lasts more than E cycles outside
+configuration drains, a predicted replay waits at most 4E cycles more than
+W\ :sub:`R`.
+Once it has its set, its credit and its WBB index, no lookup of its bank
+issues before it, so only the other bank can take the engine, and only in
+the at most 3 cycles whose lookup slot is closed. Each of those predictions,
+and the run in progress when the other holds end, can keep the engine busy
+for E cycles. The engine of the RTL is ready again in the second cycle after
+it reaches its limit of K outstanding predictions, since the commit whose
+updates it waits for issued at least K cycles before and has been through
+its sampler. That would give E = 2 and 8 cycles more, but it is read from
+``hs_pred_engine`` and neither stated as a rule nor proved, so the budgets
+below keep W\ :sub:`R` = 221 with the engine taken as ready.
 
 A pass through the port waits W\ :sub:`R` at most for each replay that
 leaves the replay register before its own, and for its own. At most

@@ -128,12 +128,13 @@ module hs_tag_select
   logic         pop_any;
   logic         pop_np;
   mshr_mask_t   append_stop;
+  logic         queue_lookup_open;
 
   hs_tag_queue u_queue (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .open_i            (open_i),
-      .lookup_open_i     (lookup_open_i),
+      .lookup_open_i     (queue_lookup_open),
       .push_valid_i      (req_valid_i),
       .push_i            (req_i),
       .push_ready_o      (req_ready_o),
@@ -206,6 +207,18 @@ module hs_tag_select
   )]);
   assign replay_any = replay_ok && lookup_open_i && (!replay_pred || pred_ready_i);
   assign replay_np = replay_ok && lookup_open_i && !replay_pred;
+
+  // A replay of this bank that is not giving way keeps its set until it
+  // issues. Maintenance of that set waits, and while a predicted replay
+  // waits for the engine the queue sends appends only, because a lookup of
+  // any set could take the WBB index or credit that the replay needs once
+  // the engine is ready, and one of its own set would hold the set again.
+  logic replay_waits;
+  logic replay_engine_wait;
+
+  assign replay_waits = replay_valid_i && (replay_i.line[0] == 1'(BANK)) && !replay_hold_i;
+  assign replay_engine_wait = replay_waits && replay_pred && !pred_ready_i;
+  assign queue_lookup_open = lookup_open_i && !replay_engine_wait;
 
   // Maintenance offer. The engine's request and the line and way searches of
   // its hold are registered a cycle before issue, with this bank's allocations
@@ -355,7 +368,7 @@ module hs_tag_select
       line_set(maint_q.line), busy_valid_i, busy_set_i
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
       maint_q.line
-  )]));
+  )])) && !(replay_waits && (line_set(maint_q.line) == line_set(replay_i.line)));
   assign maint_any = maint_ok && lookup_open_i && !replay_ok && !maint_yield &&
       (maint_turn_q || !q_any_valid_q);
   assign maint_np = maint_ok && lookup_open_i && !replay_ok && !maint_yield &&
@@ -550,6 +563,12 @@ module hs_tag_select
   `HS_ASSERT(write_replay_first,
              (grant && replay_ok && lookup_open_i && !replay_pred) |-> from_replay)
   `HS_ASSERT(lookup_slot_kept, !lookup_open_i |-> !issue_o)
+
+  // Nothing takes the set of a waiting replay, and nothing but appends
+  // issues from the queue while a predicted one waits for the engine
+  `HS_ASSERT(replay_set_kept, (replay_waits && issue_o && !from_replay) |-> (line_set(grant_req.line
+                              ) != line_set(replay_i.line)))
+  `HS_ASSERT(replay_engine_kept, replay_engine_wait |-> !(issue_o && !from_replay && !from_maint))
   `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
   `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
   `HS_ASSERT(grant_set_free, grant |-> !set_held(line_set(grant_req.line), busy_valid_i, busy_set_i
