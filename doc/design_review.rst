@@ -364,9 +364,9 @@ behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
 against the RTL before the fix. L12 and the set and way case of L13 were
 fixed later, and L14's fix is in the budgets and the proof, with the wait
-at the port counted by hand. Row L15 was found by reading the RTL against
-the specification and has had no review of its own. It was reproduced by a
-top-level test before it was fixed.
+at the port counted by hand. Rows L15 and L16 were found by reading the RTL
+against the specification and have had no review of their own. L15 was
+reproduced by a top-level test before it was fixed.
 
 .. list-table::
    :header-rows: 1
@@ -651,3 +651,20 @@ top-level test before it was fixed.
      - ``replay_wait_engine`` (56 lookups of a waiting replay's set and a
        longest wait of 55 cycles before the fix, none and 7 cycles after);
        the two assertions in every top-level test
+   * - L16
+     - The tag pipeline reported a replay as waiting from its kept WBB and
+       OWT entries, which hold an entry for one cycle after its valid bit
+       falls. A replay whose only write left its table in the cycle before
+       was dropped, marked waiting and released again, one more pass
+       through the replay port than the MSHR proof counts, because its
+       harness reports a replay only while a write of its line is
+       outstanding.
+     - medium
+     - The report masks the kept entries with the tables' valid bits, and
+       the issue check still takes them as they are. The replay waits one
+       cycle at the port instead, inside W\ :sub:`R`. The tag pipeline
+       asserts that the report equals a full search
+       (``replay_wait_exact``).
+     - built
+     - ``replay_wait_exact`` in every top-level test; ``replay_giveway``,
+       ``giveway_b_cycle``, ``replay_b_edge``

@@ -1270,7 +1270,8 @@ pipeline masks them with the WBB's valid bits of the cycle it checks in for
 the pin, which must name a live entry. For hold rule 4 it takes them as
 they are, so the check is the one a full search would give with every
 allocation up to the cycle before and every free up to the cycle before
-that ("Hold rules"). For example, a replay loaded in the cycle in which the
+that ("Hold rules"). The waiting report masks them with the valid bits too
+("Giving way"). For example, a replay loaded in the cycle in which the
 AW of its line's write-around goes out waits for that write in its first
 cycle at the port, although the OWT shows the entry only from then on.
 
@@ -1393,9 +1394,14 @@ A replay that hold rule 4 holds (a write-around WBB entry or an OWT entry for
 its line) can wait for a memory write response, hundreds of cycles, so it
 does not wait at the port. Every kind that the port sends obeys hold rule 4,
 the invalidate included. The tag pipeline reports the replay as waiting in
-any cycle in which it is in the replay register and hold rule 4 holds it,
-as its kept entries give it ("Hold rules").
-In that cycle the file drops it from the replay register, drops every other
+any cycle in which it is in the replay register and a write of its line is
+in its table, that is, while its kept entries masked with the valid bits of
+that cycle give a write-around WBB entry or an OWT entry. In the cycle after
+the last such write leaves its table, the kept entries still hold the
+replay ("Hold rules"), but it is not reported, and it issues in a later
+cycle as any other replay. The tag pipeline asserts that the report equals
+a full search of both tables (``replay_wait_exact``). In a cycle with a
+report the file drops the replay from the replay register, drops every other
 target of the same MSHR in the read copy and the pick register, drops a
 pick of that MSHR made in the same cycle, and marks the MSHR waiting.
 Because nothing of the MSHR changed at their picks, the dropped targets are
@@ -1425,10 +1431,9 @@ maintenance by address waits for the MSHR, so it is offered at most once
 more per write of the line that was outstanding when it first waited. A
 release can also come from a write of the line that retired in the cycle
 before the report, which costs one more pass through the port. A report
-that sees only a write that left its table in the cycle before is released
-that way too, and always in a later cycle, because a write's release comes
-two cycles after its B and a write-around's WBB entry frees no later than
-the cycle of its B. An MSHR is never waiting when it is allocated.
+is made only while a write of the line is outstanding, which is what the
+MSHR proof takes of the tag pipeline. An MSHR is never waiting when it is
+allocated.
 
 Giving way adds the wait for every write of the line outstanding when a
 target is first offered to the time that target leaves its MSHR. The
@@ -2064,13 +2069,15 @@ target RAM's port (4) and the waits of its pass in the replay register (P).
 
 A replay in the replay register issues ahead of its bank's queue in the
 first cycle in which hold rules 2, 5, 6 and 7 let it, and a predicted replay
-takes the prediction slot ahead of the other bank. Hold rule 4 never keeps
-it there, because a replay that rule 4 holds gives way ("Giving way").
-W\ :sub:`R` takes the prediction engine as ready while the replay waits,
-and it adds up the other holds one after the other:
+takes the prediction slot ahead of the other bank. A replay that rule 4
+holds gives way ("Giving way"), so rule 4 keeps it in the register only in
+its first cycle, when the only write of its line left its table in the
+cycle before and is still in the kept entries. W\ :sub:`R` takes the
+prediction engine as ready while the replay waits, and it adds up the other
+holds one after the other:
 
-* The same-set hold lasts at most PIPE_STAGES - 1 = 4 cycles. Only
-  operations that issued
+* The same-set hold lasts at most PIPE_STAGES - 1 = 4 cycles, and so does
+  the first cycle's wait for rule 4 with it. Only operations that issued
   before the replay reached the register can hold its set, since no
   operation on a held set issues, no lookup or maintenance operation of its
   set issues while it waits ("Throughput"), and the replay goes first once

@@ -3,7 +3,8 @@
 // The MSHR file keeps the WBB and OWT entries that hold the replay's line.
 // The hold takes them as they are, so a write that left its table in the
 // cycle before still holds the replay for this cycle, and the WBB's and the
-// OWT's valid bits stay off the issue path. The pin is masked with the WBB's
+// OWT's valid bits stay off the issue path. The waiting report masks them
+// with the valid bits, so it is exact. The pin is masked with the WBB's
 // valid bits, because it must name a live entry. Each bank offers its best
 // candidate and its best unpredicted one. The bank with priority issues its best, and when that is
 // predicted the other bank may issue only an unpredicted one. A bank offering
@@ -23,6 +24,7 @@ module hs_tag_issue
     input  logic        [NUM_WBB-1:0] wbb_newest_i,
     input  logic        [NUM_OWT-1:0] owt_valid_i,
     output logic                      replay_hold_o,
+    output logic                      replay_wait_o,
     output logic                      replay_pin_valid_o,
     output hs_wbb_idx_t               replay_pin_o,
 
@@ -54,6 +56,15 @@ module hs_tag_issue
 
   assign replay_hold_o      = ((replay_wbb_i & wbb_around_i) != '0) || (replay_owt_i != '0);
   assign replay_pin_valid_o = replay_pin_vec != '0;
+
+  // The waiting report masks the kept entries with the valid bits, so a
+  // replay whose write left its table in the cycle before is neither issued
+  // nor reported and issues in the next cycle. The report only reaches the
+  // replay port's registers, so the valid bits stay off the issue path.
+  logic [NUM_OWT-1:0] replay_owt;
+
+  assign replay_owt    = replay_owt_i & owt_valid_i;
+  assign replay_wait_o = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
 
   // Prediction slot
   logic prio_q;
@@ -98,14 +109,8 @@ module hs_tag_issue
 
 `ifndef HS_NO_ASSERT
   // The hold covers the one of the tables' present state
-  logic [NUM_OWT-1:0] replay_owt;
-  logic               replay_hold_now;
-
-  assign replay_owt = replay_owt_i & owt_valid_i;
-  assign replay_hold_now = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
-
   `HS_ASSERT(one_owt, $onehot0(replay_owt))
-  `HS_ASSERT(replay_hold_covers, replay_hold_now |-> replay_hold_o)
+  `HS_ASSERT(replay_hold_covers, replay_wait_o |-> replay_hold_o)
 
   // A bank that offers a predicted candidate in two cycles running, with no
   // predicted replay in the other bank, is granted in one of them
@@ -122,10 +127,6 @@ module hs_tag_issue
     `HS_ASSERT(pred_slot_fair,
                (pred_offer[b] && $past(pred_offer[b] && !grant_any_o[b])) |-> grant_any_o[b])
   end
-`else
-  // The OWT's valid bits are read by the assertions only
-  logic unused_owt_valid;
-  assign unused_owt_valid = ^owt_valid_i;
 `endif
 
 endmodule

@@ -126,6 +126,7 @@ module hs_tag_pipe
 
   // Replay routing and the prediction slot
   logic                            replay_hold;
+  logic                            replay_wait;
   logic                            replay_pin_valid;
   hs_wbb_idx_t                     replay_pin;
   logic        [NUM_TAG_BANKS-1:0] replay_issue;
@@ -148,6 +149,7 @@ module hs_tag_pipe
       .wbb_newest_i      (wbb_newest_i),
       .owt_valid_i       (owt_valid_i),
       .replay_hold_o     (replay_hold),
+      .replay_wait_o     (replay_wait),
       .replay_pin_valid_o(replay_pin_valid),
       .replay_pin_o      (replay_pin),
       .any_valid_i       (any_valid),
@@ -160,8 +162,8 @@ module hs_tag_pipe
 
   assign replay_ready_o = |replay_issue;
 
-  // A replay held by a write of its line gives way at the port
-  assign replay_wait_o  = replay_valid_i && replay_hold;
+  // A replay held by a live write of its line gives way at the port
+  assign replay_wait_o  = replay_valid_i && replay_wait;
 
 `ifndef HS_NO_ASSERT
   // The replay's kept entries give what a full search now would
@@ -181,6 +183,11 @@ module hs_tag_pipe
              replay_valid_i |-> ((replay_wbb_i & wbb_valid_i) == replay_search_wbb))
   `HS_ASSERT(replay_owt_exact,
              replay_valid_i |-> ((replay_owt_i & owt_valid_i) == replay_search_owt))
+
+  // The replay is reported waiting exactly while a write of its line is in
+  // the WBB as a write-around or in the OWT
+  `HS_ASSERT(replay_wait_exact, replay_wait_o == (replay_valid_i && (((replay_search_wbb &
+                                wbb_around_i) != '0) || (replay_search_owt != '0))))
 `endif
 
   // Banks
