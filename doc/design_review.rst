@@ -364,7 +364,7 @@ behaviour, and its fix is the text. L11 to L13 were in the RTL, found by
 reading it, and L11 also by the pass check of ``dv/unit/tag_pipe`` run
 against the RTL before the fix. L12 and the set and way case of L13 were
 fixed later, and L14's fix is in the budgets and the proof, with the wait
-at the port counted by hand. Rows L15 and L16 were found by reading the RTL
+at the port counted by hand. Rows L15 to L17 were found by reading the RTL
 against the specification and have had no review of their own. L15 was
 reproduced by a top-level test before it was fixed.
 
@@ -668,3 +668,15 @@ reproduced by a top-level test before it was fixed.
      - built
      - ``replay_wait_exact`` in every top-level test; ``replay_giveway``,
        ``giveway_b_cycle``, ``replay_b_edge``
+   * - L17
+     - An entry that has been passed ``QUEUE_PASS_LIMIT`` times keeps its
+       guard on younger lookups while only a write-around holds its line,
+       until the write-around's AW goes out. The simulation bind of the
+       bank queue budget did not leave that case out, and the
+       specification's conditions for T\ :sub:`Q` did not name it.
+     - low
+     - The specification lists the conditions of T\ :sub:`Q`, that case
+       among them, and the bind leaves out the same cases, with the
+       entry's own write-around taken from its kept entries.
+     - text fixed
+     - the queue budget's assertions in every top-level test

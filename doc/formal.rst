@@ -862,7 +862,13 @@ every queue entry that has met these conditions in every cycle since its
 push, with the entry's own reservations and credits in place of the bank's.
 Under the pass limit an older line-free entry that lacks a reservation, a
 credit or the engine can hold the entry back, so the bind also leaves out an
-entry in any cycle in which such an older entry is queued.
+entry in any cycle in which such an older entry is queued. It leaves out an
+entry as well in any cycle in which an older entry that has been passed
+``QUEUE_PASS_LIMIT`` times waits for a write-around of its line alone,
+because that entry's guard holds the younger lookups until the
+write-around's AW goes out, and the specification's conditions for
+T\ :sub:`Q` leave that case out too. The entry's own write-around is taken
+from its kept WBB entries, as the queue's hold takes it.
 
 The hand count above misses one case, which the ``queue_case`` task shows.
 An older entry S of another line can take a hazard of its line and lose it

@@ -2023,9 +2023,8 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
      - Budget in cycles
    * - AR handshake to the bank queue, or last W beat to the bank queue
      - 3 for a read, 2 for a write
-   * - Bank queue to issue (T\ :sub:`Q`), while its line has no MSHR, OWT
-       entry or write-around, the prediction engine is ready and no replay
-       is offered
+   * - Bank queue to issue (T\ :sub:`Q`), under the conditions given with
+       its count below
      - REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 + W\ :sub:`Q` = 143 +
        W\ :sub:`Q`, where W\ :sub:`Q` is the wait for reservations and
        credits given below, 0 while the bank holds an MSHR and a WBB
@@ -2183,14 +2182,28 @@ NUM_WSLOTS + 1 turns of the port of up to U + 1 cycles, one for the response
 already at the port and one for each slot that the pick may serve up to and
 including the write's own, plus the cycle of the pick.
 
-T\ :sub:`Q` counts the lookups that can issue from the request's queue
-before it: the older entries, at most REQ_QUEUE_DEPTH - 1 of them, and at
-most QUEUE_PASS_LIMIT younger ones ("Pass limit"). While the bank holds every
-reservation and credit, the request or an older entry leaves within
-PIPE_STAGES + 3 = 8 cycles of the last one to leave, because an older entry
-of the same set holds the set for 4 cycles after it issues and the tag
-writes of requests that issued meanwhile can close the lookup slot for up to
-2 more. Each leaves once, which gives the 143 cycles. Each lookup ahead of
+T\ :sub:`Q` holds while the request waits in its queue under all of these
+conditions:
+
+* no replay is offered at the replay port, no maintenance operation is
+  offered to the bank, and the bank's issue is enabled (hold rule 1);
+* no MSHR, OWT entry or write-around WBB entry holds its line, as the
+  request's kept entries give them ("Hold rules");
+* the prediction engine is ready whenever the request, or a line-free
+  entry older than it in its queue, is predicted;
+* no older entry of its queue that has been passed ``QUEUE_PASS_LIMIT``
+  times waits for a write-around of its line alone. Such an entry holds the
+  younger lookups until the write-around's AW goes out ("Pass limit"),
+  which this budget does not count.
+
+Under them T\ :sub:`Q` counts the lookups that can issue from the request's
+queue before it: the older entries, at most REQ_QUEUE_DEPTH - 1 of them,
+and at most QUEUE_PASS_LIMIT younger ones ("Pass limit"). While the bank
+holds every reservation and credit, the request or an older entry leaves
+within PIPE_STAGES + 3 = 8 cycles of the last one to leave, because an
+older entry of the same set holds the set for 4 cycles after it issues and
+the tag writes of requests that issued meanwhile can close the lookup slot
+for up to 2 more. Each leaves once, which gives the 143 cycles. Each lookup ahead of
 the request can also take a reservation or a credit that the request then
 waits for, and so can those that issued before it arrived. Once the limit is
 reached no younger lookup takes one, and maintenance is excluded, so the
@@ -2241,9 +2254,9 @@ target and a re-arm, and a replay then needs its commit and a data operation
 The testbench evaluates the budgets below at the build's sizes. The writeback
 and response budgets follow the table above, with a chain of every WBB entry
 on one line, and the data array's budget T\ :sub:`D` for the readout D. The
-bank queue's budget above is not proved and holds only under its conditions (a
-line with no MSHR, write or write-around, and no replay), which the tests do
-not keep, so the testbench uses the interim T\ :sub:`Q` below. It counts both
+bank queue's budget above is not proved and holds only under its conditions,
+which the tests do not keep, so the testbench uses the interim T\ :sub:`Q`
+below. It counts both
 queues' worth of frees, the writes of the line and the replays, and at the
 full build's sizes it is above the stated T\ :sub:`Q`, so the pass limit left
 it as it was. Each budget counts every item that the rules of this document

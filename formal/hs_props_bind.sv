@@ -112,7 +112,9 @@ endmodule
 // Queue wait of every entry that waits without a hazard or a missing
 // credit, counted from its push. An older line-free entry that lacks a
 // reservation or credit can hold the entry back under the pass limit, so
-// that is excluded too.
+// that is excluded too, and so is an older entry at the limit whose line
+// waits for a write-around, since its guard holds the younger lookups until
+// the write-around's AW goes out.
 module hs_tag_queue_props
   import hs_pkg::*;
   import hs_tag_pkg::*;
@@ -135,6 +137,8 @@ module hs_tag_queue_props
     input logic [REQ_QUEUE_DEPTH-1:0] around,
     input logic [REQ_QUEUE_DEPTH-1:0] credit_ok,
     input logic [REQ_QUEUE_DEPTH-1:0] line_free,
+    input logic [REQ_QUEUE_DEPTH-1:0] starved,
+    input logic [REQ_QUEUE_DEPTH-1:0] guard_free,
     input logic                       mshr_credit,
     input logic                       wbb_credit,
     input logic [        BANK_DQ-1:0] data_credit,
@@ -151,14 +155,17 @@ module hs_tag_queue_props
   logic [REQ_QUEUE_DEPTH-1:0][AGE_W-1:0] age_q;
   logic [REQ_QUEUE_DEPTH-1:0]            clean_now;
   logic [REQ_QUEUE_DEPTH-1:0]            lacking;
+  logic [REQ_QUEUE_DEPTH-1:0]            guard_around;
 
   assign lacking = line_free & ~(credit_ok & (~predicted | {REQ_QUEUE_DEPTH{pred_ready}}));
+  assign guard_around = starved & guard_free & ~line_free;
 
   always_comb begin
     for (int i = 0; i < REQ_QUEUE_DEPTH; i++) begin
       clean_now[i] = clean_q[i] && issue_en && !replay_valid && !maint_valid &&
           !mshr_live[i] && !owt_live[i] && !around[i] && credit_ok[i] &&
-          (!predicted[i] || pred_ready) && ((older_q[i] & lacking) == '0);
+          (!predicted[i] || pred_ready) && ((older_q[i] & lacking) == '0) &&
+          ((older_q[i] & guard_around) == '0);
     end
   end
 
@@ -1181,9 +1188,11 @@ bind hs_tag_select hs_tag_queue_props #(
     .predicted   (u_queue.predicted),
     .mshr_live   (u_queue.mshr_live),
     .owt_live    (u_queue.owt_live),
-    .around      (u_queue.around),
+    .around      (u_queue.around_held),
     .credit_ok   (u_queue.credit_ok),
     .line_free   (u_queue.line_free),
+    .starved     (u_queue.starved),
+    .guard_free  (u_queue.guard_free),
     .mshr_credit (mshr_rsv_valid_i),
     .wbb_credit  (wbb_rsv_valid_i),
     .data_credit (credit_ok_i),
