@@ -355,15 +355,17 @@ Nothing listed below is a known data corruption.
   so it catches hangs only. Requests outstanding across maintenance,
   configuration drains, resets or stalled models are not checked
   (221,737 responses of the lists, against 162,496 checked).
-* A predicted replay that waits for the prediction engine does not hold off
-  its bank's unpredicted lookups, so a stream of writes to the replay's set
-  could keep renewing the set hold. This was found by reading and has not
-  been run, and W_R assumes a ready engine.
-* A replay reported one cycle after its line's write has left the tables
-  costs one more pass through the replay port, which the proved MSHR
-  budgets do not count. The queue's write-around guard can hold its
-  younger lookups until the write-around's AW goes out, a case the
-  simulation bind of the queue budget does not exclude.
+* W_R still takes the prediction engine as ready, because the
+  specification does not bound how long the engine stays not ready. A
+  replay waiting in the replay register now keeps its set and, while it
+  waits for the engine, its bank's lookups (`replay_wait_engine`). If no
+  run of cycles in which the engine is not ready lasts more than E cycles,
+  a predicted replay waits at most 4E cycles more than W_R. The engine of
+  the RTL gives E = 2, read from the RTL and not proved.
+* The bank queue budget leaves out an older entry at the pass limit whose
+  line waits for a write-around alone, whose guard holds the younger
+  lookups until the write-around's AW goes out. That wait is not counted,
+  and the simulation bind of the budget leaves the same case out.
 * A bank's maintenance yields to its queue after passing an eligible lookup
   eight times, so a read beside a flush walk waits for at most eight walk
   operations (`starve_flush_read`, at most 51 cycles from AR to the first R
