@@ -666,8 +666,10 @@ reproduced by a top-level test before it was fixed.
        asserts that the report equals a full search
        (``replay_wait_exact``).
      - built
-     - ``replay_wait_exact`` in every top-level test; ``replay_giveway``,
-       ``giveway_b_cycle``, ``replay_b_edge``
+     - ``replay_wait_exact`` in every top-level test. Added to a copy of
+       the RTL before the fix, it failed once in ``giveway_b_cycle``, where
+       C gave way in 6 of 16 cases, against 5 after the fix;
+       ``replay_giveway``, ``replay_b_edge``
    * - L17
      - An entry that has been passed ``QUEUE_PASS_LIMIT`` times keeps its
        guard on younger lookups while only a write-around holds its line,
