@@ -186,8 +186,12 @@ module hs_tag_pipe
 
   // The replay is reported waiting exactly while a write of its line is in
   // the WBB as a write-around or in the OWT
-  `HS_ASSERT(replay_wait_exact, replay_wait_o == (replay_valid_i && (((replay_search_wbb &
-                                wbb_around_i) != '0) || (replay_search_owt != '0))))
+  logic replay_search_write;
+
+  assign replay_search_write = ((replay_search_wbb & wbb_around_i) != '0) ||
+      (replay_search_owt != '0);
+
+  `HS_ASSERT(replay_wait_exact, replay_wait_o == (replay_valid_i && replay_search_write))
 `endif
 
   // Banks

@@ -213,11 +213,14 @@ module hs_tag_select
   // waits for the engine the queue sends appends only, because a lookup of
   // any set could take the WBB index or credit that the replay needs once
   // the engine is ready, and one of its own set would hold the set again.
+  // The queue's hold leaves out the giving-way check to keep it short, so
+  // it also covers a cycle in which hold rule 4 holds the replay.
   logic replay_waits;
   logic replay_engine_wait;
 
   assign replay_waits = replay_valid_i && (replay_i.line[0] == 1'(BANK)) && !replay_hold_i;
-  assign replay_engine_wait = replay_waits && replay_pred && !pred_ready_i;
+  assign replay_engine_wait = replay_valid_i && (replay_i.line[0] == 1'(BANK)) && replay_pred &&
+      !pred_ready_i;
   assign queue_lookup_open = lookup_open_i && !replay_engine_wait;
 
   // Maintenance offer. The engine's request and the line and way searches of
@@ -363,12 +366,15 @@ module hs_tag_select
   logic maint_np;
   logic maint_yield;
 
+  logic maint_replay_set;
+
   assign maint_cleans_req = maint_cleans(maint_q.maint.kind);
+  assign maint_replay_set = replay_waits && (line_set(maint_q.line) == line_set(replay_i.line));
   assign maint_ok = maint_in_bank && !maint_hold && !set_held(
       line_set(maint_q.line), busy_valid_i, busy_set_i
   ) && (!maint_cleans_req || (wbb_rsv_valid_i && credit_ok_i[line_dq(
       maint_q.line
-  )])) && !(replay_waits && (line_set(maint_q.line) == line_set(replay_i.line)));
+  )])) && !maint_replay_set;
   assign maint_any = maint_ok && lookup_open_i && !replay_ok && !maint_yield &&
       (maint_turn_q || !q_any_valid_q);
   assign maint_np = maint_ok && lookup_open_i && !replay_ok && !maint_yield &&
@@ -563,12 +569,6 @@ module hs_tag_select
   `HS_ASSERT(write_replay_first,
              (grant && replay_ok && lookup_open_i && !replay_pred) |-> from_replay)
   `HS_ASSERT(lookup_slot_kept, !lookup_open_i |-> !issue_o)
-
-  // Nothing takes the set of a waiting replay, and nothing but appends
-  // issues from the queue while a predicted one waits for the engine
-  `HS_ASSERT(replay_set_kept, (replay_waits && issue_o && !from_replay) |-> (line_set(grant_req.line
-                              ) != line_set(replay_i.line)))
-  `HS_ASSERT(replay_engine_kept, replay_engine_wait |-> !(issue_o && !from_replay && !from_maint))
   `HS_ASSERT(grant_any_valid, grant_any_i |-> any_valid_o)
   `HS_ASSERT(grant_np_valid, grant_np_i |-> np_valid_o)
   `HS_ASSERT(grant_set_free, grant |-> !set_held(line_set(grant_req.line), busy_valid_i, busy_set_i
@@ -590,6 +590,15 @@ module hs_tag_select
                                   (append_o.mshr))))
 
 `ifndef HS_NO_ASSERT
+  // Nothing takes the set of a waiting replay, and nothing but appends
+  // issues from the queue while a predicted one waits for the engine
+  logic grant_replay_set;
+
+  assign grant_replay_set = line_set(grant_req.line) == line_set(replay_i.line);
+
+  `HS_ASSERT(replay_set_kept, (replay_waits && issue_o && !from_replay) |-> !grant_replay_set)
+  `HS_ASSERT(replay_engine_kept, replay_engine_wait |-> !(issue_o && !from_replay && !from_maint))
+
   // No access enters lookup on a line that a live MSHR holds, except that
   // MSHR's own replay
   logic [NUM_MSHRS-1:0] line_held;
