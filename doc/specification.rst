@@ -2111,17 +2111,16 @@ bound it. The training delay rule ("Training delay") says which updates a
 prediction must see, but not how soon they are written. If no run of cycles
 in which the engine is not ready lasts more than E cycles outside
 configuration drains, a predicted replay waits at most 4E cycles more than
-W\ :sub:`R`.
-Once it has its set, its credit and its WBB index, no lookup of its bank
-issues before it, so only the other bank can take the engine, and only in
-the at most 3 cycles whose lookup slot is closed. Each of those predictions,
-and the run in progress when the other holds end, can keep the engine busy
-for E cycles. The engine of the RTL is ready again in the second cycle after
-it reaches its limit of K outstanding predictions, since the commit whose
-updates it waits for issued at least K cycles before and has been through
-its sampler. That would give E = 2 and 8 cycles more, but it is read from
-``hs_pred_engine`` and neither stated as a rule nor proved, so the budgets
-below keep W\ :sub:`R` = 221 with the engine taken as ready.
+W\ :sub:`R`. Once it has its set, its credit and its WBB index, no lookup of
+its bank issues before it, so only the other bank can take the engine, and
+only in the at most 3 cycles whose lookup slot is closed. Each of those
+predictions, and the run in progress when the other holds end, can keep the
+engine busy for E cycles. The engine of the RTL is ready again in the second
+cycle after it reaches its limit of K outstanding predictions, since the
+commit whose updates it waits for issued at least K cycles before and has
+been through its sampler. That would give E = 2 and 8 cycles more, but it
+is read from ``hs_pred_engine`` and neither stated as a rule nor proved, so
+the budgets below keep W\ :sub:`R` = 221 with the engine taken as ready.
 
 A pass through the port waits W\ :sub:`R` at most for each replay that
 leaves the replay register before its own, and for its own. At most
@@ -2197,13 +2196,13 @@ conditions:
   which this budget does not count.
 
 Under them T\ :sub:`Q` counts the lookups that can issue from the request's
-queue before it: the older entries, at most REQ_QUEUE_DEPTH - 1 of them,
-and at most QUEUE_PASS_LIMIT younger ones ("Pass limit"). While the bank
-holds every reservation and credit, the request or an older entry leaves
-within PIPE_STAGES + 3 = 8 cycles of the last one to leave, because an
-older entry of the same set holds the set for 4 cycles after it issues and
-the tag writes of requests that issued meanwhile can close the lookup slot
-for up to 2 more. Each leaves once, which gives the 143 cycles. Each lookup ahead of
+queue before it: the older entries, at most REQ_QUEUE_DEPTH - 1 of them, and
+at most QUEUE_PASS_LIMIT younger ones ("Pass limit"). While the bank holds
+every reservation and credit, the request or an older entry leaves within
+PIPE_STAGES + 3 = 8 cycles of the last one to leave, because an older entry
+of the same set holds the set for 4 cycles after it issues and the tag
+writes of requests that issued meanwhile can close the lookup slot for up to
+2 more. Each leaves once, which gives the 143 cycles. Each lookup ahead of
 the request can also take a reservation or a credit that the request then
 waits for, and so can those that issued before it arrived. Once the limit is
 reached no younger lookup takes one, and maintenance is excluded, so the
@@ -2211,9 +2210,9 @@ bank needs at most REQ_QUEUE_DEPTH + QUEUE_PASS_LIMIT of each kind. Every
 MSHR that is busy in some cycle frees within T\ :sub:`M` of it, and a free
 MSHR wanted by both banks is offered to them in turn, so the bank gets at
 least NUM_MSHRS / 2 reservations in every T\ :sub:`M` cycles while it waits
-for them, and the same holds for WBB entries with T\ :sub:`WB`. A data bank's
-queue empties within the data array's budget T\ :sub:`D`, which gives back
-DATA_QUEUE_DEPTH credits. Counted by hand, with N = REQ_QUEUE_DEPTH +
+for them, and the same holds for WBB entries with T\ :sub:`WB`. A data
+bank's queue empties within the data array's budget T\ :sub:`D`, which gives
+back DATA_QUEUE_DEPTH credits. Counted by hand, with N = REQ_QUEUE_DEPTH +
 QUEUE_PASS_LIMIT = 20,
 
    W\ :sub:`Q` = ⌈2 N / NUM_MSHRS⌉ T\ :sub:`M` + ⌈2 N / NUM_WBB⌉ T\ :sub:`WB` +
