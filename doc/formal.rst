@@ -319,7 +319,9 @@ Anything not listed here is a free input, including the whole configuration
    An entry keeps its line until the cycle after its B, and at most one B
    is taken per cycle. The tag pipeline may report the replay in the replay
    register as waiting only while a write of its line is outstanding, and
-   then does not take it.
+   then does not take it. The tag pipeline's report is asserted to equal a
+   full search of the WBB and the OWT in simulation (``replay_wait_exact``),
+   which no proof checks.
 
    The harness follows one appended target, which the solver picks by giving
    it a PC that no other target or primary carries, and counts the listed
