@@ -485,9 +485,8 @@ module hs_fv_mshr
     end
     assume (32'(fetch_stall_q) < READY_BOUND);
     assume (32'(op_stall_q) < READY_BOUND);
-`ifdef HS_FV_NO_HOLD
-    assume (replay_stall_q == '0);
-`else
+    // With HS_FV_FREE_HOLD a replay may be held for any number of cycles
+`ifndef HS_FV_FREE_HOLD
     assume (32'(replay_stall_q) <= REPLAY_WAIT);
 `endif
 
@@ -1182,8 +1181,10 @@ module hs_fv_mshr
   localparam int unsigned FETCH_MAX = 6;
   localparam int unsigned BEAT_MAX = 12;
   localparam int unsigned QUEUE_MAX = 3;
-  localparam int unsigned PASS_MAX = 20;
   localparam int unsigned ENDS_MAX = NUM_MSHRS + 5;
+  localparam int unsigned BUBBLE_MAX = 12;
+  localparam int unsigned PASS_MAX = ENDS_MAX + BUBBLE_MAX + 1;
+  localparam int unsigned PASS_EARLY_MAX = 20;
   localparam int unsigned PASS_FULL = PASS_MAX + (ENDS_MAX + 1) * REPLAY_WAIT;
   localparam int unsigned PIPE_MAX = INVAL_DELAY;
   localparam int unsigned FILL_MAX = FETCH_MAX + BEATS_PER_LINE * BEAT_MAX + QUEUE_MAX;
@@ -1210,7 +1211,10 @@ module hs_fv_mshr
   step_t          queue_age_q;
   step_t          pass_age_q;
   logic [ENDS_W-1:0] pass_ends_q;
+  logic [ENDS_W-1:0] pass_free_q;
+  logic [ENDS_W-1:0] pass_bubbles_q;
   logic           pass_restart;
+  logic           pass_free;
 
   assign track_live  = mshr_valid[track_q];
   assign track_state = u_dut.state_q[track_q];
@@ -1239,6 +1243,81 @@ module hs_fv_mshr
     end
   end
 
+  // Replays that can still leave the replay register ahead of the followed
+  // MSHR's next one: those of other MSHRs in the port's registers in front of
+  // its own, the other MSHRs that the round-robin pick reaches first, and one
+  // pick for every cycle still allowed in which its request bit is clear
+  localparam int unsigned FREE_MAX = 3;
+
+  logic        own_pick;
+  logic        own_copy;
+  logic        own_replay;
+  logic        own_port;
+  logic        other_pick;
+  logic        other_copy;
+  logic        other_replay;
+  logic [31:0] port_ahead;
+  logic [31:0] pick_ahead;
+  logic [31:0] pass_ahead;
+
+  assign own_pick = u_dut.u_replay.pick_valid_q && (u_dut.u_replay.pick_mshr_q == track_q);
+  assign own_copy = u_dut.u_replay.copy_valid_q && (u_dut.u_replay.copy_mshr_q == track_q);
+  assign own_replay = u_dut.u_replay.replay_valid_q && (u_dut.u_replay.replay_q.mshr == track_q);
+  assign own_port = own_pick || own_copy || own_replay;
+  assign other_pick = u_dut.u_replay.pick_valid_q && !own_pick;
+  assign other_copy = u_dut.u_replay.copy_valid_q && !own_copy;
+  assign other_replay = u_dut.u_replay.replay_valid_q && !own_replay;
+  assign pass_free = pass_step && !own_port && !u_dut.replay_req_q[track_q];
+
+  always_comb begin
+    logic [NUM_MSHRS-1:0] above;
+    above = u_dut.u_replay.u_arb.above_q;
+    pick_ahead = '0;
+    for (int unsigned j = 0; j < NUM_MSHRS; j++) begin
+      if ((MSHR_IDX_W'(j) != track_q)
+          && (above[track_q] ? (above[j] && (MSHR_IDX_W'(j) < track_q))
+                             : (above[j] || (MSHR_IDX_W'(j) < track_q)))) begin
+        pick_ahead += 1;
+      end
+    end
+    if (own_replay) begin
+      port_ahead = '0;
+    end else if (own_copy) begin
+      port_ahead = 32'(other_replay);
+    end else if (own_pick) begin
+      port_ahead = 32'(other_replay) + 32'(other_copy);
+    end else begin
+      port_ahead = 32'(other_replay) + 32'(other_copy) + 32'(other_pick);
+    end
+    if (own_port) begin
+      pass_ahead = port_ahead;
+    end else if (u_dut.replay_req_q[track_q]) begin
+      pass_ahead = port_ahead + pick_ahead;
+    end else begin
+      pass_ahead = port_ahead + (NUM_MSHRS - 1) + FREE_MAX - 32'(pass_free_q);
+    end
+  end
+
+  // Cycles with the replay register empty that can still come before the
+  // followed MSHR's next replay leaves it
+  localparam int unsigned WALK_MAX = 2;
+
+  logic [31:0] bubble_left;
+
+  always_comb begin
+    if (own_replay) begin
+      bubble_left = '0;
+    end else if (own_copy) begin
+      bubble_left = 32'(!replay_valid);
+    end else if (own_pick) begin
+      bubble_left = 2 + WALK_MAX;
+    end else if (u_dut.replay_req_q[track_q]) begin
+      bubble_left = 3 + WALK_MAX;
+    end else begin
+      bubble_left = 3 + WALK_MAX + FREE_MAX - 32'(pass_free_q);
+    end
+  end
+
   // A pass counts only the cycles in which the replay register is not held
   // by the tag pipeline, and separately the replays of other MSHRs that leave
   // the register while it runs. Each of those, and our own replay, can be
@@ -1253,6 +1332,8 @@ module hs_fv_mshr
       queue_age_q <= '0;
       pass_age_q  <= '0;
       pass_ends_q <= '0;
+      pass_free_q <= '0;
+      pass_bubbles_q <= '0;
     end else begin
       fetch_age_q <= fetch_step ? older(fetch_age_q) : '0;
       beat_age_q  <= (beat_step && !beat_own) ? older(beat_age_q) : '0;
@@ -1260,7 +1341,15 @@ module hs_fv_mshr
       if (pass_restart) begin
         pass_age_q  <= '0;
         pass_ends_q <= '0;
+        pass_free_q <= '0;
+        pass_bubbles_q <= '0;
       end else begin
+        if (!replay_valid && (pass_bubbles_q != '1)) begin
+          pass_bubbles_q <= pass_bubbles_q + 1'b1;
+        end
+        if (pass_free && (pass_free_q != '1)) begin
+          pass_free_q <= pass_free_q + 1'b1;
+        end
         if (!port_held) begin
           pass_age_q <= older(pass_age_q);
         end
@@ -1277,9 +1366,22 @@ module hs_fv_mshr
       age_fetch_step : assert (!fetch_step || (32'(fetch_age_q) < FETCH_MAX));
       age_beat_step : assert (!beat_step || (32'(beat_age_q) < BEAT_MAX));
       age_queue_step : assert (!queue_step || (32'(queue_age_q) < QUEUE_MAX));
-      age_pass_step : assert (!pass_step || (write_left != '0) || (32'(pass_age_q) < PASS_MAX));
-`ifndef HS_FV_NO_HOLD
+      age_pass_step : assert (!pass_step || (32'(pass_age_q) < PASS_MAX));
       age_ends_step : assert (!pass_step || (32'(pass_ends_q) <= ENDS_MAX));
+      age_bubbles_step : assert (!pass_step || (32'(pass_bubbles_q) <= BUBBLE_MAX));
+
+      // Helpers of the pass, proved with the budgets
+      age_split_step : assert (!pass_step
+                               || (32'(pass_age_q) == 32'(pass_ends_q) + 32'(pass_bubbles_q)));
+      age_ahead_step : assert (!pass_step || (32'(pass_ends_q) + pass_ahead <= ENDS_MAX));
+      age_bubble_left_step : assert (!pass_step
+                                     || (32'(pass_bubbles_q) + bubble_left <= BUBBLE_MAX));
+      age_free_step : assert (!pass_step || (32'(pass_free_q) <= FREE_MAX));
+      age_waiting_step : assert (!pass_step || !u_dut.waiting_q[track_q]
+                                 || (pass_age_q <= step_t'(pass_free_q)));
+`ifdef HS_FV_EARLY_PASS
+      age_pass_early : assert (!pass_step || (write_left != '0)
+                               || (32'(pass_age_q) < PASS_EARLY_MAX));
 `endif
     end
   end

@@ -27,10 +27,10 @@ ages: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
-steps: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -DHS_FV_AGES -DHS_FV_STEPS -DHS_FV_NO_HOLD -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+prove: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -DHS_FV_FREE_HOLD -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+steps: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -DHS_FV_AGES -DHS_FV_STEPS -DHS_FV_FREE_HOLD -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
 steps: chformal -assert2assume c:*helper_* c:*mshr_*
-holds: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -DHS_FV_AGES -DHS_FV_STEPS -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
+holds: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -DHS_FV_AGES -DHS_FV_STEPS -DHS_FV_EARLY_PASS -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
 holds: chformal -assert2assume c:*helper_* c:*mshr_*
 ages: read_slang -DHS_CFG_FORMAL -DHS_NO_ASSERT -DHS_FV_LISTS -DHS_FV_ONCE -DHS_FV_HELPERS -DHS_FV_AGES -DHS_FV_STEPS -DHS_FV_BOUNDS -I rtl rtl/hs_pkg.sv rtl/hs_fifo.sv rtl/hs_rr_arb.sv rtl/hs_prefix_or.sv rtl/hs_offer.sv rtl/hs_ram_1r1w.sv rtl/hs_mshr_pkg.sv rtl/hs_mshr_targets.sv rtl/hs_mshr_replay.sv rtl/hs_mshr_fill.sv rtl/hs_mshr_file.sv hs_fv_pkg.sv hs_fv_mshr.sv --top hs_fv_mshr
 ages: chformal -assert2assume c:*helper_* c:*mshr_line_unique c:*mshr_replay_appended c:*mshr_fetch_owed c:*mshr_free_empty c:*mshr_target_once c:*age_*_step
