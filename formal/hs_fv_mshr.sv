@@ -9,10 +9,13 @@
 // later in the bank of its line. A re-arm's commit may carry its MSHR's
 // allocation with rearm set and the replayed request as primary, and must
 // when the re-arm is not a write and its response, which is free, is good.
-// Memory and the data array answer within READY_BOUND cycles of being able
-// to. A replay may wait in the replay register for up to REPLAY_WAIT cycles,
-// the specification's W_R, except that a replay held by a write of its line
-// gives way, and every write of a line retires within WRITE_BOUND cycles.
+// Memory returns each owed beat within READY_BOUND + 1 cycles in which the
+// file can take one, and the fetch and fill-operation handshakes stay low
+// for at most HANDSHAKE_WAIT cycles in a row. A replay may wait in the
+// replay register for up to REPLAY_WAIT cycles, the specification's W_R, or
+// for any number of cycles with HS_FV_FREE_HOLD, except that a replay held
+// by a write of its line gives way. Every write of a line retires within
+// WRITE_BOUND cycles.
 
 module hs_fv_mshr
   import hs_pkg::*;
@@ -20,13 +23,14 @@ module hs_fv_mshr
   import hs_fv_pkg::*;
 #(
     parameter int unsigned READY_BOUND = 1,
+    parameter int unsigned HANDSHAKE_WAIT = 1,
     parameter int unsigned WRITE_BOUND = 80,
     parameter int unsigned DATA_BOUND = 118,
     parameter int unsigned CREDIT_WAIT = (PIPE_STAGES - 1) + DATA_BOUND,
     parameter int unsigned WBB_WAIT = (PIPE_STAGES - 1) + WRITE_BOUND + 2,
     parameter int unsigned REPLAY_WAIT = (PIPE_STAGES - 1) + CREDIT_WAIT + WBB_WAIT + 3 * 3,
     parameter int unsigned PORT_WAIT = (NUM_MSHRS + 6) * REPLAY_WAIT,
-    parameter int unsigned ROUND_BOUND = 48 + PORT_WAIT,
+    parameter int unsigned ROUND_BOUND = 43 + (NUM_MSHRS + 1) * (HANDSHAKE_WAIT + 1) + PORT_WAIT,
     parameter int unsigned GIVE_WAY_BOUND = 2 * (WRITE_BOUND + 2 + 2 + NUM_MSHRS - 1 + PORT_WAIT),
     parameter int unsigned FREE_BOUND = 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4,
     parameter int unsigned TARGET_BOUND = ROUND_BOUND + GIVE_WAY_BOUND + 2 + PORT_WAIT
@@ -54,7 +58,7 @@ module hs_fv_mshr
 
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
   localparam int unsigned TARGET_AGE_W = $clog2(TARGET_BOUND + 1);
-  localparam int unsigned WAIT_W = $clog2(READY_BOUND + 1) + 1;
+  localparam int unsigned WAIT_W = $clog2(READY_BOUND + HANDSHAKE_WAIT + 1) + 1;
   localparam int unsigned HOLD_W = $clog2(REPLAY_WAIT + 1) + 1;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_BOUND + 1);
   localparam int unsigned INVAL_DELAY = PIPE_STAGES - 1;
@@ -483,8 +487,8 @@ module hs_fv_mshr
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       assume (32'(fill_age_q[m]) <= READY_BOUND);
     end
-    assume (32'(fetch_stall_q) < READY_BOUND);
-    assume (32'(op_stall_q) < READY_BOUND);
+    assume (32'(fetch_stall_q) <= HANDSHAKE_WAIT);
+    assume (32'(op_stall_q) <= HANDSHAKE_WAIT);
     // With HS_FV_FREE_HOLD a replay may be held for any number of cycles
 `ifndef HS_FV_FREE_HOLD
     assume (32'(replay_stall_q) <= REPLAY_WAIT);
@@ -640,11 +644,12 @@ module hs_fv_mshr
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 
-  // Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
+  // Bounds with READY_BOUND = 1, HANDSHAKE_WAIT = 1, NUM_MSHRS = 4 and
+  // MSHR_TARGETS = 2
   //
-  // With READY_BOUND = 1 every fetch and fill operation is taken as soon as
-  // it is offered, and an owed fill beat comes within 2 cycles in which the
-  // file can take a beat. A replay may wait in the replay register for up to
+  // With READY_BOUND = 1 an owed fill beat comes within 2 cycles in which the
+  // file can take a beat, and with HANDSHAKE_WAIT = 1 a fetch or a fill
+  // operation waits at most one cycle to be taken. A replay may wait in the replay register for up to
   // REPLAY_WAIT cycles: its set hold (4), a data queue credit (CREDIT_WAIT,
   // the credit's commit and the data array's budget), a WBB index (WBB_WAIT,
   // a commit, the writeback budget and the offer) and three closed lookup
@@ -655,7 +660,7 @@ module hs_fv_mshr
   // ROUND_BOUND cycles when no write of the line is outstanding:
   //   stage and replay register                      2
   //   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
-  //   fetch registered, 3 other fetches, taken       5
+  //   fetch registered, 3 other fetches, taken       (NUM_MSHRS + 1) * 2 = 10
   //   two fill beats                                 2 * 2 + 6 * 4 = 28
   //   fill queue and entry update                    2
   //   3 other MSHRs picked first                     3
@@ -1088,8 +1093,8 @@ module hs_fv_mshr
                        && (32'(u_dut.u_replay.replay_kind_q) <= 32'(KIND_REARM))));
 
   // The copy walk serves the held last beat of one fill, one served read
-  // at a time, and the fill queue never holds more than one entry, because
-  // the data array takes one every cycle
+  // at a time. While the data array takes every fill operation at once,
+  // the fill queue never holds more than one entry.
   helper_walk_held :
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_fill.walk_active_q
                    || (fill_wait_q && (fill_q.mshr == u_dut.u_fill.walk_mshr_q)
@@ -1101,7 +1106,8 @@ module hs_fv_mshr
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_fill.walk_half_q
                    || (u_dut.u_fill.walk_active_q && u_dut.u_fill.walk_data_q));
   helper_fill_queue_one :
-  assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.u_fill.u_fill_fifo.count_q) <= 1));
+  assert property (@(posedge clk_i) !rst_ni || (HANDSHAKE_WAIT != 0)
+                   || (32'(u_dut.u_fill.u_fill_fifo.count_q) <= 1));
 
   // A waiting MSHR has a write of its line outstanding, or is released by
   // one that has just retired
@@ -1178,9 +1184,9 @@ module hs_fv_mshr
   end
 
   // Budgets of the steps of the followed MSHR, each proved on its own below
-  localparam int unsigned FETCH_MAX = 6;
-  localparam int unsigned BEAT_MAX = 12;
-  localparam int unsigned QUEUE_MAX = 3;
+  localparam int unsigned FETCH_MAX = (NUM_MSHRS + 1) * (HANDSHAKE_WAIT + 1) + 1;
+  localparam int unsigned BEAT_MAX = 12 + 16 * HANDSHAKE_WAIT;
+  localparam int unsigned QUEUE_MAX = 3 + 3 * HANDSHAKE_WAIT;
   localparam int unsigned ENDS_MAX = NUM_MSHRS + 5;
   localparam int unsigned BUBBLE_MAX = 12;
   localparam int unsigned PASS_MAX = ENDS_MAX + BUBBLE_MAX + 1;
@@ -1542,5 +1548,9 @@ module hs_fv_mshr
   cover property (@(posedge clk_i) rst_ni && replay_take && (replay_stall_q >= 2));
   release_reached :
   cover property (@(posedge clk_i) rst_ni && ((u_dut.release_now & u_dut.waiting_q) != '0));
+  fetch_wait_reached :
+  cover property (@(posedge clk_i) rst_ni && fetch_take && (fetch_stall_q != '0));
+  op_wait_reached :
+  cover property (@(posedge clk_i) rst_ni && fill_op_valid && fill_op_ready_i && (op_stall_q != '0));
 
 endmodule

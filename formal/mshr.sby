@@ -11,7 +11,7 @@ cover
 prove: mode prove
 prove: depth 8
 steps: mode prove
-steps: depth 12
+steps: depth 16
 holds: mode bmc
 holds: depth 30
 ages: mode prove
