@@ -105,32 +105,35 @@ further.
      - smtbmc (Bitwuzla), k-induction, depth 8, with helper invariants
      - proved
    * - Each step of a followed MSHR keeps its budget: a fetch is taken
-       within 6 cycles of being owed, each fill beat comes within 12 cycles
+       within 11 cycles of being owed, each fill beat comes within 28 cycles
        of the fetch or the beat before, a queued last beat reaches the data
-       array within 3, and a pass through the replay port ends within 20
-       cycles in which the replay register is not held, once no write of
-       the line is outstanding
+       array within 6, and a pass through the replay port ends within 22
+       cycles in which the replay register is not held, whatever the writes
+       of the line, with replays held in the register for any number of
+       cycles
      - ``hs_fv_mshr``
-     - smtbmc (Bitwuzla), k-induction, depth 12 (``steps`` task), helper
-       invariants taken as proved, with no replay held at the port
-     - proved without holds at the port. With replays held for up to
-       W\ :sub:`R`, bounded, 30 cycles (``holds`` task, abc bmc3)
+     - smtbmc (Bitwuzla), k-induction, depth 16 (``steps`` task), with
+       helper invariants of the pass, the other helpers taken as proved
+     - proved. The earlier pass budget of 20 such cycles, counted only once
+       no write of the line is outstanding, is checked to 30 cycles from
+       reset with holds of up to W\ :sub:`R` (``holds`` task, abc bmc3)
    * - While a pass runs, at most NUM_MSHRS + 5 = 9 replays of other MSHRs
-       leave the replay register (``age_ends_step``)
+       leave the replay register (``age_ends_step``), and the register is
+       empty in at most 12 of its cycles (``age_bubbles_step``)
      - ``hs_fv_mshr``
-     - abc bmc3 (``holds`` task), helper invariants taken as proved
-     - bounded, 30 cycles. The first count tried, NUM_MSHRS + 1, failed
-       there in cycle 24
-   * - Every appended target leaves its MSHR within 9,064 cycles
-       (``TARGET_BOUND``, T\ :sub:`T`), and every MSHR frees within 13,708
+     - smtbmc (Bitwuzla), k-induction, depth 16 (``steps`` task), as above
+     - proved, with replays held for any number of cycles. The first count
+       tried, NUM_MSHRS + 1, failed the bounded run in cycle 24
+   * - Every appended target leaves its MSHR within 9,069 cycles
+       (``TARGET_BOUND``, T\ :sub:`T`), and every MSHR frees within 13,718
        cycles (``FREE_BOUND``, T\ :sub:`M`) of its allocation or its last
        append, with every replay held in the replay register for up to
        W\ :sub:`R` = 221 cycles
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 2 (``ages`` task), step budgets
        and helper invariants taken as proved
-     - proved on the step budgets above, which with holds are only bounded
-       (see `Not proved`_)
+     - proved on the step budgets above, which are proved by induction
+       (see `MSHR and target budgets`_)
    * - Every WBB allocation (dirty victim or write-around) sends at most one
        AW from its entry, and that AW leaves the manager port exactly once,
        with the victim's line, before its B
@@ -195,7 +198,9 @@ holds. In the tag run a
 maintenance operation commits in cycle 8, an atomic miss allocates an MSHR
 in cycle 9, two MSHRs are live by cycle 10, and a request to a line with a
 live MSHR is queued by cycle 10. The MSHR harness reaches
-four live MSHRs and a full target list in cycle 6, a partial write's replay,
+four live MSHRs and a full target list in cycle 6, a fetch taken after
+waiting a cycle in cycle 7, a fill operation taken after waiting a cycle in
+cycle 9, a partial write's replay,
 a merged replay into the filled way, an error completion and a replay that
 gives way in cycle 13, the release of that MSHR when the write of its line
 retires in cycle 14, a replay taken after waiting 2 cycles or more in the
@@ -301,13 +306,18 @@ Anything not listed here is a free input, including the whole configuration
    commit may carry its MSHR's allocation with ``rearm`` set and the replay
    as primary, and does unless the re-arm is a write or its response is
    SLVERR. Its way, allocation, forward and response are free. A fetch
-   and a fill operation are taken in the cycle they are offered, and memory
-   returns each owed fill beat within 2 cycles in which the file can take a
-   beat. A replay may be held in the replay register for up to
-   W\ :sub:`R` = 221 cycles in a row (``REPLAY_WAIT``), and is then taken
-   or reported waiting. That is the specification's wait at the port for
-   hold rules 2, 5 and 7 with the prediction engine ready, which the tag
-   pipeline's side of the port is not proved to keep.
+   and a fill operation wait at most A\ :sub:`F` = 1 cycle to be taken
+   (``HANDSHAKE_WAIT``), the specification's bound on those handshakes, and
+   memory returns each owed fill beat within 2 cycles in which the file can
+   take a beat. In the ``ages``, ``holds`` and ``cover`` tasks a replay may be
+   held in the replay register for up to W\ :sub:`R` = 221 cycles in a
+   row (``REPLAY_WAIT``), and is then taken or reported waiting. That is
+   the specification's wait at the port for hold rules 2, 5 and 7 with the
+   prediction engine ready, which the tag pipeline's side of the port is
+   not proved to keep. The ``prove`` and ``steps`` tasks are built with
+   ``HS_FV_FREE_HOLD`` and drop that bound, so a replay may be held there
+   for any number of cycles. Every run that the bound allows is one of
+   theirs, so what they prove holds under it too.
 
    The give-way inputs are free. The OWT's valid bits and lines stand for
    the writes of a line from the commit that creates one to its B, and
@@ -398,6 +408,54 @@ Anything not listed here is a free input, including the whole configuration
    ``helper_waiting_state`` and ``helper_list_due`` (``count_q`` with the
    file's own state). ``helper_left`` compares ``count_q`` with the
    harness's own count, which adds an append in its own cycle.
+
+   The ``steps`` task proves the pass budget with helpers of its own, named
+   like the budgets (``age_*_step``) so that ``ages`` takes them as proved.
+   Each states a design rule of the replay port, and each reads only the
+   port's registers, the request bits and the waiting marks:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 24 40 36
+
+      * - Helper
+        - Rule
+        - RTL signals read
+      * - ``age_ahead_step``
+        - The port's three registers move in order. Once an MSHR's request
+          bit is set, the round-robin pick grants every other MSHR at most
+          once before it. While the bit is clear and the MSHR has nothing
+          in the port, one other MSHR can be picked in each cycle, and
+          ``age_free_step`` bounds those cycles
+        - ``u_replay.pick_valid_q``, ``pick_mshr_q``, ``copy_valid_q``,
+          ``copy_mshr_q``, ``replay_valid_q``, ``replay_q.mshr``,
+          ``u_replay.u_arb.above_q`` and ``replay_req_q``
+      * - ``age_free_step``
+        - A passing MSHR with nothing in the port has its request bit clear
+          for at most 3 cycles: the cycle before the bit is registered, or,
+          after giving way, the two cycles to the release and the one after
+          it
+        - the same port registers, ``replay_req_q``, ``state_q``
+          and ``waiting_q``
+      * - ``age_bubble_left_step``
+        - The empty cycles of the replay register counted so far, and
+          those still possible from the MSHR's place in the port, stay
+          within 12. From the replay register none are left, from the read
+          copy one, from the pick register 2 and 2 for a copy walk that
+          holds it there, with the request bit set 3 and 2, and one more
+          for each cycle with the bit clear that ``age_free_step`` still
+          allows
+        - the same port registers and ``replay_req_q``
+      * - ``age_waiting_step``
+        - A waiting MSHR restarts its pass in every cycle in which a write
+          of its line is outstanding, so after the last write retires it
+          has counted only cycles with its request bit clear
+        - ``waiting_q``, and the OWT inputs through the harness's
+          ``write_left``
+      * - ``age_split_step``
+        - Every cycle of a pass that is not held either ends another
+          replay or finds the register empty
+        - ``u_replay.replay_valid_q``, through the harness's counts
 
 ``hs_fv_evict`` (``hs_evict``)
    Banks take only offered WBB entries, allocate or return each one once, and
@@ -529,11 +587,14 @@ Not proved
   commit, so the MSHR freed with the re-arm in flight
   (``mshr_free_empty``, cycle 16), and a re-arm answered SLVERR fetched its
   line again (``mshr_fetch_owed``, cycle 18).
-* The MSHR environment lets a replay wait in the replay register for up
-  to W\ :sub:`R` cycles, but it still takes every fetch and fill operation
-  in the cycle it is offered (A = 0). The earlier harness allowed 3 cycles
-  for them, and with merging its cover run then reached no re-arm by cycle
-  16. Their stall paths are therefore exercised only in simulation. A
+* The MSHR environment lets a fetch and a fill operation wait
+  A\ :sub:`F` = 1 cycle to be taken, and no longer. The step budgets are
+  proved with A\ :sub:`F` = 1 and, in earlier runs, with A\ :sub:`F` = 0.
+  Run with A\ :sub:`F` = 2 (fetch 16, beats 44, last beat 9), the
+  induction step of ``mshr.steps`` failed on ``age_beat_step`` at depth
+  16, so longer waits are not covered. A\ :sub:`F` is assumed here, and
+  no harness shows that the memory port's AR queue or the data array's
+  fill queue keeps it. A
   replay into the filled way that misses on a tag error and is written
   around is not modelled, because the harness commits such replays as
   hits.
@@ -546,22 +607,19 @@ Not proved
   predicted replay waits for the engine, and hold the set again. Whether a
   stream of such requests can keep a replay out for good, as row L7 of the
   design review found for a queued read, has not been run.
-* With replays held at the port, the step budgets and the count of other
-  replays that leave the register during a pass (``age_ends_step``) are
-  checked only by the bounded ``holds`` task, 30 cycles from reset. The
-  k-induction of the ``steps`` task closes only with no hold at the port.
-  With holds, an induction step may start from a pass that has already
-  waited at the port for as many cycles as the depth, and a step run of
-  that kind failed on ``age_ends_step``, while the count's limit was still
-  NUM_MSHRS + 1, which the bounded run later showed to be too low. Run by
-  hand with holds and the present limit, abc pdr proved the fetch and
-  last-beat budgets (``age_fetch_step`` and ``age_queue_step``) within 4
-  minutes and had decided neither the beat and pass budgets nor the count
-  when it reached its limit of 15 minutes of processor time. The
-  first pass starts in cycle 10 or later, so the bounded run covers only
-  early passes with few held cycles. The ``ages``
-  task thus proves T\ :sub:`M` and T\ :sub:`T` on step budgets that are
-  proved without holds and bounded with them.
+* The step budgets and the count of other replays that leave the register
+  during a pass (``age_ends_step``) are proved by k-induction with replays
+  held at the port for any number of cycles. Before, the induction closed
+  only with no hold at the port, because a step could start from a pass
+  that had waited as many cycles as the depth, and with holds the budgets
+  were checked only by the bounded ``holds`` task. PDR had proved the fetch
+  and last-beat budgets with holds of up to W\ :sub:`R` and decided neither
+  the beat and pass budgets nor the count in 15 minutes. Run alone on the
+  pass budget with the other budgets assumed, with holds unbounded, PDR had
+  not decided it after 4 minutes of processor time, when it was stopped.
+  The earlier pass budget of 20 cycles is still checked only by the bounded
+  ``holds`` task, 30 cycles from reset. The first pass starts in cycle 10
+  or later, so that run covers only early passes with few held cycles.
 * The memory model of the MSHR harness returns each owed beat within 2
   cycles in which the file can take one, for every fetched MSHR at once.
   One beat arrives per cycle, so no run holds more than two MSHRs with
@@ -576,10 +634,12 @@ Not proved
   therefore covered only if its fill is that fast.
 * T\ :sub:`M` and T\ :sub:`T` are upper bounds, not shown to be reached.
   The count of cycles still to come (see `MSHR and target budgets`_) is
-  at most 6,945 for an MSHR and 4,627 for a target, under both budgets.
-  Copies of the ``ages`` task with ``FREE_BOUND`` set to 6,900 or
-  ``TARGET_BOUND`` to 4,600 (read with ``-G``) end without a pass, their
-  induction step failing on ``age_free_left`` and ``age_target_left``. A
+  at most 6,951 for an MSHR and 4,631 for a target, under both budgets.
+  With the pass budget at 20, copies of the ``ages`` task with
+  ``FREE_BOUND`` set to 6,900 or ``TARGET_BOUND`` to 4,600 (read with
+  ``-G``) ended without a pass, their induction step failing on
+  ``age_free_left`` and ``age_target_left``. They were not run again with
+  the pass budget at 22. A
   cover run that reaches a long life has not been written.
 * The writeback budget holds for the harness's environment only. Forwards
   from the WBB are tied off, and in the slice a forward shares the WBB RAM's
@@ -697,14 +757,14 @@ every reachable state. The parts stand as follows:
      - none
      - counted by hand, assumed by ``hs_fv_mshr``
    * - MSHR allocation or last append to free
-     - 13,708
+     - 13,718
      - ``hs_fv_mshr`` (``mshr_free_bound``)
      - proved, k-induction at depth 2, with every replay held up to
        W\ :sub:`R` and the writes of the line bounded by T\ :sub:`WB`, over
-       step budgets proved at depth 12 without holds and bounded at 30
-       cycles with them
+       step budgets proved by k-induction at depth 12 with holds of any
+       length
    * - Appended target to its replay
-     - 9,064
+     - 9,069
      - ``hs_fv_mshr`` (``mshr_target_bound``)
      - proved, as above
    * - WBB allocation to B
@@ -739,9 +799,7 @@ The MSHR harness follows one MSHR and counts the cycles still to come of
 its life. The step in progress counts its budget less its own age, and
 every later step counts its whole budget along the longest way that the
 MSHR's state leaves open. The ``steps`` task proves each step budget with
-an age counter of its own, with no replay held at the port, and the
-``holds`` task checks the same budgets and the count of other replays to
-30 cycles with replays held for up to W\ :sub:`R`:
+an age counter of its own:
 
 .. list-table::
    :header-rows: 1
@@ -750,51 +808,79 @@ an age counter of its own, with no replay held at the port, and the
    * - Step
      - Budget
      - Age counted from
-   * - Fetch owed to fetch taken
-     - 6
+   * - Fetch owed to fetch taken, (NUM_MSHRS + 1) (A\ :sub:`F` + 1) + 1
+     - 11
      - the fetch request
-   * - Each fill beat
-     - 12
+   * - Each fill beat, 12 + 16 A\ :sub:`F`
+     - 28
      - the fetch, or the MSHR's beat before
-   * - Last beat queued to fill done
-     - 3
+   * - Last beat queued to fill done, 3 + 3 A\ :sub:`F`
+     - 6
      - the last beat's handshake
    * - A pass through the replay port, from the MSHR's step to the issue
-       of its replay, with no write of the line outstanding, in cycles in
-       which the replay register is not held
-     - 20
-     - the step, or the end of the last wait while a write was outstanding
+       or the waiting report of its replay, in cycles in which the replay
+       register is not held
+     - 22
+     - the step, the MSHR's last replay, or the end of the last wait while
+       a write of the line was outstanding
    * - Replays of other MSHRs that leave the replay register during a pass
      - NUM_MSHRS + 5 = 9
+     - as the pass
+   * - Cycles of a pass with the replay register empty
+     - 12
      - as the pass
    * - Replay of a re-arm or an invalidate to its commit
      - 4, exactly
      - the replay's issue (from the tag pipeline's contract)
 
-A round is a re-arm's commit and the fill after it. The commit may start a
-write of the line, which runs beside the fill, so a round counts max(33,
-T\ :sub:`WB`) = 80 cycles, where 33 is the whole fill. A pass that has not
-started counts 20 cycles and a full wait of W\ :sub:`R` = 221 for each of
-the 9 other replays that may leave the register first and for its own,
-2,230 cycles in all. A pass in progress counts what is left of its 20
-cycles, a full wait for each replay still allowed to leave the register,
-and the replay register's own wait less the cycles it has already held
-(``pass_left``). While a write of the line is outstanding, a pass may give
-way and start again, so it counts its whole 2,230 cycles, and the writes'
-remaining cycles (at most T\ :sub:`WB`) are added. The ``ages`` task proves by k-induction at depth 2 that the age
-plus the count stays under T\ :sub:`M`, and that a listed target's age plus
-its own count stays under T\ :sub:`T`, for every reachable state.
+The ``steps`` task lets the tag pipeline hold a replay in the register for
+any number of cycles, and none of its budgets counts a held cycle. A cycle
+of a pass that is not held either ends a replay of another MSHR (taken or
+reported waiting) or finds the register empty, so the pass's 22 cycles are
+the 9 ends and the 12 empty cycles, plus one. In a held cycle the port's
+three registers do not move, but the rest of the file does (fills, copy
+walks, releases, appends), and the proof allows all of it. A run in which
+every hold lasts at most W\ :sub:`R` is one of the runs that the task
+covers, so the budgets hold with W\ :sub:`R` = 221, or with any other
+bound on the holds. Nothing in the proof depends on the value.
+
+The ``ages`` task brings back the bound on holds (``replay_stall_q`` at
+most W\ :sub:`R`) and counts the held cycles of a pass. Each stretch of
+held cycles belongs to the replay in the register, which then leaves it.
+That is one of the 9 other replays or the MSHR's own, so a pass holds at
+most 10 stretches of at most W\ :sub:`R` cycles each, and lasts at most
+22 + 10 W\ :sub:`R` = 2,232 cycles. A pass that has not started counts
+that much. A pass in progress counts what is left of its 22 cycles, a full
+wait for each replay still allowed to leave the register and for its own,
+less the cycles the register has already held (``pass_left``). While a
+write of the line is outstanding, a pass may give way and start again, so
+it counts its whole 2,232 cycles, and the writes' remaining cycles (at most
+T\ :sub:`WB`) are added. A round is a re-arm's commit and the fill after
+it. The commit may start a write of the line, which runs beside the fill,
+so a round counts max(73, T\ :sub:`WB`) = 80 cycles, where 73 is the whole
+fill. With A\ :sub:`F` = 0 the fill took 33, so waiting handshakes leave
+the count as it was. The ``ages`` task proves by k-induction at depth 2 that the age plus
+the count stays under T\ :sub:`M`, and that a listed target's age plus its
+own count stays under T\ :sub:`T`, for every reachable state.
 
 For example, a target appended just after its MSHR sent a re-arm waits for
 the re-arm's commit (4), its round (80), a pass of the re-arm as primary
-or of an invalidate after a failed fill (2,230), that invalidate's commit
-(4) and its own pass (2,230), and a write of the line outstanding before
-the re-arm's commit may add 79 more, so its count is at most 4,627 against
-T\ :sub:`T` = 9,064. An MSHR in the same state with a target that re-arms
-again counts two rounds, three passes and three commits besides, at most
-6,945 against T\ :sub:`M` = 13,708. The budgets of the specification, counted
-by hand from the same latencies, are therefore larger than the proof
-needs.
+or of an invalidate after a failed fill (2,232), that invalidate's commit
+(4) and its own pass (2,232), and a write of the line outstanding before
+the re-arm's commit may add 79 more, so its count is at most 4,631 against
+T\ :sub:`T` = 9,069. An MSHR in the same state with a target that re-arms
+again counts three passes, three commits and two rounds, with the same
+write, at most 6,951 against T\ :sub:`M` = 13,718. The budgets of the
+specification, counted by hand from the same latencies, are therefore
+larger than the proof needs.
+
+The pass budget was 20 such cycles before, counted only once no write of
+the line was outstanding. That figure was proved only with no replay held
+and checked by the bounded ``holds`` task with holds, and it stays there
+(``age_pass_early``). The induction closes on the split into ends and empty
+cycles. Run with an empty-cycle bound of 11, the induction step failed,
+and with 12 it passed. The failing step's trace was not read to its end,
+so whether 11 or 12 empty cycles are reached is not known.
 
 Bank queue budget
 ~~~~~~~~~~~~~~~~~
@@ -1166,6 +1252,20 @@ each further cycle of its run costs about 1.6 times the one before (a
 longer run had spent 241 s when it finished its 31st cycle). The other MSHR tasks keep their
 limits. The whole ``make formal`` run has not been measured again.
 
+With the bound on holds dropped from ``mshr.prove`` and ``mshr.steps``,
+the pass helpers added and the fetch and fill-operation handshakes allowed
+to wait A\ :sub:`F` = 1 cycle, the five MSHR tasks were run with their make
+targets (``make formal-mshr.prove`` and the like), two at a time, on the
+same kind of shared machine with a load average between 10 and 28. The
+table gives the processor time that each task's log reports:
+``mshr.prove`` 37 s, ``mshr.steps`` 69 s, ``mshr.holds`` 143 s,
+``mshr.ages`` 15 s and ``mshr.cover`` 80 s. Timed with ``time``, they
+took 37 s, 69 s, 144 s, 15 s and 81 s of user and system time. Every
+limit stays as it was and is more than three times these times. With
+A\ :sub:`F` = 0, before that change, the first four took 35 s, 32 s,
+102 s and 11 s. ``mshr.cover`` also gained the two covers of waiting
+handshakes. The whole ``make formal`` run has not been measured again.
+
 ``tag.rows`` was added later. With the recency rows moved there,
 ``tag.bmc`` checks only the MSHR lines and the commit timing. Each of the
 four tag tasks was then run alone with its make target on the same loaded
@@ -1243,32 +1343,34 @@ and 178 s of wall time, reporting the failure in its step 26 on the gap of
      - 120 s
    * - ``mshr.prove``
      - smtbmc (Bitwuzla)
-     - k-induction, depth 8, with helper invariants, replays held up to
-       W\ :sub:`R`
-     - 42 s
+     - k-induction, depth 8, with helper invariants, replays held for any
+       number of cycles
+     - 37 s
      - 240 s
    * - ``mshr.steps``
      - smtbmc (Bitwuzla)
-     - k-induction, depth 12, step budgets with no hold at the port,
+     - k-induction, depth 16, step budgets, the count of other replays and
+       the pass helpers, replays held for any number of cycles, other
        helpers taken as proved
-     - 64 s
+     - 69 s
      - 240 s
    * - ``mshr.holds``
      - abc bmc3
-     - bounded, 30 cycles, step budgets and the count of other replays with
-       replays held up to W\ :sub:`R`, helpers taken as proved
-     - 159 s
+     - bounded, 30 cycles, step budgets, the earlier pass figure of 20
+       and the count of other replays with replays held up to
+       W\ :sub:`R`, helpers taken as proved
+     - 143 s
      - 600 s
    * - ``mshr.ages``
      - smtbmc (Bitwuzla)
      - k-induction, depth 2, T\ :sub:`M` and T\ :sub:`T` with replays held
        up to W\ :sub:`R`, steps and helpers taken as proved
-     - 17 s
+     - 15 s
      - 120 s
    * - ``mshr.cover``
      - smtbmc (Yices)
      - cover, up to 24 cycles (all reached by 17)
-     - 100 s
+     - 80 s
      - 600 s
    * - ``steal.prove``
      - abc pdr

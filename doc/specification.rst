@@ -1992,6 +1992,11 @@ environment keeps its own bounds:
    * - L\ :sub:`W`
      - a write of a line (a writeback or a write-around) has its B taken
        within L\ :sub:`W` cycles of the commit that creates its WBB entry
+   * - A\ :sub:`F`
+     - the MSHR file's fetch and fill-operation handshakes (``fetch_ready``
+       from the memory port, ``fill_op_ready`` from the data array) are low
+       for at most A\ :sub:`F` cycles in a row while the file holds the
+       matching valid high
 
 No configuration drain, re-seed or maintenance operation is started while
 the request is outstanding, because software may start them at any rate.
@@ -2025,15 +2030,15 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
        data queue credit and W\ :sub:`W` = (PIPE_STAGES - 1) + T\ :sub:`WB`
        + 2 = 86 the wait for a WBB index
    * - MSHR allocation or last append to its free (T\ :sub:`M`), with
-       A = 0, L\ :sub:`R` = 2 and L\ :sub:`W` = T\ :sub:`WB` = 80
-     - 2 (R + G) + 4 = 13,708, where one pass through the replay port waits
+       A\ :sub:`F` = 1, L\ :sub:`R` = 2 and L\ :sub:`W` = T\ :sub:`WB` = 80
+     - 2 (R + G) + 4 = 13,718, where one pass through the replay port waits
        P = (NUM_MSHRS + 6) W\ :sub:`R` = 2,210 cycles at most, one round
-       R = 2 + 4 + (NUM_MSHRS + 1) + 2 L\ :sub:`R` + 8 (NUM_MSHRS - 1) + 2 +
-       (NUM_MSHRS - 1) + 4 + P = 2,258 and giving way G = 2 (L\ :sub:`W` + 2
-       + 2 + NUM_MSHRS - 1 + P) = 4,594
+       R = 2 + 4 + (NUM_MSHRS + 1) (A\ :sub:`F` + 1) + 2 L\ :sub:`R` +
+       8 (NUM_MSHRS - 1) + 2 + (NUM_MSHRS - 1) + 4 + P = 2,263 and giving way
+       G = 2 (L\ :sub:`W` + 2 + 2 + NUM_MSHRS - 1 + P) = 4,594
    * - An appended target's wait in its list (T\ :sub:`T`), with the same
        bounds
-     - R + G + 2 + P = 9,064
+     - R + G + 2 + P = 9,069
    * - Writeback buffer allocation to B (T\ :sub:`WB`), with the readout
        in the WBB within D = 6 cycles, A = 2 and L\ :sub:`B` = 3
      - 2 T\ :sub:`OWT` + max(T\ :sub:`OWT`, D) + 2 T\ :sub:`R` = 80,
@@ -2047,8 +2052,9 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
        read or B
 
 The round R counts the replay stage and register (2), the pipeline to a
-re-arm's commit (4), the fetch behind the other MSHRs' fetches
-(NUM_MSHRS + 1), its two fill beats, each passed by the two beats of every
+re-arm's commit (4), the fetch behind the other MSHRs' fetches, each of
+which may wait A\ :sub:`F` cycles to be taken ((NUM_MSHRS + 1)
+(A\ :sub:`F` + 1)), its two fill beats, each passed by the two beats of every
 other MSHR's fill holding the port for 4 cycles, the fill queue and entry update (2), the
 other MSHRs' replays picked first (NUM_MSHRS - 1), a walk holding the
 target RAM's port (4) and the waits of its pass in the replay register (P).
@@ -2095,8 +2101,16 @@ reaches first while the MSHR's request bit is set, and one pick in each
 cycle in which that bit is still clear. There are at most three such
 cycles, all at the start of a pass: the cycle before its request bit is
 registered, or, after giving way, the two cycles of the release and the one
-after it. So P = (NUM_MSHRS + 6) W\ :sub:`R`. A fetch and a fill operation
-are still taken when they are offered (A = 0).
+after it. So P = (NUM_MSHRS + 6) W\ :sub:`R`.
+
+A fill operation that waits for the data array also delays the fill beats
+behind it, which R does not count. The MSHR proof budgets a fill with
+A\ :sub:`F` = 1 at 73 cycles (11 for the fetch, 28 for each beat and 6 for
+the queued last beat), and it counts every round as at least
+T\ :sub:`WB` = 80 cycles, because a write of the line may run beside the
+fill, so the wait is covered there. A\ :sub:`F` is an environment bound of
+the MSHR file. Neither the memory port's AR queue nor the data array's
+fill queue is proved to keep it.
 
 G covers the wait of a target that gives way. A write of its line that is
 outstanding when the target reaches the replay register started no later
