@@ -614,9 +614,9 @@ Not proved
   that had waited as many cycles as the depth, and with holds the budgets
   were checked only by the bounded ``holds`` task. PDR had proved the fetch
   and last-beat budgets with holds of up to W\ :sub:`R` and decided neither
-  the beat and pass budgets nor the count in 15 minutes. Run alone on the
-  pass budget with the other budgets assumed, with holds unbounded, PDR had
-  not decided it after 4 minutes of processor time, when it was stopped.
+  the beat and pass budgets nor the count in 15 minutes. Run alone on a
+  pass budget of 20 with the other budgets assumed and holds unbounded, PDR
+  had not decided it after about 4 minutes, when it was stopped.
   The earlier pass budget of 20 cycles is still checked only by the bounded
   ``holds`` task, 30 cycles from reset. The first pass starts in cycle 10
   or later, so that run covers only early passes with few held cycles.
@@ -761,7 +761,7 @@ every reachable state. The parts stand as follows:
      - ``hs_fv_mshr`` (``mshr_free_bound``)
      - proved, k-induction at depth 2, with every replay held up to
        W\ :sub:`R` and the writes of the line bounded by T\ :sub:`WB`, over
-       step budgets proved by k-induction at depth 12 with holds of any
+       step budgets proved by k-induction at depth 16 with holds of any
        length
    * - Appended target to its replay
      - 9,069
@@ -878,8 +878,8 @@ The pass budget was 20 such cycles before, counted only once no write of
 the line was outstanding. That figure was proved only with no replay held
 and checked by the bounded ``holds`` task with holds, and it stays there
 (``age_pass_early``). The induction closes on the split into ends and empty
-cycles. Run with an empty-cycle bound of 11, the induction step failed,
-and with 12 it passed. The failing step's trace was not read to its end,
+cycles. Run with an empty-cycle bound of 11 and A\ :sub:`F` = 0, the
+induction step failed, and with 12 it passed. The failing step's trace was not read to its end,
 so whether 11 or 12 empty cycles are reached is not known.
 
 Bank queue budget

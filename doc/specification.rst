@@ -2245,8 +2245,9 @@ let go first, so the bound is far above what a test sees.
    * - P
      - (NUM_MSHRS + 6) W\ :sub:`R`
    * - R
-     - the round above, with (NUM_MSHRS + 1)(A + 1) for the fetch and P for
-       its pass through the replay port
+     - the round above, with the models' A in place of A\ :sub:`F` in the
+       fetch term (NUM_MSHRS + 1)(A + 1) and P for its pass through the
+       replay port
    * - G
      - 2 (T\ :sub:`WB` + 2 + 2 + NUM_MSHRS - 1 + P), two waits of a target
        that gives way to a write of its line
