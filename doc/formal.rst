@@ -882,6 +882,18 @@ cycles. Run with an empty-cycle bound of 11 and A\ :sub:`F` = 0, the
 induction step failed, and with 12 it passed. The failing step's trace was not read to its end,
 so whether 11 or 12 empty cycles are reached is not known.
 
+Three copies were run by hand to see what the pass proof rests on. With the
+count of other replays set to NUM_MSHRS + 4, the induction step of
+``mshr.steps`` fails on ``age_ahead_step``. A copy of the RTL that never
+releases a waiting MSHR passes ``mshr.steps``, which takes the helpers as
+proved, but fails the induction step of ``mshr.prove`` on
+``helper_waiting_write``, so the two tasks together reject it. A copy whose
+round-robin pick always grants the lowest request passes both
+``mshr.prove`` and ``mshr.steps``, so these proofs do not show that the
+pick rotates. The likely reason is that at 4 MSHRs of 2 targets the other
+MSHRs run out of replays before they pass the followed one too often, but
+that has not been checked.
+
 Bank queue budget
 ~~~~~~~~~~~~~~~~~
 
@@ -1254,17 +1266,18 @@ limits. The whole ``make formal`` run has not been measured again.
 
 With the bound on holds dropped from ``mshr.prove`` and ``mshr.steps``,
 the pass helpers added and the fetch and fill-operation handshakes allowed
-to wait A\ :sub:`F` = 1 cycle, the five MSHR tasks were run with their make
-targets (``make formal-mshr.prove`` and the like), two at a time, on the
-same kind of shared machine with a load average between 10 and 28. The
-table gives the processor time that each task's log reports:
-``mshr.prove`` 37 s, ``mshr.steps`` 69 s, ``mshr.holds`` 143 s,
-``mshr.ages`` 15 s and ``mshr.cover`` 80 s. Timed with ``time``, they
-took 37 s, 69 s, 144 s, 15 s and 81 s of user and system time. Every
-limit stays as it was and is more than three times these times. With
-A\ :sub:`F` = 0, before that change, the first four took 35 s, 32 s,
-102 s and 11 s. ``mshr.cover`` also gained the two covers of waiting
-handshakes. The whole ``make formal`` run has not been measured again.
+to wait A\ :sub:`F` = 1 cycle, the five MSHR tasks were run on the
+committed harness with their make targets (``make formal-mshr.prove`` and
+the like), one or two at a time, on the same kind of shared machine with a
+load average between 7 and 28. The table gives the processor time that
+each task's log reports: ``mshr.prove`` 29 s, ``mshr.steps`` 74 s,
+``mshr.holds`` 112 s, ``mshr.ages`` 10 s and ``mshr.cover`` 80 s. Timed
+with ``time``, they took 30 s, 75 s, 112 s, 11 s and 81 s of user and
+system time. Earlier runs of the same tasks during this work, on the
+harness without the two covers of waiting handshakes, took 37 s, 69 s,
+143 s and 15 s for the first four, and with A\ :sub:`F` = 0 35 s, 32 s,
+102 s and 11 s. Every limit stays as it was and is more than three times
+the longest of these. The whole ``make formal`` run has not been measured again.
 
 ``tag.rows`` was added later. With the recency rows moved there,
 ``tag.bmc`` checks only the MSHR lines and the commit timing. Each of the
@@ -1345,27 +1358,27 @@ and 178 s of wall time, reporting the failure in its step 26 on the gap of
      - smtbmc (Bitwuzla)
      - k-induction, depth 8, with helper invariants, replays held for any
        number of cycles
-     - 37 s
+     - 29 s
      - 240 s
    * - ``mshr.steps``
      - smtbmc (Bitwuzla)
      - k-induction, depth 16, step budgets, the count of other replays and
        the pass helpers, replays held for any number of cycles, other
        helpers taken as proved
-     - 69 s
+     - 74 s
      - 240 s
    * - ``mshr.holds``
      - abc bmc3
      - bounded, 30 cycles, step budgets, the earlier pass figure of 20
        and the count of other replays with replays held up to
        W\ :sub:`R`, helpers taken as proved
-     - 143 s
+     - 112 s
      - 600 s
    * - ``mshr.ages``
      - smtbmc (Bitwuzla)
      - k-induction, depth 2, T\ :sub:`M` and T\ :sub:`T` with replays held
        up to W\ :sub:`R`, steps and helpers taken as proved
-     - 15 s
+     - 10 s
      - 120 s
    * - ``mshr.cover``
      - smtbmc (Yices)
