@@ -635,11 +635,10 @@ Not proved
 * T\ :sub:`M` and T\ :sub:`T` are upper bounds, not shown to be reached.
   The count of cycles still to come (see `MSHR and target budgets`_) is
   at most 6,951 for an MSHR and 4,631 for a target, under both budgets.
-  With the pass budget at 20, copies of the ``ages`` task with
-  ``FREE_BOUND`` set to 6,900 or ``TARGET_BOUND`` to 4,600 (read with
-  ``-G``) ended without a pass, their induction step failing on
-  ``age_free_left`` and ``age_target_left``. They were not run again with
-  the pass budget at 22. A
+  Copies of the ``ages`` task with ``FREE_BOUND`` set to 6,900 or
+  ``TARGET_BOUND`` to 4,600 (read with ``-G``) end without a pass, their
+  induction step failing on ``age_free_left`` and ``age_target_left``,
+  with the pass budget at 20 before and at 22 now. A
   cover run that reaches a long life has not been written.
 * The writeback budget holds for the harness's environment only. Forwards
   from the WBB are tied off, and in the slice a forward shares the WBB RAM's
