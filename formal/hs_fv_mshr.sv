@@ -9,10 +9,13 @@
 // later in the bank of its line. A re-arm's commit may carry its MSHR's
 // allocation with rearm set and the replayed request as primary, and must
 // when the re-arm is not a write and its response, which is free, is good.
-// Memory and the data array answer within READY_BOUND cycles of being able
-// to. A replay may wait in the replay register for up to REPLAY_WAIT cycles,
-// the specification's W_R, except that a replay held by a write of its line
-// gives way, and every write of a line retires within WRITE_BOUND cycles.
+// Memory returns each owed beat within READY_BOUND + 1 cycles in which the
+// file can take one, and the fetch and fill-operation handshakes stay low
+// for at most HANDSHAKE_WAIT cycles in a row. A replay may wait in the
+// replay register for up to REPLAY_WAIT cycles, the specification's W_R, or
+// for any number of cycles with HS_FV_FREE_HOLD, except that a replay held
+// by a write of its line gives way. Every write of a line retires within
+// WRITE_BOUND cycles.
 
 module hs_fv_mshr
   import hs_pkg::*;
@@ -20,13 +23,14 @@ module hs_fv_mshr
   import hs_fv_pkg::*;
 #(
     parameter int unsigned READY_BOUND = 1,
+    parameter int unsigned HANDSHAKE_WAIT = 1,
     parameter int unsigned WRITE_BOUND = 80,
     parameter int unsigned DATA_BOUND = 118,
     parameter int unsigned CREDIT_WAIT = (PIPE_STAGES - 1) + DATA_BOUND,
     parameter int unsigned WBB_WAIT = (PIPE_STAGES - 1) + WRITE_BOUND + 2,
     parameter int unsigned REPLAY_WAIT = (PIPE_STAGES - 1) + CREDIT_WAIT + WBB_WAIT + 3 * 3,
     parameter int unsigned PORT_WAIT = (NUM_MSHRS + 6) * REPLAY_WAIT,
-    parameter int unsigned ROUND_BOUND = 48 + PORT_WAIT,
+    parameter int unsigned ROUND_BOUND = 43 + (NUM_MSHRS + 1) * (HANDSHAKE_WAIT + 1) + PORT_WAIT,
     parameter int unsigned GIVE_WAY_BOUND = 2 * (WRITE_BOUND + 2 + 2 + NUM_MSHRS - 1 + PORT_WAIT),
     parameter int unsigned FREE_BOUND = 2 * (ROUND_BOUND + GIVE_WAY_BOUND) + 4,
     parameter int unsigned TARGET_BOUND = ROUND_BOUND + GIVE_WAY_BOUND + 2 + PORT_WAIT
@@ -54,7 +58,7 @@ module hs_fv_mshr
 
   localparam int unsigned AGE_W = $clog2(FREE_BOUND + 1);
   localparam int unsigned TARGET_AGE_W = $clog2(TARGET_BOUND + 1);
-  localparam int unsigned WAIT_W = $clog2(READY_BOUND + 1) + 1;
+  localparam int unsigned WAIT_W = $clog2(READY_BOUND + HANDSHAKE_WAIT + 1) + 1;
   localparam int unsigned HOLD_W = $clog2(REPLAY_WAIT + 1) + 1;
   localparam int unsigned WRITE_AGE_W = $clog2(WRITE_BOUND + 1);
   localparam int unsigned INVAL_DELAY = PIPE_STAGES - 1;
@@ -483,11 +487,10 @@ module hs_fv_mshr
     for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
       assume (32'(fill_age_q[m]) <= READY_BOUND);
     end
-    assume (32'(fetch_stall_q) < READY_BOUND);
-    assume (32'(op_stall_q) < READY_BOUND);
-`ifdef HS_FV_NO_HOLD
-    assume (replay_stall_q == '0);
-`else
+    assume (32'(fetch_stall_q) <= HANDSHAKE_WAIT);
+    assume (32'(op_stall_q) <= HANDSHAKE_WAIT);
+    // With HS_FV_FREE_HOLD a replay may be held for any number of cycles
+`ifndef HS_FV_FREE_HOLD
     assume (32'(replay_stall_q) <= REPLAY_WAIT);
 `endif
 
@@ -641,11 +644,12 @@ module hs_fv_mshr
   mshr_line_unique :
   assert property (@(posedge clk_i) !rst_ni || !mshr_line_shared(mshr_valid, mshr_line));
 
-  // Bounds with READY_BOUND = 1, NUM_MSHRS = 4 and MSHR_TARGETS = 2
+  // Bounds with READY_BOUND = 1, HANDSHAKE_WAIT = 1, NUM_MSHRS = 4 and
+  // MSHR_TARGETS = 2
   //
-  // With READY_BOUND = 1 every fetch and fill operation is taken as soon as
-  // it is offered, and an owed fill beat comes within 2 cycles in which the
-  // file can take a beat. A replay may wait in the replay register for up to
+  // With READY_BOUND = 1 an owed fill beat comes within 2 cycles in which the
+  // file can take a beat, and with HANDSHAKE_WAIT = 1 a fetch or a fill
+  // operation waits at most one cycle to be taken. A replay may wait in the replay register for up to
   // REPLAY_WAIT cycles: its set hold (4), a data queue credit (CREDIT_WAIT,
   // the credit's commit and the data array's budget), a WBB index (WBB_WAIT,
   // a commit, the writeback budget and the offer) and three closed lookup
@@ -656,7 +660,7 @@ module hs_fv_mshr
   // ROUND_BOUND cycles when no write of the line is outstanding:
   //   stage and replay register                      2
   //   pipeline to the re-arm's commit                PIPE_STAGES - 1 = 4
-  //   fetch registered, 3 other fetches, taken       5
+  //   fetch registered, 3 other fetches, taken       (NUM_MSHRS + 1) * 2 = 10
   //   two fill beats                                 2 * 2 + 6 * 4 = 28
   //   fill queue and entry update                    2
   //   3 other MSHRs picked first                     3
@@ -1089,8 +1093,8 @@ module hs_fv_mshr
                        && (32'(u_dut.u_replay.replay_kind_q) <= 32'(KIND_REARM))));
 
   // The copy walk serves the held last beat of one fill, one served read
-  // at a time, and the fill queue never holds more than one entry, because
-  // the data array takes one every cycle
+  // at a time. While the data array takes every fill operation at once,
+  // the fill queue never holds more than one entry.
   helper_walk_held :
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_fill.walk_active_q
                    || (fill_wait_q && (fill_q.mshr == u_dut.u_fill.walk_mshr_q)
@@ -1102,7 +1106,8 @@ module hs_fv_mshr
   assert property (@(posedge clk_i) !rst_ni || !u_dut.u_fill.walk_half_q
                    || (u_dut.u_fill.walk_active_q && u_dut.u_fill.walk_data_q));
   helper_fill_queue_one :
-  assert property (@(posedge clk_i) !rst_ni || (32'(u_dut.u_fill.u_fill_fifo.count_q) <= 1));
+  assert property (@(posedge clk_i) !rst_ni || (HANDSHAKE_WAIT != 0)
+                   || (32'(u_dut.u_fill.u_fill_fifo.count_q) <= 1));
 
   // A waiting MSHR has a write of its line outstanding, or is released by
   // one that has just retired
@@ -1179,11 +1184,13 @@ module hs_fv_mshr
   end
 
   // Budgets of the steps of the followed MSHR, each proved on its own below
-  localparam int unsigned FETCH_MAX = 6;
-  localparam int unsigned BEAT_MAX = 12;
-  localparam int unsigned QUEUE_MAX = 3;
-  localparam int unsigned PASS_MAX = 20;
+  localparam int unsigned FETCH_MAX = (NUM_MSHRS + 1) * (HANDSHAKE_WAIT + 1) + 1;
+  localparam int unsigned BEAT_MAX = 12 + 16 * HANDSHAKE_WAIT;
+  localparam int unsigned QUEUE_MAX = 3 + 3 * HANDSHAKE_WAIT;
   localparam int unsigned ENDS_MAX = NUM_MSHRS + 5;
+  localparam int unsigned BUBBLE_MAX = 12;
+  localparam int unsigned PASS_MAX = ENDS_MAX + BUBBLE_MAX + 1;
+  localparam int unsigned PASS_EARLY_MAX = 20;
   localparam int unsigned PASS_FULL = PASS_MAX + (ENDS_MAX + 1) * REPLAY_WAIT;
   localparam int unsigned PIPE_MAX = INVAL_DELAY;
   localparam int unsigned FILL_MAX = FETCH_MAX + BEATS_PER_LINE * BEAT_MAX + QUEUE_MAX;
@@ -1210,7 +1217,10 @@ module hs_fv_mshr
   step_t          queue_age_q;
   step_t          pass_age_q;
   logic [ENDS_W-1:0] pass_ends_q;
+  logic [ENDS_W-1:0] pass_free_q;
+  logic [ENDS_W-1:0] pass_bubbles_q;
   logic           pass_restart;
+  logic           pass_free;
 
   assign track_live  = mshr_valid[track_q];
   assign track_state = u_dut.state_q[track_q];
@@ -1239,6 +1249,81 @@ module hs_fv_mshr
     end
   end
 
+  // Replays that can still leave the replay register ahead of the followed
+  // MSHR's next one: those of other MSHRs in the port's registers in front of
+  // its own, the other MSHRs that the round-robin pick reaches first, and one
+  // pick for every cycle still allowed in which its request bit is clear
+  localparam int unsigned FREE_MAX = 3;
+
+  logic        own_pick;
+  logic        own_copy;
+  logic        own_replay;
+  logic        own_port;
+  logic        other_pick;
+  logic        other_copy;
+  logic        other_replay;
+  logic [31:0] port_ahead;
+  logic [31:0] pick_ahead;
+  logic [31:0] pass_ahead;
+
+  assign own_pick = u_dut.u_replay.pick_valid_q && (u_dut.u_replay.pick_mshr_q == track_q);
+  assign own_copy = u_dut.u_replay.copy_valid_q && (u_dut.u_replay.copy_mshr_q == track_q);
+  assign own_replay = u_dut.u_replay.replay_valid_q && (u_dut.u_replay.replay_q.mshr == track_q);
+  assign own_port = own_pick || own_copy || own_replay;
+  assign other_pick = u_dut.u_replay.pick_valid_q && !own_pick;
+  assign other_copy = u_dut.u_replay.copy_valid_q && !own_copy;
+  assign other_replay = u_dut.u_replay.replay_valid_q && !own_replay;
+  assign pass_free = pass_step && !own_port && !u_dut.replay_req_q[track_q];
+
+  always_comb begin
+    logic [NUM_MSHRS-1:0] above;
+    above = u_dut.u_replay.u_arb.above_q;
+    pick_ahead = '0;
+    for (int unsigned j = 0; j < NUM_MSHRS; j++) begin
+      if ((MSHR_IDX_W'(j) != track_q)
+          && (above[track_q] ? (above[j] && (MSHR_IDX_W'(j) < track_q))
+                             : (above[j] || (MSHR_IDX_W'(j) < track_q)))) begin
+        pick_ahead += 1;
+      end
+    end
+    if (own_replay) begin
+      port_ahead = '0;
+    end else if (own_copy) begin
+      port_ahead = 32'(other_replay);
+    end else if (own_pick) begin
+      port_ahead = 32'(other_replay) + 32'(other_copy);
+    end else begin
+      port_ahead = 32'(other_replay) + 32'(other_copy) + 32'(other_pick);
+    end
+    if (own_port) begin
+      pass_ahead = port_ahead;
+    end else if (u_dut.replay_req_q[track_q]) begin
+      pass_ahead = port_ahead + pick_ahead;
+    end else begin
+      pass_ahead = port_ahead + (NUM_MSHRS - 1) + FREE_MAX - 32'(pass_free_q);
+    end
+  end
+
+  // Cycles with the replay register empty that can still come before the
+  // followed MSHR's next replay leaves it
+  localparam int unsigned WALK_MAX = 2;
+
+  logic [31:0] bubble_left;
+
+  always_comb begin
+    if (own_replay) begin
+      bubble_left = '0;
+    end else if (own_copy) begin
+      bubble_left = 32'(!replay_valid);
+    end else if (own_pick) begin
+      bubble_left = 2 + WALK_MAX;
+    end else if (u_dut.replay_req_q[track_q]) begin
+      bubble_left = 3 + WALK_MAX;
+    end else begin
+      bubble_left = 3 + WALK_MAX + FREE_MAX - 32'(pass_free_q);
+    end
+  end
+
   // A pass counts only the cycles in which the replay register is not held
   // by the tag pipeline, and separately the replays of other MSHRs that leave
   // the register while it runs. Each of those, and our own replay, can be
@@ -1253,6 +1338,8 @@ module hs_fv_mshr
       queue_age_q <= '0;
       pass_age_q  <= '0;
       pass_ends_q <= '0;
+      pass_free_q <= '0;
+      pass_bubbles_q <= '0;
     end else begin
       fetch_age_q <= fetch_step ? older(fetch_age_q) : '0;
       beat_age_q  <= (beat_step && !beat_own) ? older(beat_age_q) : '0;
@@ -1260,7 +1347,15 @@ module hs_fv_mshr
       if (pass_restart) begin
         pass_age_q  <= '0;
         pass_ends_q <= '0;
+        pass_free_q <= '0;
+        pass_bubbles_q <= '0;
       end else begin
+        if (!replay_valid && (pass_bubbles_q != '1)) begin
+          pass_bubbles_q <= pass_bubbles_q + 1'b1;
+        end
+        if (pass_free && (pass_free_q != '1)) begin
+          pass_free_q <= pass_free_q + 1'b1;
+        end
         if (!port_held) begin
           pass_age_q <= older(pass_age_q);
         end
@@ -1277,9 +1372,22 @@ module hs_fv_mshr
       age_fetch_step : assert (!fetch_step || (32'(fetch_age_q) < FETCH_MAX));
       age_beat_step : assert (!beat_step || (32'(beat_age_q) < BEAT_MAX));
       age_queue_step : assert (!queue_step || (32'(queue_age_q) < QUEUE_MAX));
-      age_pass_step : assert (!pass_step || (write_left != '0) || (32'(pass_age_q) < PASS_MAX));
-`ifndef HS_FV_NO_HOLD
+      age_pass_step : assert (!pass_step || (32'(pass_age_q) < PASS_MAX));
       age_ends_step : assert (!pass_step || (32'(pass_ends_q) <= ENDS_MAX));
+      age_bubbles_step : assert (!pass_step || (32'(pass_bubbles_q) <= BUBBLE_MAX));
+
+      // Helpers of the pass, proved with the budgets
+      age_split_step : assert (!pass_step
+                               || (32'(pass_age_q) == 32'(pass_ends_q) + 32'(pass_bubbles_q)));
+      age_ahead_step : assert (!pass_step || (32'(pass_ends_q) + pass_ahead <= ENDS_MAX));
+      age_bubble_left_step : assert (!pass_step
+                                     || (32'(pass_bubbles_q) + bubble_left <= BUBBLE_MAX));
+      age_free_step : assert (!pass_step || (32'(pass_free_q) <= FREE_MAX));
+      age_waiting_step : assert (!pass_step || !u_dut.waiting_q[track_q]
+                                 || (pass_age_q <= step_t'(pass_free_q)));
+`ifdef HS_FV_EARLY_PASS
+      age_pass_early : assert (!pass_step || (write_left != '0)
+                               || (32'(pass_age_q) < PASS_EARLY_MAX));
 `endif
     end
   end
@@ -1440,5 +1548,9 @@ module hs_fv_mshr
   cover property (@(posedge clk_i) rst_ni && replay_take && (replay_stall_q >= 2));
   release_reached :
   cover property (@(posedge clk_i) rst_ni && ((u_dut.release_now & u_dut.waiting_q) != '0));
+  fetch_wait_reached :
+  cover property (@(posedge clk_i) rst_ni && fetch_take && (fetch_stall_q != '0));
+  op_wait_reached :
+  cover property (@(posedge clk_i) rst_ni && fill_op_valid && fill_op_ready_i && (op_stall_q != '0));
 
 endmodule
