@@ -3,8 +3,9 @@
 // The MSHR file keeps the WBB and OWT entries that hold the replay's line.
 // The hold takes them as they are, so a write that left its table in the
 // cycle before still holds the replay for this cycle, and the WBB's and the
-// OWT's valid bits stay off the issue path. The pin is masked with the WBB's
-// valid bits, because it must name a live entry. Each bank offers its best
+// OWT's valid bits stay off the issue path. The pin needs no valid bit
+// either, because a newest flag falls with its entry's valid bit and the
+// kept entries drop a freed one before its index is reused. Each bank offers its best
 // candidate and its best unpredicted one. The bank with priority issues its best, and when that is
 // predicted the other bank may issue only an unpredicted one. A bank offering
 // a predicted replay gets priority; otherwise priority alternates every cycle.
@@ -37,13 +38,10 @@ module hs_tag_issue
   `include "hs_assert.svh"
 
   // Replay hazards
-  logic [NUM_WBB-1:0] replay_wbb;
   logic [NUM_WBB-1:0] replay_pin_vec;
 
-  assign replay_wbb = replay_wbb_i & wbb_valid_i;
-
   always_comb begin
-    replay_pin_vec = replay_wbb & ~wbb_around_i & wbb_newest_i;
+    replay_pin_vec = replay_wbb_i & ~wbb_around_i & wbb_newest_i;
     replay_pin_o   = '0;
     for (int e = 0; e < NUM_WBB; e++) begin
       if (replay_pin_vec[e]) begin
@@ -97,15 +95,19 @@ module hs_tag_issue
   `HS_ASSERT(one_prediction, !(grant_any_o[0] && any_pred_i[0] && grant_any_o[1] && any_pred_i[1]))
 
 `ifndef HS_NO_ASSERT
-  // The hold covers the one of the tables' present state
+  // The hold covers the one of the tables' present state, and the pin is
+  // the one of the live entries
+  logic [NUM_WBB-1:0] replay_wbb;
   logic [NUM_OWT-1:0] replay_owt;
   logic               replay_hold_now;
 
+  assign replay_wbb = replay_wbb_i & wbb_valid_i;
   assign replay_owt = replay_owt_i & owt_valid_i;
   assign replay_hold_now = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
 
   `HS_ASSERT(one_owt, $onehot0(replay_owt))
   `HS_ASSERT(replay_hold_covers, replay_hold_now |-> replay_hold_o)
+  `HS_ASSERT(replay_pin_live, replay_pin_vec == (replay_wbb & ~wbb_around_i & wbb_newest_i))
 
   // A bank that offers a predicted candidate in two cycles running, with no
   // predicted replay in the other bank, is granted in one of them
@@ -123,9 +125,9 @@ module hs_tag_issue
                (pred_offer[b] && $past(pred_offer[b] && !grant_any_o[b])) |-> grant_any_o[b])
   end
 `else
-  // The OWT's valid bits are read by the assertions only
-  logic unused_owt_valid;
-  assign unused_owt_valid = ^owt_valid_i;
+  // The tables' valid bits are read by the assertions only
+  logic unused_valid;
+  assign unused_valid = ^{wbb_valid_i, owt_valid_i};
 `endif
 
 endmodule

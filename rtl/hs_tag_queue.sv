@@ -13,7 +13,9 @@
 // write-around by the kept WBB flags and the WBB's write-around bits alone.
 // The kept flags drop an entry one cycle after its valid bit falls, so the
 // lookup may wait one cycle longer, and the WBB's valid bits stay off the
-// issue path as well.
+// issue path as well. The live MSHR flag of an entry is registered in the
+// same way and sees a free one cycle late, and only the append check reads
+// the MSHR file's valid bits, beside its full flags.
 
 module hs_tag_queue
   import hs_pkg::*;
@@ -113,6 +115,7 @@ module hs_tag_queue
   slot_mask_t   [      DEPTH-1:0]                same_set_q;
   stage_mask_t  [      DEPTH-1:0]                held_q;
   logic         [      DEPTH-1:0][NUM_MSHRS-1:0] mshr_vec_q;
+  logic         [      DEPTH-1:0]                mshr_live_q;
   hs_mshr_idx_t [      DEPTH-1:0]                mshr_idx_q;
   logic         [      DEPTH-1:0]                owt_hit_q;
   hs_owt_idx_t  [      DEPTH-1:0]                owt_idx_q;
@@ -125,6 +128,7 @@ module hs_tag_queue
   slot_mask_t   [      DEPTH-1:0]                same_set_d;
   stage_mask_t  [      DEPTH-1:0]                held_d;
   logic         [      DEPTH-1:0][NUM_MSHRS-1:0] mshr_vec_d;
+  logic         [      DEPTH-1:0]                mshr_live_d;
   hs_mshr_idx_t [      DEPTH-1:0]                mshr_idx_d;
   logic         [      DEPTH-1:0]                owt_hit_d;
   hs_owt_idx_t  [      DEPTH-1:0]                owt_idx_d;
@@ -199,32 +203,41 @@ module hs_tag_queue
   assign push_aw = owt_alloc_valid_i && push_wbb[owt_alloc_wbb_i];
 
   // Live hazards of each entry
-  logic [DEPTH-1:0]              mshr_live;
-  logic [DEPTH-1:0]              owt_live;
-  logic [DEPTH-1:0]              owt_from_aw;
-  logic [DEPTH-1:0][NUM_WBB-1:0] wbb_live;
-  logic [DEPTH-1:0][NUM_WBB-1:0] pin_vec;
-  logic [DEPTH-1:0]              around;
-  logic [DEPTH-1:0]              around_held;
-  logic [DEPTH-1:0]              same_wait;
-  logic [DEPTH-1:0]              set_busy;
-  logic [DEPTH-1:0]              credit_ok;
-  logic [DEPTH-1:0]              predicted;
-  logic [DEPTH-1:0]              takes_mshr;
-  logic [DEPTH-1:0]              entry_dq;
-  logic [DEPTH-1:0]              mshr_alloc_hit;
-  logic [DEPTH-1:0]              wbb_alloc_hit;
-  logic [DEPTH-1:0]              replay_same_set;
-  logic [DEPTH-1:0]              append_ok;
-  logic [DEPTH-1:0]              appended_q;
+  logic [    DEPTH-1:0]              mshr_live;
+  logic [    DEPTH-1:0]              owt_live;
+  logic [    DEPTH-1:0]              owt_from_aw;
+  logic [    DEPTH-1:0][NUM_WBB-1:0] wbb_live;
+  logic [    DEPTH-1:0][NUM_WBB-1:0] pin_vec;
+  logic [    DEPTH-1:0]              around;
+  logic [    DEPTH-1:0]              around_held;
+  logic [    DEPTH-1:0]              same_wait;
+  logic [    DEPTH-1:0]              set_busy;
+  logic [    DEPTH-1:0]              credit_ok;
+  logic [    DEPTH-1:0]              predicted;
+  logic [    DEPTH-1:0]              takes_mshr;
+  logic [    DEPTH-1:0]              entry_dq;
+  logic [    DEPTH-1:0]              mshr_alloc_hit;
+  logic [    DEPTH-1:0]              wbb_alloc_hit;
+  logic [    DEPTH-1:0]              replay_same_set;
+  logic [    DEPTH-1:0]              append_ok;
+  logic [    DEPTH-1:0]              appended_q;
 
+  // MSHRs that take no append in this cycle: full, freed in the cycle
+  // before, or stopped by maintenance
+  logic [NUM_MSHRS-1:0]              mshr_closed;
+
+  assign mshr_closed = mshr_full_i | ~mshr_valid_i | append_stop_i;
+
+  // The pin needs no WBB valid bit, because a newest flag falls with its
+  // entry's valid bit and the kept flags drop a freed entry before its
+  // index can be allocated again
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_live[i] = (mshr_vec_q[i] & mshr_valid_i) != '0;
+      mshr_live[i] = mshr_live_q[i];
       owt_live[i] = owt_hit_q[i];
       wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
       owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
-      pin_vec[i] = wbb_live[i] & ~wbb_around_i & wbb_newest_i & {NUM_WBB{!mshr_live[i]}};
+      pin_vec[i] = wbb_hit_q[i] & ~wbb_around_i & wbb_newest_i & {NUM_WBB{!mshr_live[i]}};
       around[i] = (wbb_live[i] & wbb_around_i) != '0;
       around_held[i] = (wbb_hit_q[i] & wbb_around_i) != '0;
       same_wait[i] = (same_q[i] & valid_q) != '0;
@@ -239,7 +252,7 @@ module hs_tag_queue
 
       // The count of a list that we appended to in the previous cycle may not
       // show that append yet, so the same MSHR is skipped for one cycle.
-      append_ok[i] = mshr_live[i] && ((mshr_vec_q[i] & mshr_full_i) == '0) && !appended_q[i];
+      append_ok[i] = mshr_live[i] && ((mshr_vec_q[i] & mshr_closed) == '0) && !appended_q[i];
 
       mshr_alloc_hit[i] = mshr_alloc_valid_i && (mshr_alloc_line_i == req_q[i].line);
       wbb_alloc_hit[i] = wbb_alloc_valid_i && (wbb_alloc_line_i == req_q[i].line);
@@ -286,15 +299,6 @@ module hs_tag_queue
   // while a write-around of its line waits for its AW, which is short.
   assign guard_free = valid_q & ~same_wait & ~mshr_live & ~owt_live;
 
-  // Entries whose MSHR takes no appends while maintenance waits for it
-  slot_mask_t stopped;
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      stopped[i] = (mshr_vec_q[i] & append_stop_i) != '0;
-    end
-  end
-
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       starved[i] = pass_q[i] == PASS_W'(QUEUE_PASS_LIMIT);
@@ -308,7 +312,7 @@ module hs_tag_queue
   assign lookup_ready = base_ready & {DEPTH{lookup_open_i}} & ~mshr_live & ~owt_live &
       ~around_held & credit_ok & ~guarded;
   assign lookup_np_ready = lookup_ready & ~predicted;
-  assign append_ready = base_ready & append_ok & ~stopped;
+  assign append_ready = base_ready & append_ok;
   assign first_ready = lookup_ready | append_ready;
 
   // The oldest entry of each kind is found beside the others, and the
@@ -480,20 +484,22 @@ module hs_tag_queue
   end
 
   always_comb begin
-    valid_d    = stay;
-    req_d      = req_q;
-    older_d    = older_q;
-    same_d     = same_q;
-    same_set_d = same_set_q;
-    mshr_vec_d = mshr_vec_q;
-    mshr_idx_d = mshr_idx_q;
-    owt_hit_d  = owt_hit_q;
-    owt_idx_d  = owt_idx_q;
-    wbb_hit_d  = wbb_hit_q;
+    valid_d     = stay;
+    req_d       = req_q;
+    older_d     = older_q;
+    same_d      = same_q;
+    same_set_d  = same_set_q;
+    mshr_vec_d  = mshr_vec_q;
+    mshr_live_d = mshr_live_q;
+    mshr_idx_d  = mshr_idx_q;
+    owt_hit_d   = owt_hit_q;
+    owt_idx_d   = owt_idx_q;
+    wbb_hit_d   = wbb_hit_q;
 
     // Flags of waiting entries follow allocations and frees
     for (int i = 0; i < DEPTH; i++) begin
-      mshr_vec_d[i] = mshr_vec_q[i] & mshr_valid_i;
+      mshr_vec_d[i]  = mshr_vec_q[i] & mshr_valid_i;
+      mshr_live_d[i] = (mshr_vec_d[i] != '0) || mshr_alloc_hit[i];
       if (mshr_alloc_hit[i]) begin
         mshr_vec_d[i] = NUM_MSHRS'(1) << mshr_alloc_idx_i;
         mshr_idx_d[i] = mshr_alloc_idx_i;
@@ -531,6 +537,7 @@ module hs_tag_queue
       pass_d[push_slot] = '0;
 
       mshr_vec_d[push_slot] = push_mshr_alloc ? (NUM_MSHRS'(1) << mshr_alloc_idx_i) : push_mshr;
+      mshr_live_d[push_slot] = push_mshr_alloc || (push_mshr != '0);
       mshr_idx_d[push_slot] = push_mshr_alloc ? mshr_alloc_idx_i : push_mshr_idx;
       owt_hit_d[push_slot] = (push_owt != '0) || push_aw;
       owt_idx_d[push_slot] = push_aw ? owt_alloc_idx_i : push_owt_idx;
@@ -566,31 +573,33 @@ module hs_tag_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      req_q      <= '0;
-      older_q    <= '0;
-      same_q     <= '0;
-      same_set_q <= '0;
-      held_q     <= '0;
-      mshr_vec_q <= '0;
-      mshr_idx_q <= '0;
-      owt_hit_q  <= '0;
-      owt_idx_q  <= '0;
-      wbb_hit_q  <= '0;
-      pass_q     <= '0;
+      valid_q     <= '0;
+      req_q       <= '0;
+      older_q     <= '0;
+      same_q      <= '0;
+      same_set_q  <= '0;
+      held_q      <= '0;
+      mshr_vec_q  <= '0;
+      mshr_live_q <= '0;
+      mshr_idx_q  <= '0;
+      owt_hit_q   <= '0;
+      owt_idx_q   <= '0;
+      wbb_hit_q   <= '0;
+      pass_q      <= '0;
     end else begin
-      valid_q    <= valid_d;
-      req_q      <= req_d;
-      older_q    <= older_d;
-      same_q     <= same_d;
-      same_set_q <= same_set_d;
-      held_q     <= held_d;
-      mshr_vec_q <= mshr_vec_d;
-      mshr_idx_q <= mshr_idx_d;
-      owt_hit_q  <= owt_hit_d;
-      owt_idx_q  <= owt_idx_d;
-      wbb_hit_q  <= wbb_hit_d;
-      pass_q     <= pass_d;
+      valid_q     <= valid_d;
+      req_q       <= req_d;
+      older_q     <= older_d;
+      same_q      <= same_d;
+      same_set_q  <= same_set_d;
+      held_q      <= held_d;
+      mshr_vec_q  <= mshr_vec_d;
+      mshr_live_q <= mshr_live_d;
+      mshr_idx_q  <= mshr_idx_d;
+      owt_hit_q   <= owt_hit_d;
+      owt_idx_q   <= owt_idx_d;
+      wbb_hit_q   <= wbb_hit_d;
+      pass_q      <= pass_d;
     end
   end
 
@@ -611,8 +620,11 @@ module hs_tag_queue
   for (genvar i = 0; i < DEPTH; i++) begin : g_one_mshr
     `HS_ASSERT(mshr_vec_onehot, $onehot0(mshr_vec_q[i]))
     `HS_ASSERT(mshr_vec_index, (mshr_vec_q[i] != '0) |-> mshr_vec_q[i][mshr_idx_q[i]])
+    `HS_ASSERT(mshr_live_kept, mshr_live_q[i] == (mshr_vec_q[i] != '0))
   end
   `HS_ASSERT(append_not_full, appended_now |-> !mshr_full_i[append_mshr_o])
+  `HS_ASSERT(append_valid_mshr, appended_now |-> mshr_valid_i[append_mshr_o])
+  `HS_ASSERT(newest_valid, (wbb_newest_i & ~wbb_valid_i) == '0)
   `HS_ASSERT(append_oldest, appended_now |-> (pop_vec == append_sel))
   `HS_ASSERT(any_pred_exact, any_valid_o |-> (any_pred_o == (is_predicted(any_req_o.op
                              ) && !any_append_o)))
@@ -663,7 +675,15 @@ module hs_tag_queue
 
     `HS_ASSERT(owt_flag_exact, valid_q[i] |-> (owt_live[i] == (owt_match != '0)))
     `HS_ASSERT(set_flag_exact, valid_q[i] |-> (set_busy[i] == set_match))
-    `HS_ASSERT(mshr_flag_exact, valid_q[i] |-> (mshr_live[i] == (mshr_match != '0)))
+    // The live flag covers the search, and differs from it only in the
+    // cycle after its MSHR frees
+    `HS_ASSERT(mshr_flag_covers, valid_q[i] && (mshr_match != '0) |-> mshr_live[i])
+    `HS_ASSERT(mshr_flag_late,
+               valid_q[i] && mshr_live[i] && (mshr_match == '0) |->
+               ((mshr_vec_q[i] & ~mshr_valid_i) != '0))
+    `HS_ASSERT(pin_flag_exact,
+               valid_q[i] |-> (pin_vec[i] == (wbb_live[i] & ~wbb_around_i &
+                               wbb_newest_i & {NUM_WBB{!mshr_live[i]}})))
     `HS_ASSERT(around_flag_covers, around[i] |-> around_held[i])
   end
 `endif

@@ -209,8 +209,9 @@ module hs_tag_select
 
   // Maintenance offer. The engine's request and the line and way searches of
   // its hold are registered a cycle before issue, with this bank's allocations
-  // of that cycle folded in, so at issue only the tables' valid bits are
-  // applied and the hold is exact for the state of the issue cycle. A request
+  // of that cycle and the OWT entries that retire in it folded in. At issue
+  // the line hold reads no valid bit, so like a queued lookup it sees the
+  // free of an MSHR and the end of a write-around one cycle late. A request
   // that issues is dropped from the register, and the engine's next one is
   // taken in the cycle after, so a bank issues maintenance at most every other
   // cycle.
@@ -240,7 +241,7 @@ module hs_tag_select
       maint_wbb_now[e] = wbb_valid_i[e] && (wbb_line_i[e] == maint_i.line);
     end
     for (int o = 0; o < NUM_OWT; o++) begin
-      maint_owt_d[o] = owt_valid_i[o] && (owt_line_i[o] == maint_i.line);
+      maint_owt_d[o] = owt_valid_i[o] && !owt_retire_i[o] && (owt_line_i[o] == maint_i.line);
     end
     maint_wbb_d = maint_wbb_now;
 
@@ -278,18 +279,16 @@ module hs_tag_select
 
   // Hold at issue. By address the line waits for its MSHR, a write-around,
   // an OWT entry and a WBB entry whose AW goes out now. By set and way the
-  // way waits while an MSHR holds it.
-  logic               maint_by_addr;
-  logic               maint_line_hold;
-  logic               maint_way_hold;
-  logic               maint_hold;
-  logic [NUM_WBB-1:0] maint_wbb_live;
+  // way waits while an MSHR holds it. An AW comes only from a valid WBB
+  // entry, so its term needs no valid bit to be exact.
+  logic maint_by_addr;
+  logic maint_line_hold;
+  logic maint_way_hold;
+  logic maint_hold;
 
   assign maint_by_addr = !maint_q.maint.by_way;
-  assign maint_wbb_live = maint_wbb_q & wbb_valid_i;
-  assign maint_line_hold = ((maint_mshr_q & mshr_valid_i) != '0) ||
-      ((maint_wbb_live & wbb_around_i) != '0) || ((maint_owt_q & owt_valid_i) != '0) ||
-      (owt_alloc_valid_i && maint_wbb_live[owt_alloc_wbb_i]);
+  assign maint_line_hold = (maint_mshr_q != '0) || ((maint_wbb_q & wbb_around_i) != '0) ||
+      (maint_owt_q != '0) || (owt_alloc_valid_i && maint_wbb_q[owt_alloc_wbb_i]);
   assign maint_way_hold = (maint_way_q & mshr_holds_way_i) != '0;
   assign maint_hold = maint_by_addr ? maint_line_hold : maint_way_hold;
 
@@ -319,7 +318,7 @@ module hs_tag_select
     if (!maint_in_bank) begin
       append_stop = '0;
     end else if (maint_by_addr) begin
-      append_stop = maint_mshr_q & mshr_valid_i;
+      append_stop = maint_mshr_q;
     end else if (maint_way_stop) begin
       append_stop = maint_way_live;
     end else begin
@@ -556,10 +555,10 @@ module hs_tag_select
                              ))
   `HS_ASSERT(maint_issue_free, maint_issue_o |-> (maint_valid_i && !maint_hold_i))
 
-  // The registered offer is the engine's current request, and its hold is the
-  // engine's hold of this cycle
+  // The registered offer is the engine's current request, and its hold
+  // covers the engine's hold of this cycle
   `HS_ASSERT(maint_offer_current, maint_valid_q |-> (maint_valid_i && (maint_i == maint_q)))
-  `HS_ASSERT(maint_hold_exact, maint_valid_q |-> (maint_hold == maint_hold_i))
+  `HS_ASSERT(maint_hold_covers, (maint_valid_q && maint_hold_i) |-> maint_hold)
 
   // An append goes to a live MSHR of this bank's line and is a new access
   `HS_ASSERT(append_live, append_valid_o |-> mshr_valid_i[append_o.mshr])

@@ -518,7 +518,8 @@ module tb;
   endtask
 
   // A queued request is line-free when no MSHR, write-around or outstanding
-  // write holds its line and no older request of its line is queued
+  // write holds its line and no older request of its line is queued. The
+  // queue sees the free of an MSHR one cycle late.
   function automatic logic line_free(int b, int k);
     hs_line_t line;
     line = queued[b][k].line;
@@ -528,7 +529,8 @@ module tb;
       end
     end
     for (int m = 0; m < NUM_MSHRS; m++) begin
-      if (mshr_valid[m] && (mshr_line[m] == line)) begin
+      if ((mshr_valid[m] && (mshr_line[m] == line)) || (prev_valid[m] && (prev_line[m] == line)))
+          begin
         return 1'b0;
       end
     end
