@@ -210,11 +210,10 @@ module hs_tag_select
   // Maintenance offer. The engine's request and the line and way searches of
   // its hold are registered a cycle before issue, with this bank's allocations
   // of that cycle and the OWT entries that retire in it folded in. At issue
-  // the line hold reads no valid bit, so like a queued lookup it sees the
-  // free of an MSHR and the end of a write-around one cycle late. A request
-  // that issues is dropped from the register, and the engine's next one is
-  // taken in the cycle after, so a bank issues maintenance at most every other
-  // cycle.
+  // the line hold reads only these registers, so like a queued lookup it sees
+  // the free of an MSHR or a WBB entry one cycle late. A request that issues
+  // is dropped from the register, and the engine's next one is taken in the
+  // cycle after, so a bank issues maintenance at most every other cycle.
   logic                    maint_valid_q;
   hs_req_t                 maint_q;
   logic    [NUM_MSHRS-1:0] maint_mshr_q;
@@ -277,18 +276,17 @@ module hs_tag_select
     end
   end
 
-  // Hold at issue. By address the line waits for its MSHR, a write-around,
-  // an OWT entry and a WBB entry whose AW goes out now. By set and way the
-  // way waits while an MSHR holds it. An AW comes only from a valid WBB
-  // entry, so its term needs no valid bit to be exact.
+  // Hold at issue. By address the line waits for its MSHR, any WBB entry
+  // and an OWT entry. By set and way the way waits while an MSHR holds it.
+  // Waiting for every WBB entry of the line, not only a write-around or one
+  // whose AW goes out now, keeps the WBB's AW choice off the issue decision.
   logic maint_by_addr;
   logic maint_line_hold;
   logic maint_way_hold;
   logic maint_hold;
 
   assign maint_by_addr = !maint_q.maint.by_way;
-  assign maint_line_hold = (maint_mshr_q != '0) || ((maint_wbb_q & wbb_around_i) != '0) ||
-      (maint_owt_q != '0) || (owt_alloc_valid_i && maint_wbb_q[owt_alloc_wbb_i]);
+  assign maint_line_hold = (maint_mshr_q != '0) || (maint_wbb_q != '0) || (maint_owt_q != '0);
   assign maint_way_hold = (maint_way_q & mshr_holds_way_i) != '0;
   assign maint_hold = maint_by_addr ? maint_line_hold : maint_way_hold;
 
