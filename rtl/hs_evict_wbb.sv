@@ -5,6 +5,7 @@
 // the previous write of its line, either an older WBB entry or an OWT entry,
 // and it sends no AW until that write has retired from both tables. An older
 // entry that sends its AW hands its OWT index to the entry waiting on it.
+// The entry that sends the next AW is picked a cycle ahead into a register.
 
 module hs_evict_wbb
   import hs_pkg::*;
@@ -110,13 +111,22 @@ module hs_evict_wbb
       .idx_o  (rsv_idx_o)
   );
 
-  // AW selection
-  logic [NUM_WBB-1:0] aw_req;
-  logic               aw_issue;
+  // AW selection. The pick register keeps its entry until the AW goes out,
+  // and the arbiter picks the next one among the other entries meanwhile, so
+  // an AW can go out in every cycle. The pick is registered because the AW
+  // index reaches every queue entry's kept flags and the replay register.
+  logic        [NUM_WBB-1:0] aw_req;
+  logic                      aw_issue;
+  logic                      aw_pick_valid_q;
+  hs_wbb_idx_t               aw_pick_idx_q;
+  logic                      aw_load;
+  logic                      aw_arb_valid;
+  hs_wbb_idx_t               aw_arb_idx;
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
-      aw_req[e] = valid_q[e] && (written_q[e] == '1) && !aw_sent_q[e] && !dep_valid_q[e];
+      aw_req[e] = valid_q[e] && (written_q[e] == '1) && !aw_sent_q[e] && !dep_valid_q[e] &&
+          !(aw_pick_valid_q && (aw_pick_idx_q == WBB_IDX_W'(e)));
     end
   end
 
@@ -126,13 +136,27 @@ module hs_evict_wbb
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (aw_req),
-      .take_i (aw_issue),
-      .valid_o(aw_valid_o),
-      .idx_o  (aw_idx_o)
+      .take_i (aw_load && aw_arb_valid),
+      .valid_o(aw_arb_valid),
+      .idx_o  (aw_arb_idx)
   );
 
-  assign aw_line_o = line_q[aw_idx_o];
-  assign aw_issue  = aw_valid_o && aw_ready_i;
+  assign aw_load = !aw_pick_valid_q || aw_issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_pick_valid_q <= 1'b0;
+      aw_pick_idx_q   <= '0;
+    end else if (aw_load) begin
+      aw_pick_valid_q <= aw_arb_valid;
+      aw_pick_idx_q   <= aw_arb_idx;
+    end
+  end
+
+  assign aw_valid_o = aw_pick_valid_q;
+  assign aw_idx_o   = aw_pick_idx_q;
+  assign aw_line_o  = line_q[aw_idx_o];
+  assign aw_issue   = aw_valid_o && aw_ready_i;
 
   // Same-line entries and the previous write of each allocated line. The
   // youngest entry of the line is its predecessor while that entry has not
@@ -175,13 +199,13 @@ module hs_evict_wbb
   end
 
   // Pin counts. The pins taken at issue arrive late in the cycle, so they are
-  // added to the count one cycle later, and in their own cycle they only
-  // hold off the release of their entry.
+  // added to the count one cycle later. The release is decided from the
+  // registered counts alone, one cycle after the last unpin, and an entry
+  // that releases shows no newest flag to the tag banks in that cycle, so no
+  // pin lands on it and the release needs none of this cycle's pins.
   logic [NUM_WBB-1:0][PIN_W-1:0] pins_left;
   logic [NUM_WBB-1:0][      1:0] pins_new;
   logic [NUM_WBB-1:0][      1:0] pins_late_q;
-  logic [NUM_WBB-1:0]            pin_now;
-  logic [NUM_WBB-1:0]            unpinned;
   logic [NUM_WBB-1:0]            release_now;
 
   always_comb begin
@@ -199,9 +223,6 @@ module hs_evict_wbb
       if (fwd_done_i && (fwd_done_idx_i == WBB_IDX_W'(e))) begin
         pins_left[e] = pins_left[e] - 1'b1;
       end
-
-      pin_now[e]  = pins_new[e] != '0;
-      unpinned[e] = (pins_left[e] == '0) && !pin_now[e];
     end
   end
 
@@ -213,11 +234,14 @@ module hs_evict_wbb
     end
   end
 
-  assign release_now = valid_q & w_done_q & unpinned;
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      release_now[e] = valid_q[e] && w_done_q[e] && (pins_q[e] == '0) && (pins_late_q[e] == '0);
+    end
+  end
 
   // Newest flags. An allocation takes the flag from the older entries of its
-  // line, bank 1 after bank 0. A release clears it too, and because it waits
-  // for this cycle's pins it is applied last.
+  // line, bank 1 after bank 0, and a release clears it.
   logic [NUM_WBB-1:0] newest_set;
   logic [NUM_WBB-1:0] newest_keep;
 
@@ -278,8 +302,7 @@ module hs_evict_wbb
       w_done_d[w_done_idx_i] = 1'b1;
     end
 
-    // Release once the burst is out and no pin is left, counting pins that
-    // arrive this cycle
+    // Release once the burst is out and no pin is left
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
       if (release_now[e]) begin
         valid_d[e]   = 1'b0;
@@ -344,7 +367,7 @@ module hs_evict_wbb
   assign valid_o  = valid_q;
   assign line_o   = line_q;
   assign around_o = around_q;
-  assign newest_o = newest_q;
+  assign newest_o = newest_q & ~release_now;
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
@@ -356,6 +379,7 @@ module hs_evict_wbb
     `HS_ASSERT(alloc_reserved, alloc_valid_i[b] |-> reserved_q[alloc_i[b].idx])
     `HS_ASSERT(unrsv_reserved, unrsv_valid_i[b] |-> reserved_q[unrsv_i[b]])
     `HS_ASSERT(pin_valid_entry, pin_valid_i[b] |-> (valid_q[pin_i[b]] && !around_q[pin_i[b]]))
+    `HS_ASSERT(pin_not_released, pin_valid_i[b] |-> !release_now[pin_i[b]])
     `HS_ASSERT(unpin_pinned,
                unpin_valid_i[b] |-> (pins_q[unpin_i[b]] + PIN_W'(pins_late_q[unpin_i[b]]) != '0))
     `HS_ASSERT(one_newest_per_line, alloc_valid_i[b] |-> $onehot0(same_line[b] & newest_q))
@@ -375,5 +399,8 @@ module hs_evict_wbb
   `HS_ASSERT(wr_to_held_entry, wr_valid_i |-> (valid_q[wr_idx_i] || reserved_q[wr_idx_i]))
   `HS_ASSERT(w_done_after_aw, w_done_i |-> (valid_q[w_done_idx_i] && aw_sent_q[w_done_idx_i]))
   `HS_ASSERT(fwd_from_pinned, fwd_done_i |-> (valid_q[fwd_done_idx_i] && full_o[fwd_done_idx_i]))
+  `HS_ASSERT(
+      aw_pick_ready,
+      aw_pick_valid_q |-> (valid_q[aw_pick_idx_q] && (written_q[aw_pick_idx_q] == '1) && !aw_sent_q[aw_pick_idx_q] && !dep_valid_q[aw_pick_idx_q]))
 
 endmodule

@@ -236,7 +236,7 @@ module hs_tag_queue
       mshr_live[i] = mshr_live_q[i];
       owt_live[i] = owt_hit_q[i];
       wbb_live[i] = wbb_hit_q[i] & wbb_valid_i;
-      owt_from_aw[i] = owt_alloc_valid_i && wbb_live[i][owt_alloc_wbb_i];
+      owt_from_aw[i] = owt_alloc_valid_i && wbb_hit_q[i][owt_alloc_wbb_i];
       pin_vec[i] = wbb_hit_q[i] & ~wbb_around_i & wbb_newest_i & {NUM_WBB{!mshr_live[i]}};
       around[i] = (wbb_live[i] & wbb_around_i) != '0;
       around_held[i] = (wbb_hit_q[i] & wbb_around_i) != '0;

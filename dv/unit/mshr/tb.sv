@@ -756,10 +756,12 @@ module tb;
     return commit_now[b].valid && (commit_now[b].req.line[SET_W-1:0] == set);
   endfunction
 
-  // Newest full entry of a line, -1 if none
+  // Newest full entry of a line, -1 if none. An entry that the WBB releases
+  // in this cycle takes no pin, and the WBB decides that from its registers.
   function automatic int newest_entry(hs_line_t line);
     for (int e = 0; e < NUM_WBB; e++) begin
       if (w_valid[e] && wbb_valid[e] && w_newest[e] && !u_around[w_uid[e]]
+          && !u_evict.u_wbb.release_now[e]
           && (u_line[w_uid[e]] == line)) begin
         return e;
       end
@@ -1457,7 +1459,7 @@ module tb;
         if (wbb_around[e] !== u_around[w_uid[e]])
           fail($sformatf("wbb_around[%0d] is %b, model %b", e, wbb_around[e], u_around[w_uid[e]]));
       end
-      if (wbb_newest[e] !== w_newest[e])
+      if (wbb_newest[e] !== (w_newest[e] && !u_evict.u_wbb.release_now[e]))
         fail($sformatf("wbb_newest[%0d] is %b, model %b", e, wbb_newest[e], w_newest[e]));
     end
 

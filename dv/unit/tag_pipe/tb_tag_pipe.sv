@@ -421,6 +421,10 @@ module tb;
           wbb_newest[e] = 1'b0;
         end
       end
+      // Like the WBB, an entry that this cycle's update releases offers no pin
+      if (w_valid[e] && w_sent[e] && (w_timer[e] == 0) && (w_pins[e] == 0)) begin
+        wbb_newest[e] = 1'b0;
+      end
     end
     for (int o = 0; o < NUM_OWT; o++) begin
       owt_valid[o] = o_valid[o];
