@@ -111,22 +111,32 @@ module hs_evict_wbb
       .idx_o  (rsv_idx_o)
   );
 
-  // AW selection. The pick register keeps its entry until the AW goes out,
-  // and the arbiter picks the next one among the other entries meanwhile, so
-  // an AW can go out in every cycle. The pick is registered because the AW
-  // index reaches every queue entry's kept flags and the replay register.
+  // AW selection. The entry whose AW goes next is picked a cycle ahead into
+  // a register, because the AW index reaches every queue entry's kept flags
+  // and the replay register. The pick is checked against its entry's state
+  // again when it is used, and the arbiter picks the next one among the other
+  // entries meanwhile, so an AW can go out in every cycle.
+  logic        [NUM_WBB-1:0] aw_ready;
   logic        [NUM_WBB-1:0] aw_req;
   logic                      aw_issue;
   logic                      aw_pick_valid_q;
   hs_wbb_idx_t               aw_pick_idx_q;
+  logic                      aw_pick_live;
   logic                      aw_load;
   logic                      aw_arb_valid;
   hs_wbb_idx_t               aw_arb_idx;
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_WBB; e++) begin
-      aw_req[e] = valid_q[e] && (written_q[e] == '1) && !aw_sent_q[e] && !dep_valid_q[e] &&
-          !(aw_pick_valid_q && (aw_pick_idx_q == WBB_IDX_W'(e)));
+      aw_ready[e] = valid_q[e] && (written_q[e] == '1) && !aw_sent_q[e] && !dep_valid_q[e];
+    end
+  end
+
+  assign aw_pick_live = aw_pick_valid_q && aw_ready[aw_pick_idx_q];
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_WBB; e++) begin
+      aw_req[e] = aw_ready[e] && !(aw_pick_live && (aw_pick_idx_q == WBB_IDX_W'(e)));
     end
   end
 
@@ -141,7 +151,7 @@ module hs_evict_wbb
       .idx_o  (aw_arb_idx)
   );
 
-  assign aw_load = !aw_pick_valid_q || aw_issue;
+  assign aw_load = !aw_pick_live || aw_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,7 +163,7 @@ module hs_evict_wbb
     end
   end
 
-  assign aw_valid_o = aw_pick_valid_q;
+  assign aw_valid_o = aw_pick_live;
   assign aw_idx_o   = aw_pick_idx_q;
   assign aw_line_o  = line_q[aw_idx_o];
   assign aw_issue   = aw_valid_o && aw_ready_i;
@@ -399,8 +409,6 @@ module hs_evict_wbb
   `HS_ASSERT(wr_to_held_entry, wr_valid_i |-> (valid_q[wr_idx_i] || reserved_q[wr_idx_i]))
   `HS_ASSERT(w_done_after_aw, w_done_i |-> (valid_q[w_done_idx_i] && aw_sent_q[w_done_idx_i]))
   `HS_ASSERT(fwd_from_pinned, fwd_done_i |-> (valid_q[fwd_done_idx_i] && full_o[fwd_done_idx_i]))
-  `HS_ASSERT(
-      aw_pick_ready,
-      aw_pick_valid_q |-> (valid_q[aw_pick_idx_q] && (written_q[aw_pick_idx_q] == '1) && !aw_sent_q[aw_pick_idx_q] && !dep_valid_q[aw_pick_idx_q]))
+  `HS_ASSERT(aw_pick_ready, aw_pick_valid_q |-> aw_ready[aw_pick_idx_q])
 
 endmodule
