@@ -40,8 +40,11 @@ First review
      - The same-set hold covers lookup to commit, and no issue check lets an
        access issue early: the registered searches are corrected with the
        commit stage's allocations and the tables' frees. The end of a
-       write-around or an outstanding write is seen one cycle late, so such
-       an access can issue a cycle later than a full search would allow.
+       write-around or an outstanding write, and the free of an MSHR, are
+       seen one cycle late, so such an access can issue a cycle later than a
+       full search would allow. An append also needs its MSHR's valid bit of
+       the issue cycle, so it never goes to an MSHR that freed in the cycle
+       before.
      - ``same_line``, ``seq_fill_write``, ``seq_bypass_write``,
        ``seq_around_read``, ``seq_wb_aw``, ``seq_wb_w``;
        ``dv/unit/tag_pipe`` (issue checks against the tables); pipeline

@@ -230,8 +230,9 @@ Hold rules
 
 An operation issues only when all of the following hold, so nothing is
 refused after issue. Every check reflects every allocation and free up to
-the cycle before issue, except that rule 4 sees the end of a write one cycle
-late in two places (below).
+the cycle before issue, except that rule 3 sees the free of an MSHR one
+cycle late for queued requests and maintenance, and rule 4 sees the end of
+a write one cycle late in three places (below).
 
 #. Initialisation is done and no configuration drain is requested.
 #. No operation on the same set is in the lookup, check, decide or commit
@@ -252,28 +253,41 @@ late in two places (below).
    in check will rewrite its set row at commit, the issue stage leaves empty
    the lookup slot that falls in that commit cycle.
 
-Each queue entry keeps the WBB and OWT entries that hold its line, found by
-a full search when the entry is pushed and then updated, so that rules 3 and
-4 need no line compare at issue. A WBB entry is added when a commit of the
-bank allocates it for the line and counts only while its valid bit is set.
-An OWT entry is added when the memory port sends the AW of one of the kept
-WBB entries, and it is dropped in the cycle of the B response that retires
-it, because its valid bit falls in the next cycle. For the same reason the
-search at push leaves out an OWT entry whose B arrives in that cycle.
+Each queue entry keeps the MSHR, WBB and OWT entries that hold its line,
+found by a full search when the entry is pushed and then updated, so that
+rules 3 and 4 need no line compare at issue. A WBB entry is added when a
+commit of the bank allocates it for the line and counts only while its valid
+bit is set. An OWT entry is added when the memory port sends the AW of one
+of the kept WBB entries, and it is dropped in the cycle of the B response
+that retires it, because its valid bit falls in the next cycle. For the same
+reason the search at push leaves out an OWT entry whose B arrives in that
+cycle.
 
-Rule 4 is checked without the WBB's and the OWT's valid bits in two places.
-A queued lookup takes the write-around flags of its kept WBB entries as
-they are, and a replay takes its kept WBB and OWT entries as the replay
-register holds them ("Replay port"). The kept entries drop every entry whose
-valid bit has fallen, so a write-around that leaves the WBB, or for a replay
-an OWT entry that retires, still holds its line for one more cycle, and the
-operation issues one cycle later than a full search would let it. Nothing
-issues earlier. The valid bits are left out because otherwise they would
-run through both banks' choice into the MSHR file and the queues' pass
-counts within one cycle. For example, when the WBB entry of a write-around
-frees in cycle c and its B has come by then, a read of the line queued
-behind it could issue in cycle c + 1 by a full search and issues in cycle
-c + 2 at the earliest.
+Rule 4 is checked without the WBB's and the OWT's valid bits in three
+places. A queued lookup takes the write-around flags of its kept WBB entries
+as they are, a maintenance operation by address waits for every entry of its
+registered WBB search ("Maintenance"), and a replay takes its kept WBB and
+OWT entries as the replay register holds them ("Replay port"). The kept
+entries drop every entry whose valid bit has fallen, so a write-around that
+leaves the WBB, or for a replay an OWT entry that retires, still holds its
+line for one more cycle, and the operation issues one cycle later than a
+full search would let it. Nothing issues earlier. The valid bits are left
+out because otherwise they would run through both banks' choice into the
+MSHR file and the queues' pass counts within one cycle. For example, when
+the WBB entry of a write-around frees in cycle c and its B has come by then,
+a read of the line queued behind it could issue in cycle c + 1 by a full
+search and issues in cycle c + 2 at the earliest.
+
+Rule 3 is checked the same way for the same reason. Each queue entry keeps
+a registered flag that its line has a live MSHR, and a maintenance operation
+keeps its registered MSHR search. Both are loaded from the MSHR valid bits
+of the cycle before and the bank's own allocations, so an MSHR that frees in
+cycle c still holds its line in cycle c + 1, and a request of the line,
+queued or maintenance, issues in cycle c + 2 at the earliest. Replays are
+exempt from their own MSHR and never wait for this. The forward pin of a
+queued lookup or a replay reads no WBB valid bit either, because an entry's
+newest flag falls with its valid bit and a freed entry has left the kept
+entries before its index can be allocated again.
 
 Maintenance operations follow these rules with the differences given in
 "Maintenance".
@@ -295,14 +309,16 @@ Appends
 
 Each queue entry carries the index of the MSHR that holds its line. It is
 found by a full search when the entry is pushed, set when this bank's commit
-allocates an MSHR for the line, and counts only while that MSHR's valid bit
-is set, so at issue it is exact for the MSHR state of that cycle without a
-line compare. An entry with a live MSHR is eligible to append when hold
-rule 2 passes, no older entry of its line is still queued, and the MSHR's
-full flag is clear. It needs no reservation, no credit and no prediction,
-and it does not need the lookup slot, so it can issue in a cycle whose
-lookup slot is kept empty (hold rule 7). An append takes the bank's issue
-slot, leaves the lookup slot empty and does not hold its set.
+allocates an MSHR for the line, and dropped one cycle after that MSHR's
+valid bit falls, together with the entry's live flag (hold rules). An entry
+with a live flag is eligible to append when hold rule 2 passes, no older
+entry of its line is still queued, the MSHR's valid bit is set in the issue
+cycle and its full flag is clear. In the cycle after its MSHR frees, the
+entry therefore neither appends nor issues as a lookup. It needs no
+reservation, no credit and no prediction, and it does not need the lookup
+slot, so it can issue in a cycle whose lookup slot is kept empty (hold rule
+7). An append takes the bank's issue slot, leaves the lookup slot empty and
+does not hold its set.
 
 Only a lookup can use the prediction slot, so a bank offers its oldest
 eligible lookup as its best candidate and an append only when no lookup is
@@ -369,7 +385,8 @@ Pass limit
 ~~~~~~~~~~
 
 A queue entry is line-free when no MSHR, write-around WBB entry or OWT entry
-holds its line and no older entry of its line is queued. A line-free entry
+holds its line and no older entry of its line is queued, with the MSHRs as
+the hold rules see them, one cycle late at a free. A line-free entry
 waits only for its bank: the same-set hold, the lookup slot, a reservation,
 a data queue credit, the engine or the prediction slot. Each line-free entry
 counts the younger lookups of its queue that issue ahead of it while it is
@@ -433,7 +450,9 @@ issue. At commit, if the operation allocated an MSHR, the MSHR takes the
 fill from that entry instead of memory, and the pin is removed when the
 forward's second beat is read from the WBB. Otherwise the bank unpins the
 entry at commit. A pinned entry is never freed, and a forward waits until
-the entry's readout data is complete.
+the entry's readout data is complete. An entry shows no newest flag in the
+cycle in which it is freed, so no bank pins it then, and the free does not
+wait for the pins taken in its own cycle.
 
 When a WBB entry is allocated for a line, the older entries of that line
 lose the newest flag and never get it back, so a forward only ever reads the
@@ -780,10 +799,15 @@ Writeback buffer and memory port
 The WBB has 16 entries, each holding a dirty victim (full) or a write-around
 (partial, with strobes). An entry is allocated at commit. Its AW uses an OWT
 index as AWID, AWLEN = 1, AWSIZE = 5 and INCR, followed by both W beats with
-the entry's strobes. The data entry frees one cycle after its last W beat,
-once it has no pins. The OWT entry is allocated when the entry's AW enters
-the manager port's AW queue, in the cycle before AWVALID can first be high
-for it, and holds the line until its B response. From that allocation on,
+the entry's strobes. The data entry frees one cycle after its last W beat
+if it has no pins, and otherwise one cycle after its last pin is removed,
+because the free reads only the registered pin counts. The entry whose AW
+goes next is picked into a register one cycle ahead, and its AW enters the
+manager port's AW queue from there, so an entry's AW enters the queue at
+the earliest one cycle after the entry is ready, and AWs of different
+entries still enter in consecutive cycles. The OWT entry is allocated when
+the entry's AW enters the AW queue, in the cycle before AWVALID can first
+be high for it, and holds the line until its B response. From that allocation on,
 an access to the line waits at issue for the B (hold rule 4) instead of
 being forwarded from the WBB entry, even while memory holds AWREADY low.
 
@@ -1261,18 +1285,19 @@ replaces it on the port.
 The replay register also keeps the WBB and OWT entries that hold its line,
 for hold rule 4 and the WBB pin, so the tag pipeline checks a replay without
 a line compare. When a request is loaded, its line is searched against both
-tables in that cycle, from the line in the read copy. A WBB entry allocated for the line by a commit of that
-cycle is added, and so is the OWT entry given to a WBB entry of the line
-whose AW goes out in that cycle, because neither is valid until the next
-cycle. While the replay waits in the register, the kept entries follow the
-same two rules and drop every entry whose valid bit has fallen. The tag
-pipeline masks them with the WBB's valid bits of the cycle it checks in for
-the pin, which must name a live entry. For hold rule 4 it takes them as
-they are, so the check is the one a full search would give with every
-allocation up to the cycle before and every free up to the cycle before
-that ("Hold rules"). For example, a replay loaded in the cycle in which the
-AW of its line's write-around goes out waits for that write in its first
-cycle at the port, although the OWT shows the entry only from then on.
+tables in that cycle, from the line in the read copy. A WBB entry allocated
+for the line by a commit of that cycle is added, and so is the OWT entry
+given to a WBB entry of the line whose AW goes out in that cycle, because
+neither is valid until the next cycle. While the replay waits in the
+register, the kept entries follow the same two rules and drop every entry
+whose valid bit has fallen. The tag pipeline takes the pin from the kept WBB
+entries whose newest flag is set, which names a live entry, because the
+newest flag falls with the valid bit. For hold rule 4 it takes them as they
+are, so the check is the one a full search would give with every allocation
+up to the cycle before and every free up to the cycle before that ("Hold
+rules"). For example, a replay loaded in the cycle in which the AW of its
+line's write-around goes out waits for that write in its first cycle at the
+port, although the OWT shows the entry only from then on.
 
 An append arrives late in the cycle from the tag pipeline's grant, and its
 row needs the list's tail, so the target RAM takes the row and the target
@@ -1763,9 +1788,11 @@ request queue, and obeys the same hold rules as an access, with these
 differences:
 
 * A maintenance operation by address waits while its line has an MSHR, a
-  write-around WBB entry or an OWT entry (rules 3 and 4). A line with a fill
+  WBB entry of any kind or an OWT entry (rules 3 and 4). A line with a fill
   in flight therefore waits until its MSHR frees, and the operation then sees
-  the filled line.
+  the filled line. A line whose dirty victim sits in the WBB waits until that
+  entry leaves the WBB. Rule 4 alone would let the operation issue before the
+  entry's AW, and from the AW on the OWT entry holds the line anyway.
 * A maintenance operation by set and way waits while an MSHR holds that set
   and way (a fill is pending to it). It does not look at the line the way
   holds, because that line has no MSHR.
@@ -1838,11 +1865,18 @@ searches are registered. The drain, same-set, WBB index and credit rules are
 applied at issue as for any other operation. A registered search takes in
 the bank's own allocations of its cycle, re-arms included with their way, and
 an OWT entry given to a WBB entry of the line in that cycle, when the entry
-enters the AW queue. At issue the searches are masked with the tables' valid
-bits of the issue cycle, so the hold is exact for the issue cycle as the hold
-rules require. An operation that issues leaves the register, and the engine's
-next one is loaded in the cycle after, so a bank issues maintenance at most
-every other cycle.
+enters the AW queue. An OWT entry whose B response retires it in that cycle
+is left out. At issue the line searches are applied without the tables'
+valid bits, and the way search is masked with the MSHRs' way flags of the
+issue cycle. The OWT search is exact for the issue cycle, because it has
+taken in the retirements. The MSHR and WBB searches see a free one cycle
+late, as for a queued request (hold rules), so the operation can issue a
+cycle later than a full search would let it, and never earlier. Waiting for
+every WBB entry of the line, rather than for a write-around or an entry whose
+AW goes out in the issue cycle, keeps the WBB's AW choice out of the issue
+decision. An operation that issues leaves the register, and the
+engine's next one is loaded in the cycle after, so a bank issues maintenance
+at most every other cycle.
 
 Completion
 ~~~~~~~~~~
