@@ -402,8 +402,10 @@ at the port counted by hand.
      - high
      - The specification now says that the offer and its searches are loaded
        again in every cycle that the operation waits, which is what the RTL
-       does. The assertion ``maint_hold_exact`` compares the registered hold
-       with the engine's own in every cycle.
+       does. The assertion ``maint_hold_covers`` checks in every cycle that
+       the registered hold covers the engine's own, which it may outlast by
+       a cycle at a free and which also holds for a dirty victim of the
+       line in the WBB.
      - built
      - ``maint_random``, ``maint_turns``, ``maint_flush_random``
    * - L3
@@ -434,7 +436,7 @@ at the port counted by hand.
      - Re-arms are MSHR allocations with their way in the fold. The text
        now says so.
      - built
-     - ``maint_offer_rearm``; the assertion ``maint_hold_exact`` in every
+     - ``maint_offer_rearm``; the assertion ``maint_hold_covers`` in every
        top-level test
    * - L6
      - Read as the AW handshake, the folded event misses a write-around that
@@ -443,7 +445,7 @@ at the port counted by hand.
      - The text names the event: an OWT entry given to a WBB entry of the
        line, when the entry enters the AW queue.
      - built
-     - ``maint_offer_around``; the assertion ``maint_hold_exact`` in every
+     - ``maint_offer_around``; the assertion ``maint_hold_covers`` in every
        top-level test
    * - L7
      - Bank 1 takes the prediction slot in every cycle it has priority. Read

@@ -49,8 +49,8 @@ The equivalence check of the layout netlist is described in
   allocated.
 * Two tag-pipeline banks of five stages that never stall after issue, with
   MSHR, writeback-buffer and outstanding-write checks at issue that see
-  every allocation of the cycle before, and the end of a write at most one
-  cycle late. The
+  every allocation of the cycle before, and the free of an MSHR or the end
+  of a write at most one cycle late. The
   prediction slot alternates between the banks, and a queued request that
   younger lookups have passed four times is not passed again.
 * 64 MSHRs, each holding up to 8 targets. A request to a line with a live
@@ -101,15 +101,15 @@ The equivalence check of the layout netlist is described in
 | Idle read hit, AR handshake to first R beat | 20 cycles | 16 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
-| Streaming misses, 32-byte reads, with merging | 90% | 90.5%, no line fetched twice | `make test` (`fig_stream32`) |
+| Streaming misses, 32-byte reads, with merging | 90% | 90.3%, no line fetched twice | `make test` (`fig_stream32`) |
 | Eight 8-byte reads merged onto one bypassed fill | none set | one memory read | `make test` (`merge_bypass_once`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
 | Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,510 cycles (`atomic_pressure`), against a read's bound of 23,276,669 | `make test` |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -82.5 ps worst and -0.99 ns total at seed 0 (549,173 cells), -108.8 ps and -7.18 ns at seed 1, +8.2 ps at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
-| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -66.4 ps and -0.88 ns at seed 0 (568,895 cells), -37.6 ps and -0.30 ns at seed 1, -124.2 ps and -23.1 ns at seed 2 | `make pnr-synth`, with `SYNTH_SEED=1` and `=2` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -12.5 ps worst and -0.03 ns total at seed 0 (544,537 cells), -75.1 ps and -0.45 ns at seed 1, -41.9 ps and -0.46 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
+| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -97.8 ps and -3.77 ns at seed 0 (565,888 cells), -118.5 ps and -3.14 ns at seed 1, -200.1 ps and -11.9 ns at seed 2 | `make pnr-synth`, with `SYNTH_SEED=1` and `=2` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 72 killed, 2 proved equivalent, 2 waived (76 rows) | `make mutants` |
@@ -125,12 +125,12 @@ reports (`tools/synth.tcl`). The worst path of each synthesis run:
 
 | Run | Worst endpoint, from |
 | --- | --- |
-| `make synth`, seed 0 | an MSHR's state, from a writeback buffer entry's valid bit through a tag bank's issue decision |
-| `make synth`, seed 1 | an MSHR's target count, from a writeback buffer entry's valid bit through the same decision |
-| `make synth`, seed 2 | an MSHR's state, from the tag commit register (met) |
-| `make pnr-synth`, seed 0 | an MSHR's state, from an MSHR's valid bit through bank 1's queue and the grant |
-| `make pnr-synth`, seed 1 | a writeback buffer entry's newest flag, from an MSHR's valid bit |
-| `make pnr-synth`, seed 2 | a tag bank's commit register, from an MSHR's valid bit |
+| `make synth`, seed 0 | bank 1's commit register, from its check stage register through the decide stage |
+| `make synth`, seed 1 | an MSHR's state, from a bank 0 queue entry's valid bit through the bank's issue decision and the grant |
+| `make synth`, seed 2 | a bank 0 queue entry's pass count, from another entry's valid bit through the issue decision and the grant |
+| `make pnr-synth`, seed 0 | an MSHR's target count, from a bank 0 queue entry's valid bit through the issue decision and the grant |
+| `make pnr-synth`, seed 1 | a bank 1 queue entry's pass count, from another entry's valid bit through the issue decision and the grant |
+| `make pnr-synth`, seed 2 | an MSHR's count of targets in flight, from a writeback buffer entry's write-around flag through the issue decision and the replay's issue |
 
 ### Release checks of the 256-set build
 
@@ -154,11 +154,12 @@ up to 48 ps of hold slack between global and detailed routing, against a
 mean of 4 ps over the macro pins within 60 ps of the margin, which led to
 the extra margin at the macros. With that setting the second run passed its release
 check (setup +92.9 ps at WC, hold +10.0 ps at BC). The third run laid out
-the present RTL and passed, with the figures below. Its netlist was then
+the RTL as it stood before the latest changes to the issue checks and the
+writeback buffer, and passed, with the figures below. Its netlist was then
 checked by the equivalence check, the gate-level test and the X-start
 check, each by its own make target.
 
-| Figure | Target | Measured (third run, present RTL) | Make target |
+| Figure | Target | Measured (third run, RTL before the latest issue and writeback buffer changes) | Make target |
 | --- | --- | --- | --- |
 | Synthesized cells and registers | none set | 568,895 cells, 92,114 registers, 276 macros | `make pnr-synth` |
 | Core area and utilization after routing | none set | 842,377 um2 at 32.0%, 828,541 standard cells with taps, ties and buffers | `make pnr` |
@@ -217,7 +218,8 @@ versions are in `tools/README.rst`.
 CI allows 120 minutes for one `.ci/run`, and the run must finish on a
 two-core machine with a wide margin, so we budget processor time, about 90
 core-minutes for the whole of `make ci`. The last `.ci/run`, on a clean
-clone of the present tree with an empty HOME on eight cores of a machine
+clone of the tree before the latest changes to the issue checks and the
+writeback buffer, with an empty HOME on eight cores of a machine
 that was otherwise nearly idle, passed in 12.8 minutes with 67.8 and 3.6
 core-minutes of user and system time. It passed lint, `make test` (180
 runs: 28 unit, 142 of the full build and 10 of the 256-set build, none
@@ -232,11 +234,12 @@ on the same machine while it was loaded:
 | Six cores (`taskset -c 2-7`), an earlier tree | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
 | Two cores (`taskset -c 0,1`), the same tree | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
 | Eight cores, the tree before this round | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
-| Eight cores, present tree | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
+| Eight cores, the tree before the latest issue and writeback buffer changes | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
 
 The runs shared the machine's memory and its other work, which raises the
 processor time of a job (the same unit build took 1.7 times as long at a
-load of 30 as at 12). No two-core run of the present tree was made.
+load of 30 as at 12). No two-core run of that tree was made, and no
+`.ci/run` of the present tree.
 
 The stage figures below were measured on the same shared machine with our
 runs held to two cores, each after the last change to its stage. They add
@@ -283,33 +286,44 @@ not been run as a whole.
 
 ## Known issues
 
-This tree is not a release. Timing is not closed before layout at five of
+This tree is not a release. Timing is not closed before layout at any of
 the six synthesis runs, no per-request completion bound is proved, and the
 bank queue's budget rests on a gap that a bounded run has shown false.
 Nothing listed below is a known data corruption.
 
 * Timing is not closed on ideal clocks. `make synth` of the full slice gives
-  -82.5 ps worst and -0.99 ns total at seed 0 (549,173 cells), -108.8 ps and
-  -7.18 ns at seed 1, and meets at seed 2 (+8.2 ps). `make pnr-synth` of the
-  256-set build, units kept, gives -66.4 ps and -0.88 ns at seed 0 (568,895
-  cells), -37.6 ps and -0.30 ns at seed 1 and -124.2 ps and -23.1 ns at
-  seed 2. Every failing path starts at the MSHR file's or the writeback
-  buffer's valid bits and runs through a tag bank's issue decision (its
-  queue's eligibility, the grant and the prediction slot) into the MSHR
-  file's state and target counts, the writeback buffer's newest flags or
-  the tag commit register. The checks at issue need those valid bits in the
-  cycle they change, so cutting the path needs the frees announced a cycle
-  ahead, which changes the units' interfaces and their unit testbenches.
-  This is the second round of RTL changes on these paths. The first
-  registered the ingress read push and the hazard entries that cross units,
-  and this one registered the data banks' heads, the APB inputs and the
-  target list writes and took the tables' valid bits out of the issue
-  path's write checks. Together with the buffering now done in synthesis,
-  the figures went from -898, -951 and -948 ps (full slice) and -435, -80
-  and -234 ps (256-set build) to those above. The layout of the 256-set build
-  meets setup with +176.2 ps at WC all the same (`make pnr`), since layout
-  repairs what synthesis leaves. Each edit of the text draws the gates
-  anew, so a result at one seed says little about the next.
+  -12.5 ps worst and -0.03 ns total at seed 0 (544,537 cells), -75.1 ps and
+  -0.45 ns at seed 1 and -41.9 ps and -0.46 ns at seed 2. `make pnr-synth`
+  of the 256-set build, units kept, gives -97.8 ps and -3.77 ns at seed 0
+  (565,888 cells), -118.5 ps and -3.14 ns at seed 1 and -200.1 ps and
+  -11.9 ns at seed 2. No failing path starts at the MSHR file's or the
+  writeback buffer's valid bits any more. The failing paths start at a
+  queue's own registers, or at a writeback buffer entry's write-around flag,
+  and run through a bank's eligibility checks, its age choice and the grant
+  into the MSHR file's state, target counts and targets in flight or into a
+  queue's pass counts. At seed 0 of the full slice the worst path runs from
+  a bank's check stage through its decide stage into its commit register.
+  The grant's append and replay issue arrive late and fan out to every MSHR,
+  so the next step would be to apply them in the MSHR file a cycle later,
+  which changes the target counts that the MSHR proofs read. This is the
+  third round of RTL changes on these paths. The first registered the
+  ingress read push and the hazard entries that cross units, and the second
+  registered the data banks' heads, the APB inputs and the target list
+  writes and took the tables' valid bits out of the issue path's write
+  checks. This one registered each queue entry's live MSHR flag, so the
+  issue checks see an MSHR free a cycle late, held maintenance by address on
+  every WBB entry of its line, picked the WBB's next AW a cycle ahead and
+  released WBB entries from registered pin counts. Against the second
+  round it improved the full slice at seeds 0 and 1 (from -82.5 and
+  -108.8 ps) and made seed 2 of the full slice (+8.2 ps) and every seed of
+  the 256-set build (-66.4, -37.6 and -124.2 ps) worse. Together with the
+  buffering now done in synthesis, the figures went from -898, -951 and
+  -948 ps (full slice) and -435, -80 and -234 ps (256-set build) over the
+  three rounds. The layout of the 256-set build met setup with +176.2 ps at
+  WC before this round's RTL changes (`make pnr`), since layout repairs what
+  synthesis leaves, and the present RTL has not been laid out. Each edit of
+  the text draws the gates anew, so a result at one seed says little about
+  the next.
 * The layout's final report lists 47 maximum slew violations (the worst
   402 ps against 320 ps, in the MSHR file's buffer trees), which the release
   check does not read.
@@ -385,11 +399,15 @@ Nothing listed below is a known data corruption.
   no two-core run of this tree was made, and an earlier tree took 123.0
   core-minutes in 61.9 minutes when held to two cores on a loaded machine
   (see CI time).
-* 32-byte streaming reaches 90.5% of the read bandwidth against 90%, with
+* 32-byte streaming reaches 90.3% of the read bandwidth against 90%, with
   the one-prediction slot about 90% busy, so the figure has little margin.
+  It was 90.5% before the latest changes to the issue checks and the
+  writeback buffer, and which of them costs the difference was not measured.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. The end of a
-  write-around or an outstanding write is seen at issue one cycle late.
+  write-around or an outstanding write, and the free of an MSHR, are seen at
+  issue one cycle late. A maintenance operation by address also waits while
+  a dirty victim of its line is in the writeback buffer.
   During a flush maintenance and queued requests take turns in each bank.
 * A bank issues maintenance at most every other cycle, so a flush takes at
   least as many cycles as the slice has lines, even when few of them are
