@@ -105,7 +105,7 @@ The equivalence check of the layout netlist is described in
 | Eight 8-byte reads merged onto one bypassed fill | none set | one memory read | `make test` (`merge_bypass_once`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
-| Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,235 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
+| Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,236 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
 | Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,510 cycles (`atomic_pressure`), against a read's bound of 23,276,669 | `make test` |
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -12.5 ps worst and -0.03 ns total at seed 0 (544,537 cells), -75.1 ps and -0.45 ns at seed 1, -41.9 ps and -0.46 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
