@@ -296,10 +296,10 @@ Nothing listed below is a known data corruption.
   -0.45 ns at seed 1 and -41.9 ps and -0.46 ns at seed 2. `make pnr-synth`
   of the 256-set build, units kept, gives -97.8 ps and -3.77 ns at seed 0
   (565,888 cells), -118.5 ps and -3.14 ns at seed 1 and -200.1 ps and
-  -11.9 ns at seed 2. No failing path starts at the MSHR file's or the
-  writeback buffer's valid bits any more. The failing paths start at a
-  queue's own registers, or at a writeback buffer entry's write-around flag,
-  and run through a bank's eligibility checks, its age choice and the grant
+  -11.9 ns at seed 2. Of the 20 worst endpoints that each run reports, none
+  has its worst path starting at the MSHR file's or the writeback buffer's
+  valid bits any more. Those paths start at a queue's own registers, or at
+  a writeback buffer entry's write-around flag, and run through a bank's eligibility checks, its age choice and the grant
   into the MSHR file's state, target counts and targets in flight or into a
   queue's pass counts. At seed 0 of the full slice the worst path runs from
   a bank's check stage through its decide stage into its commit register.
