@@ -40,8 +40,11 @@ First review
      - The same-set hold covers lookup to commit, and no issue check lets an
        access issue early: the registered searches are corrected with the
        commit stage's allocations and the tables' frees. The end of a
-       write-around or an outstanding write is seen one cycle late, so such
-       an access can issue a cycle later than a full search would allow.
+       write-around or an outstanding write, and the free of an MSHR, are
+       seen one cycle late, so such an access can issue a cycle later than a
+       full search would allow. An append also needs its MSHR's valid bit of
+       the issue cycle, so it never goes to an MSHR that freed in the cycle
+       before.
      - ``same_line``, ``seq_fill_write``, ``seq_bypass_write``,
        ``seq_around_read``, ``seq_wb_aw``, ``seq_wb_w``;
        ``dv/unit/tag_pipe`` (issue checks against the tables); pipeline
@@ -401,8 +404,10 @@ reproduced by a top-level test before it was fixed.
      - high
      - The specification now says that the offer and its searches are loaded
        again in every cycle that the operation waits, which is what the RTL
-       does. The assertion ``maint_hold_exact`` compares the registered hold
-       with the engine's own in every cycle.
+       does. The assertion ``maint_hold_covers`` checks in every cycle that
+       the registered hold covers the engine's own, which it may outlast by
+       a cycle at a free and which also holds for a dirty victim of the
+       line in the WBB.
      - built
      - ``maint_random``, ``maint_turns``, ``maint_flush_random``
    * - L3
@@ -433,7 +438,7 @@ reproduced by a top-level test before it was fixed.
      - Re-arms are MSHR allocations with their way in the fold. The text
        now says so.
      - built
-     - ``maint_offer_rearm``; the assertion ``maint_hold_exact`` in every
+     - ``maint_offer_rearm``; the assertion ``maint_hold_covers`` in every
        top-level test
    * - L6
      - Read as the AW handshake, the folded event misses a write-around that
@@ -442,7 +447,7 @@ reproduced by a top-level test before it was fixed.
      - The text names the event: an OWT entry given to a WBB entry of the
        line, when the entry enters the AW queue.
      - built
-     - ``maint_offer_around``; the assertion ``maint_hold_exact`` in every
+     - ``maint_offer_around``; the assertion ``maint_hold_covers`` in every
        top-level test
    * - L7
      - Bank 1 takes the prediction slot in every cycle it has priority. Read

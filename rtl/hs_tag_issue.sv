@@ -3,12 +3,15 @@
 // The MSHR file keeps the WBB and OWT entries that hold the replay's line.
 // The hold takes them as they are, so a write that left its table in the
 // cycle before still holds the replay for this cycle, and the WBB's and the
-// OWT's valid bits stay off the issue path. The waiting report masks them
-// with the valid bits, so it is exact. The pin is masked with the WBB's
-// valid bits, because it must name a live entry. Each bank offers its best
-// candidate and its best unpredicted one. The bank with priority issues its best, and when that is
-// predicted the other bank may issue only an unpredicted one. A bank offering
-// a predicted replay gets priority; otherwise priority alternates every cycle.
+// OWT's valid bits stay off the issue path. The pin needs no valid bit
+// either, because a newest flag falls with its entry's valid bit and the
+// kept entries drop a freed one before its index is reused. The waiting
+// report masks the kept entries with the valid bits, so it is exact.
+//
+// Each bank offers its best candidate and its best unpredicted one. The bank
+// with priority issues its best, and when that is predicted the other bank
+// may issue only an unpredicted one. A bank offering a predicted replay gets
+// priority; otherwise priority alternates every cycle.
 
 module hs_tag_issue
   import hs_pkg::*;
@@ -39,13 +42,10 @@ module hs_tag_issue
   `include "hs_assert.svh"
 
   // Replay hazards
-  logic [NUM_WBB-1:0] replay_wbb;
   logic [NUM_WBB-1:0] replay_pin_vec;
 
-  assign replay_wbb = replay_wbb_i & wbb_valid_i;
-
   always_comb begin
-    replay_pin_vec = replay_wbb & ~wbb_around_i & wbb_newest_i;
+    replay_pin_vec = replay_wbb_i & ~wbb_around_i & wbb_newest_i;
     replay_pin_o   = '0;
     for (int e = 0; e < NUM_WBB; e++) begin
       if (replay_pin_vec[e]) begin
@@ -61,8 +61,10 @@ module hs_tag_issue
   // replay whose write left its table in the cycle before is neither issued
   // nor reported and issues in the next cycle. The report only reaches the
   // replay port's registers, so the valid bits stay off the issue path.
+  logic [NUM_WBB-1:0] replay_wbb;
   logic [NUM_OWT-1:0] replay_owt;
 
+  assign replay_wbb    = replay_wbb_i & wbb_valid_i;
   assign replay_owt    = replay_owt_i & owt_valid_i;
   assign replay_wait_o = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
 
@@ -108,9 +110,11 @@ module hs_tag_issue
   `HS_ASSERT(one_prediction, !(grant_any_o[0] && any_pred_i[0] && grant_any_o[1] && any_pred_i[1]))
 
 `ifndef HS_NO_ASSERT
-  // The hold covers the one of the tables' present state
+  // The hold covers the one of the tables' present state, and the pin is
+  // the one of the live entries
   `HS_ASSERT(one_owt, $onehot0(replay_owt))
   `HS_ASSERT(replay_hold_covers, replay_wait_o |-> replay_hold_o)
+  `HS_ASSERT(replay_pin_live, replay_pin_vec == (replay_wbb & ~wbb_around_i & wbb_newest_i))
 
   // A bank that offers a predicted candidate in two cycles running, with no
   // predicted replay in the other bank, is granted in one of them

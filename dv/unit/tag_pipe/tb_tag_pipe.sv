@@ -421,6 +421,10 @@ module tb;
           wbb_newest[e] = 1'b0;
         end
       end
+      // Like the WBB, an entry that this cycle's update releases offers no pin
+      if (w_valid[e] && w_sent[e] && (w_timer[e] == 0) && (w_pins[e] == 0)) begin
+        wbb_newest[e] = 1'b0;
+      end
     end
     for (int o = 0; o < NUM_OWT; o++) begin
       owt_valid[o] = o_valid[o];
@@ -518,7 +522,8 @@ module tb;
   endtask
 
   // A queued request is line-free when no MSHR, write-around or outstanding
-  // write holds its line and no older request of its line is queued
+  // write holds its line and no older request of its line is queued. The
+  // queue sees the free of an MSHR one cycle late.
   function automatic logic line_free(int b, int k);
     hs_line_t line;
     line = queued[b][k].line;
@@ -528,7 +533,8 @@ module tb;
       end
     end
     for (int m = 0; m < NUM_MSHRS; m++) begin
-      if (mshr_valid[m] && (mshr_line[m] == line)) begin
+      if ((mshr_valid[m] && (mshr_line[m] == line)) || (prev_valid[m] && (prev_line[m] == line)))
+          begin
         return 1'b0;
       end
     end
