@@ -76,21 +76,20 @@ coverage-build coverage-runs: gen
 # limit is at least three times the longest processor time seen for the task
 # (see doc/formal.rst) and at least two minutes. The longest tasks start first.
 FORMAL_WALL ?= 3600
-FORMAL_RUNS := tag.bmc tag.prove evict.bound evict.prove tag.cover mshr.holds mshr.prove \
+FORMAL_RUNS := tag.bmc tag.lines tag.prove evict.bound evict.prove tag.cover mshr.holds mshr.prove \
   mshr.cover mshr.steps steal.prove steal.cover tag.rows repl.prove repl.cover evict.cover ingress.cover \
-  ingress.prove ingress.read_prove ingress.read_cover mshr.ages
+  ingress.prove ingress.read_prove ingress.read_cover mshr.ages order.prove
 
 FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.tag.rows    := 120
-# Run by hand only: the queue gap that the queue tasks assert does not hold, and
-# the file-free allocation rule takes about 31 minutes
+# Run by hand only: the queue gap that the queue tasks assert does not hold
 FORMAL_LIMIT.tag.queue0  := 3600
 FORMAL_LIMIT.tag.queue1  := 3600
 # Run by hand only: a directed bounded run that breaks the queue gap
 FORMAL_LIMIT.tag.queue_case := 600
-FORMAL_LIMIT.tag.lines   := 5600
+FORMAL_LIMIT.tag.lines   := 600
 FORMAL_LIMIT.evict.bound := 300
 FORMAL_LIMIT.evict.cover := 120
 FORMAL_LIMIT.evict.prove := 120
@@ -107,6 +106,7 @@ FORMAL_LIMIT.steal.prove := 120
 FORMAL_LIMIT.steal.cover := 120
 FORMAL_LIMIT.repl.prove  := 120
 FORMAL_LIMIT.repl.cover  := 120
+FORMAL_LIMIT.order.prove := 150
 
 formal:
 	@$(MAKE) --no-print-directory -j$(JOBS) formal-runs

@@ -708,9 +708,6 @@ module hs_fv_tag
 `ifdef HS_FV_QUEUE
   `define HS_FV_QUEUE_HELPERS
 `endif
-`ifdef HS_FV_LINES
-  `define HS_FV_QUEUE_HELPERS
-`endif
 `ifdef HS_FV_QUEUE_HELPERS
   // Induction helpers. Each queue keeps a strict order over its valid
   // entries, its same-line and same-set matrices agree with the lines, and
@@ -917,6 +914,98 @@ module hs_fv_tag
     end
   end
 
+  // Queue selections. The script cuts the four oldest-entry selections of
+  // each queue (lookup_sel, lookup_np_sel, append_sel and first_np_sel) to
+  // free values, and we assume here only what the order task proves of them
+  // for every input sequence (hs_fv_queue_order): each names at most one
+  // entry, only an entry of its ready mask, and one whenever that mask is not
+  // empty, except first_np_sel, which may name none. The age matrix then
+  // reaches the properties only through the pass counters and the same-line
+  // flags, and the step needs no order helper, which was where it spent its
+  // time. A selection that named no entry while its mask is not empty would
+  // issue a read of line 0, so the assumption must not be weakened to
+  // one-hot alone.
+  function automatic logic picks_one(logic [REQ_QUEUE_DEPTH-1:0] sel,
+                                     logic [REQ_QUEUE_DEPTH-1:0] ready);
+    return ((sel & (sel - 1'b1)) == '0) && ((sel & ~ready) == '0);
+  endfunction
+
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_line_select
+    logic [REQ_QUEUE_DEPTH-1:0] lookup_ready;
+    logic [REQ_QUEUE_DEPTH-1:0] lookup_np_ready;
+    logic [REQ_QUEUE_DEPTH-1:0] append_ready;
+    logic [REQ_QUEUE_DEPTH-1:0] lookup_sel;
+    logic [REQ_QUEUE_DEPTH-1:0] lookup_np_sel;
+    logic [REQ_QUEUE_DEPTH-1:0] append_sel;
+    logic [REQ_QUEUE_DEPTH-1:0] first_np_sel;
+
+    assign lookup_ready    = u_pipe.g_bank[b].u_bank.u_select.u_queue.lookup_ready;
+    assign lookup_np_ready = u_pipe.g_bank[b].u_bank.u_select.u_queue.lookup_np_ready;
+    assign append_ready    = u_pipe.g_bank[b].u_bank.u_select.u_queue.append_ready;
+    assign lookup_sel      = u_pipe.g_bank[b].u_bank.u_select.u_queue.lookup_sel;
+    assign lookup_np_sel   = u_pipe.g_bank[b].u_bank.u_select.u_queue.lookup_np_sel;
+    assign append_sel      = u_pipe.g_bank[b].u_bank.u_select.u_queue.append_sel;
+    assign first_np_sel    = u_pipe.g_bank[b].u_bank.u_select.u_queue.first_np_sel;
+
+    always_comb begin
+      if (rst_ni) begin
+        assume (picks_one(lookup_sel, lookup_ready) && ((lookup_ready == '0) || (lookup_sel != '0)));
+        assume (picks_one(lookup_np_sel, lookup_np_ready)
+                && ((lookup_np_ready == '0) || (lookup_np_sel != '0)));
+        assume (picks_one(append_sel, append_ready) && ((append_ready == '0) || (append_sel != '0)));
+        assume (picks_one(first_np_sel, lookup_np_ready));
+      end
+    end
+  end
+
+  // Same-line, same-set and stage hold flags of both queues
+  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_line_queue
+    logic    [REQ_QUEUE_DEPTH-1:0]                      q_valid;
+    logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_older;
+    logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_same;
+    logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_same_set;
+    logic    [REQ_QUEUE_DEPTH-1:0][    HOLD_STAGES-1:0] q_held;
+    hs_req_t [REQ_QUEUE_DEPTH-1:0]                      q_req;
+    logic    [    HOLD_STAGES-1:0]                      busy_valid;
+    hs_set_t [    HOLD_STAGES-1:0]                      busy_set;
+    logic    [REQ_QUEUE_DEPTH-1:0]                      same_ok;
+    logic    [REQ_QUEUE_DEPTH-1:0]                      held_ok;
+
+    assign q_valid    = u_pipe.g_bank[b].u_bank.u_select.u_queue.valid_q;
+    assign q_older    = u_pipe.g_bank[b].u_bank.u_select.u_queue.older_q;
+    assign q_same     = u_pipe.g_bank[b].u_bank.u_select.u_queue.same_q;
+    assign q_same_set = u_pipe.g_bank[b].u_bank.u_select.u_queue.same_set_q;
+    assign q_held     = u_pipe.g_bank[b].u_bank.u_select.u_queue.held_q;
+    assign q_req      = u_pipe.g_bank[b].u_bank.u_select.u_queue.req_q;
+    assign busy_valid = u_pipe.g_bank[b].u_bank.busy_valid;
+    assign busy_set   = u_pipe.g_bank[b].u_bank.busy_set;
+
+    always_comb begin
+      for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+        same_ok[i] = !q_same[i][i];
+        held_ok[i] = 1'b1;
+        for (int unsigned j = 0; j < REQ_QUEUE_DEPTH; j++) begin
+          if (q_valid[j] && (i != j)) begin
+            same_ok[i] &= q_same[i][j] == (q_older[i][j] && (q_req[i].line == q_req[j].line));
+            same_ok[i] &= q_same_set[i][j] == (line_set(q_req[i].line) == line_set(q_req[j].line));
+          end
+        end
+        for (int unsigned s = 0; s < HOLD_STAGES; s++) begin
+          if (busy_valid[s]) begin
+            held_ok[i] &= q_held[i][s] == (busy_set[s] == line_set(q_req[i].line));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        helper_queue_same : assert ((same_ok | ~q_valid) == '1);
+        helper_queue_held : assert ((held_ok | ~q_valid) == '1);
+      end
+    end
+  end
+
   // Induction helpers. Queued lines and the lines in flight stay in their
   // own bank and the run's tags, a commit allocates with its own line and
   // set, no two operations in a bank's pipeline share a set, a new access in
@@ -930,11 +1019,14 @@ module hs_fv_tag
     hs_set_t [    HOLD_STAGES-1:0]                busy_set;
     logic    [    HOLD_STAGES-2:0]                stage_valid;
     hs_req_t [    HOLD_STAGES-2:0]                stage_req;
+    logic    [      NUM_MSHRS-1:0]                alloc_held;
     logic                                         queue_ok;
     logic                                         stage_ok;
     logic                                         sets_ok;
     logic                                         free_ok;
     logic                                         rearm_ok;
+    logic                                         maint_ok;
+    logic                                         own_line_ok;
 
     assign q_valid = u_pipe.g_bank[b].u_bank.u_select.u_queue.valid_q;
     assign q_req = u_pipe.g_bank[b].u_bank.u_select.u_queue.req_q;
@@ -1002,46 +1094,57 @@ module hs_fv_tag
         stage_ok &= u_pipe.g_bank[b].u_bank.commit_m_q.rec.set ==
             line_set(u_pipe.g_bank[b].u_bank.commit_m_q.rec.line);
       end
+
+      // The issue stage's registered maintenance offer is the engine's
+      // current operation (u_select.maint_valid_q and maint_q)
+      maint_ok = !u_pipe.g_bank[b].u_bank.u_select.maint_valid_q ||
+          (maint_valid_i[b] && (u_pipe.g_bank[b].u_bank.u_select.maint_q == maint_i[b]));
+
+      // A re-arm commits into its own MSHR, which still holds its line
+      own_line_ok = !mshr_alloc_valid[b] || !mshr_alloc[b].rearm ||
+          (mshr_valid[mshr_alloc[b].idx] && (mshr_line[mshr_alloc[b].idx] == mshr_alloc[b].line));
+
+      for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+        alloc_held[m] = mshr_valid[m] && (mshr_line[m] == mshr_alloc[b].line);
+      end
     end
 
-    // The issue stage's registered maintenance offer is the engine's current
-    // operation (u_select.maint_valid_q and maint_q)
-    helper_maint_offer :
-    assert property (@(posedge clk_i) !rst_ni || !u_pipe.g_bank[b].u_bank.u_select.maint_valid_q
-                     || (maint_valid_i[b]
-                         && (u_pipe.g_bank[b].u_bank.u_select.maint_q == maint_i[b])));
-
-    helper_line_queue :
-    assert property (@(posedge clk_i) !rst_ni || queue_ok);
-    helper_line_stages :
-    assert property (@(posedge clk_i) !rst_ni || stage_ok);
-    helper_line_sets :
-    assert property (@(posedge clk_i) !rst_ni || sets_ok);
-    helper_line_free :
-    assert property (@(posedge clk_i) !rst_ni || free_ok);
-    helper_line_rearm :
-    assert property (@(posedge clk_i) !rst_ni || rearm_ok);
-
-    // A re-arm commits into its own MSHR, which still holds its line
-    mshr_rearm_own_line :
-    assert property (@(posedge clk_i) !rst_ni || !mshr_alloc_valid[b] || !mshr_alloc[b].rearm
-                     || (mshr_valid[mshr_alloc[b].idx]
-                         && (mshr_line[mshr_alloc[b].idx] == mshr_alloc[b].line)));
+    always_comb begin
+      if (rst_ni) begin
+        helper_maint_offer : assert (maint_ok);
+        helper_line_queue : assert (queue_ok);
+        helper_line_stages : assert (stage_ok);
+        helper_line_sets : assert (sets_ok);
+        helper_line_free : assert (free_ok);
+        helper_line_rearm : assert (rearm_ok);
+        helper_alloc_released : assert (!alloc_valid_q[b] || alloc_q[b].rearm
+                                        || !rsv_flight[alloc_q[b].idx]);
+        mshr_rearm_own_line : assert (own_line_ok);
+        mshr_alloc_line_free : assert (!mshr_alloc_valid[b] || mshr_alloc[b].rearm
+                                       || (alloc_held == '0));
+      end
+    end
   end
 
-  helper_rsv_free :
-  assert property (@(posedge clk_i) !rst_ni || ((rsv_flight & mshr_valid) == '0));
+  // Each reservation in flight is held once and never by a valid MSHR, and
+  // no two MSHRs hold one line
+  logic rsv_once;
 
-  // An allocation of the last cycle released its reservation
-  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_alloc_helper
-    helper_alloc_released :
-    assert property (@(posedge clk_i) !rst_ni || !alloc_valid_q[b] || alloc_q[b].rearm
-                     || !rsv_flight[alloc_q[b].idx]);
+  always_comb begin
+    rsv_once = 1'b1;
+    for (int unsigned m = 0; m < NUM_MSHRS; m++) begin
+      rsv_once &= rsv_count[m] <= 3'd1;
+    end
   end
 
-  for (genvar m = 0; m < NUM_MSHRS; m++) begin : g_rsv_helper
-    helper_rsv_once :
-    assert property (@(posedge clk_i) !rst_ni || (rsv_count[m] <= 3'd1));
+  always_comb begin
+    if (rst_ni) begin
+      helper_rsv_free : assert ((rsv_flight & mshr_valid) == '0);
+      helper_rsv_once : assert (rsv_once);
+      mshr_line_unique : assert (!mshr_line_shared(mshr_valid, mshr_line));
+      mshr_alloc_banks_differ : assert ((mshr_alloc_valid != '1)
+                                        || (mshr_alloc[0].line != mshr_alloc[1].line));
+    end
   end
 `endif
 
@@ -1053,9 +1156,6 @@ module hs_fv_tag
 `ifndef HS_FV_BANKS
   `define HS_FV_CHECK_LINES
 `endif
-`endif
-`ifdef HS_FV_LINES
-  `define HS_FV_CHECK_LINES
 `endif
 `ifdef HS_FV_ROWS
   `define HS_FV_CHECK_ROWS
