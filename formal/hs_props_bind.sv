@@ -1128,6 +1128,57 @@ module hs_maint_turn_props (
 
 endmodule
 
+// Selections of a bank queue and its age order, as the order proof states
+// them and the lines proof assumes them
+module hs_queue_pick_props
+  import hs_pkg::*;
+(
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      valid_q,
+    input logic [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] older_q,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      lookup_ready,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      lookup_np_ready,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      append_ready,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      lookup_sel,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      lookup_np_sel,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      append_sel,
+    input logic [REQ_QUEUE_DEPTH-1:0]                      first_np_sel
+);
+
+  `include "hs_assert.svh"
+
+  function automatic logic picks_one(logic [REQ_QUEUE_DEPTH-1:0] sel,
+                                     logic [REQ_QUEUE_DEPTH-1:0] ready);
+    return $onehot0(sel) && ((sel & ~ready) == '0);
+  endfunction
+
+  logic [REQ_QUEUE_DEPTH-1:0] order_ok;
+
+  always_comb begin
+    for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+      order_ok[i] = !older_q[i][i];
+      for (int unsigned j = 0; j < REQ_QUEUE_DEPTH; j++) begin
+        if (i != j) begin
+          order_ok[i] &= !valid_q[j] || (older_q[i][j] != older_q[j][i]);
+          order_ok[i] &= !(valid_q[j] && older_q[i][j]) ||
+              ((older_q[j] & valid_q & ~older_q[i]) == '0);
+        end
+      end
+    end
+  end
+
+  `HS_ASSERT(queue_order, (order_ok | ~valid_q) == '1)
+  `HS_ASSERT(lookup_picks_one, picks_one(lookup_sel, lookup_ready) &&
+                               ((lookup_ready == '0) || (lookup_sel != '0)))
+  `HS_ASSERT(lookup_np_picks_one, picks_one(lookup_np_sel, lookup_np_ready) &&
+                                  ((lookup_np_ready == '0) || (lookup_np_sel != '0)))
+  `HS_ASSERT(append_picks_one, picks_one(append_sel, append_ready) &&
+                               ((append_ready == '0) || (append_sel != '0)))
+  `HS_ASSERT(first_np_picks_one, picks_one(first_np_sel, lookup_np_ready))
+
+endmodule
+
 // The replacement decision and the row rewrite are combinational, so their
 // properties are bound into the tag bank and sampled on the bank clock.
 bind hs_tag_bank hs_repl_props u_repl_props (
@@ -1200,6 +1251,20 @@ bind hs_tag_select hs_maint_turn_props u_maint_turn_props (
     .queue_issue(u_queue.pop_any_i || u_queue.pop_np_i),
     .queue_any  (u_queue.any_valid_o),
     .queue_np   (u_queue.np_found_o)
+);
+
+bind hs_tag_queue hs_queue_pick_props u_queue_pick_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_q        (valid_q),
+    .older_q        (older_q),
+    .lookup_ready   (lookup_ready),
+    .lookup_np_ready(lookup_np_ready),
+    .append_ready   (append_ready),
+    .lookup_sel     (lookup_sel),
+    .lookup_np_sel  (lookup_np_sel),
+    .append_sel     (append_sel),
+    .first_np_sel   (first_np_sel)
 );
 
 bind hs_tag_pipe hs_tag_file_props u_tag_file_props (
