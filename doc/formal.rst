@@ -57,15 +57,24 @@ further.
        MSHR holds, and the two banks never allocate one line in one cycle
      - ``hs_fv_tag``
      - abc bmc3
-     - bounded, 15 cycles
+     - bounded, 15 cycles, with the real MSHR file (see `Not proved`_
+       for why the induction below stands in for a deeper run)
    * - A new MSHR is allocated only for a line that no MSHR holds, a re-arm
        commits into its own MSHR while that MSHR still holds its line, the
        two banks never allocate one line in one cycle, and so no two MSHRs
        hold one line, given the MSHR file's guarantees to the pipeline
      - ``hs_fv_tag`` (``lines`` task, without the MSHR file)
-     - smtbmc (Bitwuzla), k-induction, depth 3, with helper invariants
+     - smtbmc (Bitwuzla), k-induction, depth 2, with helper invariants and
+       the queues' selections cut to values that keep their proved rule
      - proved for every reachable state, with the MSHR file's guarantees
-       assumed (run by hand, not in ``make formal``)
+       and the queue selection rule assumed
+   * - Each selection of a bank queue names at most one entry and only one
+       that is ready, and names the oldest ready entry whenever one is
+       ready (the unpredicted lookup that goes ahead of the appends may name
+       none). The age matrix is a strict order over the valid entries
+     - ``hs_fv_queue_order`` (``hs_tag_queue`` alone, every input free)
+     - smtbmc (Bitwuzla), k-induction, depth 2
+     - proved for every input sequence
    * - No two MSHRs hold one line, given the tag pipeline's allocation rule
      - ``hs_fv_mshr``
      - smtbmc (Bitwuzla), k-induction, depth 8
@@ -270,6 +279,76 @@ Anything not listed here is a free input, including the whole configuration
    among them, carries its MSHR's line (``helper_replay_line``). All four
    are checked in simulation (see `Properties in simulation`_).
 
+   The ``lines`` task also cuts the four selections of each bank queue
+   (``lookup_sel``, ``lookup_np_sel``, ``append_sel`` and ``first_np_sel``
+   of ``hs_tag_queue``) to free values. It assumes of them only the rule
+   that ``order.prove`` proves on a queue whose every input is free: each
+   names at most one entry and only a ready one, and the first three name
+   one whenever their ready mask is not empty. Whatever the RTL selects is
+   among the values allowed, so the proof covers the RTL. With the
+   selections cut, the age matrix reaches the properties only through the
+   pass counters and the same-line flags, which need no order.
+
+   Every helper of the ``lines`` task states a design rule and is proved
+   with the properties. Each reads these signals (the queue's in
+   ``u_select.u_queue``, the stages' in the bank, and the MSHR file's
+   outputs as the pipeline sees them):
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 24 42 34
+
+      * - Helper
+        - Rule
+        - Signals read
+      * - ``helper_queue_same``
+        - an entry's same-line flags name exactly the older valid entries of
+          its line, and its same-set flags the valid entries of its set
+        - ``valid_q``, ``older_q``, ``same_q``, ``same_set_q``, ``req_q``
+      * - ``helper_queue_held``
+        - an entry's stage hold flags name the stages (lookup to commit)
+          that hold its set
+        - ``held_q``, ``req_q``, ``busy_valid``, ``busy_set``
+      * - ``helper_line_queue``
+        - a queued request is a new access of its own bank within the run's
+          tags, and it flags every live MSHR of its line
+        - ``valid_q``, ``req_q``, ``mshr_vec_q``, MSHR valid bits and lines
+      * - ``helper_line_stages``
+        - an operation in lookup, check or decide is of its own bank within
+          the run's tags, holds its own set, is a re-arm only as a replay,
+          and took an MSHR reservation exactly when a new miss needs one. A
+          commit record allocates with its own line, in its own set
+        - ``valid_l_q``, ``valid_c_q``, ``valid_d_q``, ``op_l_q``,
+          ``op_c_q``, ``op_d_q``, ``valid_m_q``, ``commit_m_q``
+      * - ``helper_line_sets``
+        - no two operations in a bank's pipeline hold one set
+        - ``busy_valid``, ``busy_set``
+      * - ``helper_line_free``
+        - a new access in lookup, check or decide has no live MSHR of its
+          line
+        - the stage registers, MSHR valid bits and lines
+      * - ``helper_line_rearm``
+        - a re-arm in flight names an MSHR that holds its line
+        - the stage registers, MSHR lines
+      * - ``helper_maint_offer``
+        - the issue stage's registered maintenance offer is the engine's
+          current operation
+        - ``u_select.maint_valid_q``, ``u_select.maint_q``
+      * - ``helper_rsv_free``, ``helper_rsv_once``
+        - a reservation held in flight (taken at issue, allocated or
+          returned at commit) is held once and never by a valid MSHR
+        - the stages' ``mshr_took`` and ``mshr_rsv``, the bank's allocation
+          and return outputs, MSHR valid bits
+      * - ``helper_alloc_released``
+        - the reservation of last cycle's allocation is no longer held in
+          flight
+        - as above, and the harness's copy of last cycle's allocation
+
+   The helpers that read the MSHR file's outputs (``helper_line_queue``,
+   ``helper_line_free``, ``helper_line_rearm`` and ``helper_rsv_free``) and
+   the four guarantees above are those that a change in when the file frees
+   an MSHR, or announces a free, would change.
+
    The ``queue0`` and ``queue1`` tasks use 2 tags per set and add the
    conditions of the queue budget (see `Bank queue budget`_). Each follows a
    request of one bank. Its script cuts every output of the other bank to a
@@ -286,6 +365,14 @@ Anything not listed here is a free input, including the whole configuration
    which fixes every push, the MSHR inputs, bank 1's offers and the
    followed bank's MSHR allocations cycle by cycle and ties the rest of the
    cut commit record to zero (see `Bank queue budget`_).
+
+``hs_fv_queue_order`` (``hs_tag_queue`` alone)
+   Every input is free, pushes and pops included, and nothing is assumed
+   but the reset in the first cycle. The proof asserts that the age matrix
+   is a strict order over the valid entries, with transitivity written row
+   by row, and that each selection holds the oldest ready entry that a scan
+   over the slots finds. The scan's running candidate gives the solver the
+   chain of steps by which a mask that is not empty has an oldest entry.
 
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
@@ -500,20 +587,23 @@ Not proved
 * The R budget is an upper bound from the RTL, not shown to be reached. It
   is far above what reads within the rules need, because a refused burst of
   256 beats counts for every read ahead.
-* MSHR uniqueness at the pipeline level, with the real MSHR file, is
-  bounded at 15 cycles, with atomics, maintenance operations and
-  appends to the MSHR file in the run. The 15-cycle run takes six to eight
-  minutes of processor time (5.5 without atomics and maintenance), and each
-  of its last three cycles takes about three times as long as the one
-  before, so a deeper run does not fit in the time that ``make formal`` is
-  given. The earliest miss commits in
-  cycle 9, and a second request to its line that issues as soon
-  as the same-set hold allows commits in cycle 14. The runs therefore cover
-  that case and a second request issued while the first is in flight, but
-  nothing later, and no MSHR replay reaches the pipeline within the depth.
-  A planted fault that drops the MSHR flag from the queue's issue check
-  fails ``mshr_alloc_line_free`` here with a 15-cycle trace, so the depth
-  must not go below that.
+* The bounded run of ``tag.bmc`` with the real MSHR file stays at 15
+  cycles, with atomics, maintenance operations and appends to the MSHR file
+  in the run. The 15-cycle run took 301 s to 415 s of processor time in the
+  runs given under `Running the proofs`_, and each of its last three cycles
+  takes about three times as long as the one before. At that rate the 21
+  cycles derived below would take several hundred times as long, far past
+  the time that ``make formal`` is given. The
+  earliest miss commits in cycle 9, and a second request to its line that
+  issues as soon as the same-set hold allows commits in cycle 14. The run
+  therefore covers that case and a second request issued while the first is
+  in flight, but nothing later, and no MSHR replay reaches the pipeline
+  within the depth. A planted fault that drops the MSHR flag from the
+  queue's issue check fails ``mshr_alloc_line_free`` here with a 15-cycle
+  trace, so the depth must not go below that. The induction of the
+  ``lines`` task covers every reachable state instead (see below), and the
+  bounded run is kept as the one check of the two harnesses' rules at the
+  joint with the real file.
 * The recency rows close by induction because of the guard. Whatever the
   array holds, the guard hands a permutation to decide, so we assert as
   helpers that the row registered for decide is a permutation, that the
@@ -589,68 +679,82 @@ Not proved
   after its AW issue, so T\ :sub:`OWT` cannot be lowered. The other
   budgets are sums of worst cases that may not all meet in one run, so
   T\ :sub:`WB` may be loose by a few cycles.
-* MSHR uniqueness at the pipeline level is proved by induction only in
-  parts. The ``lines`` task leaves the MSHR file out and proves the
-  allocation rule, and that no two MSHRs hold one line, on the file's
-  guarantees listed under `Assumptions`_. ``mshr.prove`` proves one MSHR
-  per line in the real file on the allocation rule. One of the file's
-  guarantees, that a re-arm replay carries its MSHR's line, is proved in
-  ``mshr.prove`` (``helper_replay_line``), like the others. The ``lines``
-  task took 1,854 s of processor time (36 minutes of wall time on a
-  machine with a load near 40), nearly all in its last induction step, so
-  it is not in ``make formal``, whose tasks aim at 5 minutes each. With Yices the same step had not ended after
-  about 14 minutes of processor time when it was stopped. The helpers cover
-  the queue (order, matrices, stage holds and MSHR flags), the pipeline
-  stages (bank, set, MSHR flag and re-arm of every operation in flight) and
-  the reservations in flight (each held once, never by a valid MSHR, and
-  released by an allocation). Runs with fewer helpers failed the step
-  within a few minutes on states that no reset reaches, and each failure
-  named the helper that was missing. Run at depth 2, the step first failed
-  within a minute on ``helper_line_queue`` and then twice on
-  ``helper_line_free``, and each of those states gave one more helper. A
-  commit record's allocation carries the committed line, and its set is
-  that line's set (``helper_line_stages``, from ``commit_m_q``). Queued and
-  in-flight lines keep to the 8 tags per set of the run (``helper_line_queue``
-  and ``helper_line_stages``). Each queue entry's hold flag of the commit
-  stage agrees with the committed set (``helper_queue_held``, from
-  ``held_q``, ``busy_valid`` and ``busy_set``), which the queue tasks leave
-  out because they cut the commit record. The issue stage's registered
-  maintenance offer is the engine's current operation
-  (``helper_maint_offer``, from ``u_select.maint_valid_q`` and
-  ``u_select.maint_q``). With these the step at depth 2 did not fail, but
-  had not ended after about 13 minutes of processor time when it was
-  stopped, and at depth 3 ``make formal-tag.lines`` passed in 1,400 s of
-  processor time (1,395 s user, 5 s system, timed with ``time``) and 33
-  minutes of wall time, against 1,854 s before. It stays out of
-  ``make formal``. A copy of the task run by hand with the read data of
-  both banks' tag and state arrays cut to free values also passed at depth
-  3, in 1,462 s of processor time, so the arrays and their decoders are not
-  where the step spends its time. At depth 1 every property failed the step at once, on a
-  trace whose last cycle is in reset. A clocked assertion appears to be
-  checked on the values of the cycle before (``queue_case`` also reports
-  its failure one step after the cycle of the gap), so the step at depth k
-  assumes the properties over k - 1 cycles. A run that dropped the transitivity of the age matrix, the costly helper,
-  ended its step in about a minute but failed, because a cycle in the age
-  matrix lets a bank grant an issue with no entry selected. None of these
-  runs found a fault in the RTL. Before the ``lines`` task, PDR on the tag
-  harness without the MSHR file was stopped after a few minutes without a
-  result, and k-induction with the MSHR file failed at depth 6 on
+* MSHR uniqueness at the pipeline level is proved by induction in two
+  halves that assume each other's rules. The ``lines`` task leaves the MSHR
+  file out and proves the allocation rule, and that no two MSHRs hold one
+  line, on the file's guarantees listed under `Assumptions`_ and on the
+  queue selection rule that ``order.prove`` proves. ``mshr.prove`` proves
+  one MSHR per line in the real file on the allocation rule, together with
+  the file's guarantees (``helper_offer_free``, ``helper_taken``,
+  ``helper_offers_differ``, ``mshr_free_empty`` and
+  ``helper_replay_line``). Every guarantee that one half assumes of the
+  other is read from registered state (the file's valid bits, lines, offers
+  and replay register, and the pipeline's stage and commit registers), so a
+  first cycle in which one half broke its rule would need the other to have
+  broken its own in an earlier cycle. That argument is ours and is not
+  checked by a tool. ``mshr.prove`` also assumes rules of the pipeline that
+  no pipeline proof covers, such as where appends may go, which the RTL's
+  own assertions check in simulation (``append_live``, ``append_not_full``
+  and ``append_not_repeated`` in ``hs_tag_select``), and the commit timing
+  that ``tag.prove`` proves.
+* The ``lines`` task took 1,854 s of processor time at first and 1,400 s
+  with the helpers added later (k-induction at depth 3, clocked
+  assertions), nearly all in its last induction step, so it stayed out of
+  ``make formal``. With Yices that step had not ended after about 14
+  minutes of processor time when it was stopped. Most of the step's time
+  went to the age matrix's transitivity, which it needed only so that every
+  queue selection names the oldest ready entry. A run that dropped
+  transitivity ended its step in about a minute but failed, because a cycle
+  in the age matrix lets a bank grant an issue with no entry selected, which
+  would issue a read of line 0. We therefore proved the selection rule on
+  one queue alone
+  (``order.prove``) and cut the selections in ``lines``. Run by hand with
+  the order still asserted in ``lines`` (as a count of older entries per
+  entry, immediate assertions, depth 2), the step had not ended after 18
+  minutes of wall time on a loaded machine when it was stopped. With the
+  selections cut and no order helper, ``make formal-tag.lines`` passed at
+  depth 2 in 108 s of processor time (107 s user, 1 s system, timed with
+  ``time``) and 144 s of wall time. An earlier version with one more
+  assertion (every ready mask within the valid entries) took 191 s, run by
+  hand. On the queue alone, the order by itself took 26 s of processor time
+  with transitivity written row by row and 111 s with one term per triple,
+  and the whole order harness took 39 s with the scan candidate and 113 s
+  without it (Bitwuzla, run by hand). Runs of the order harness with Yices
+  were stopped unfinished after 1 to 11 minutes of wall time. A clocked
+  assertion is checked on the values of the cycle before (``queue_case``
+  also reports its failure one step after the cycle of the gap), so a
+  clocked step at depth k assumes the properties over k - 1 cycles. The
+  helpers and properties of ``lines`` are now immediate assertions, which
+  are checked in the cycle of their values, so depth 2 gives the step the
+  two cycles that depth 3 gave the clocked ones. The helpers cover the
+  queue (same-line and same-set matrices,
+  stage holds and MSHR flags), the pipeline stages (bank, set, MSHR flag
+  and re-arm of every operation in flight) and the reservations in flight
+  (each held once, never by a valid MSHR, and released by an allocation).
+  Runs with fewer helpers failed the step within a few minutes on states
+  that no reset reaches, and each failure named the helper that was
+  missing. At depth 1 the clocked version failed every property at once,
+  on a trace whose last cycle is in reset. A copy of the older task with the read
+  data of both banks' tag and state arrays cut to free values also passed
+  at depth 3, in 1,462 s, so the arrays and their decoders were not where
+  the step spent its time, and the present task does not cut them. None of
+  these runs found a fault in the RTL. Before the ``lines`` task, PDR on
+  the tag harness without the MSHR file was stopped after a few minutes
+  without a result, and k-induction with the MSHR file failed at depth 6 on
   ``mshr_alloc_banks_differ`` from a pipeline state that no reset reaches.
   On the eviction harness PDR did not decide the release check or the
-  budgets in about ten minutes either, and k-induction closed them only once
-  the helper invariants counted the last W beat of each open burst. The
-  15-cycle bounded run of ``tag.bmc`` with the real MSHR file stays in
-  ``make formal``.
+  budgets in about ten minutes either, and k-induction closed them only
+  once the helper invariants counted the last W beat of each open burst.
 * A bounded run that covers a whole miss, fill, replay and writeback cycle
   would need these depths. In the tag harness the earliest miss commits in
   cycle 9, its AR is presented 3 cycles later, memory may return both beats
   in the next two cycles, and the replay of a partial-write primary issues
   about 2 cycles after the second beat and commits 4 cycles after that, so
   its commit falls in cycle 21 at the earliest (the victim's writeback is
-  outside this harness). With each cycle past 12 costing about three times
-  the one before, that depth does not fit in the processor time
-  ``make formal`` is given, so the run stays at 15 cycles, and the
-  ``lines`` task proves the allocation rule by induction instead.
+  outside this harness, and ``hs_fv_evict`` proves it by induction). The
+  run stays at 15 cycles, as said above, because the two inductions of one
+  MSHR per line cover every reachable state, replays and re-arms included,
+  and not only the first 21 cycles.
 * Two faults of the leader walk were found by the re-seed proof and are
   fixed in ``hs_steal_ctrl``. A re-seed whose copy landed while a walk ran
   was dropped, and a copy of new leader registers during a walk changed the
@@ -968,7 +1072,8 @@ Properties in simulation
 
 ``formal/hs_props_bind.sv`` binds one property module into each of
 ``hs_tag_bank`` (recency decision and rewrite, recency rows and commit
-timing), ``hs_tag_select`` (the queue budget), ``hs_mshr_file``,
+timing), ``hs_tag_select`` (the queue budget), ``hs_tag_queue`` (the age
+order and the selection rule), ``hs_mshr_file``,
 ``hs_evict_wbb``, ``hs_evict`` (including the OWT announcement and the
 writeback ages), ``hs_ingress_wr`` (the B ages), ``hs_ingress_rd`` (the R
 ages) and ``hs_steal_ctrl``. The modules use the ``HS_ASSERT``
@@ -1028,6 +1133,17 @@ With both, the full build passed ``smoke``, ``queue_starve``,
 ``random_pressure``, and the 256-set build passed ``smoke`` (seed 1 each). Verilator's lint
 (``-Wall``, assertions on) and slang read the bind file with each of the
 three builds and report only ``SYNCASYNCNET`` as above.
+
+The bind into ``hs_tag_queue`` checks the age order and the selection rule
+that ``lines`` assumes, on both queues of every build. With it the full
+build passed ``smoke``, ``random``, ``queue_starve``, ``same_line``,
+``random_pressure`` and ``merge_random``, and the 256-set build passed
+``smoke`` (seed 1 each). A copy of the bind that also required
+``lookup_sel`` to be empty stopped ``smoke`` of the 256-set build on
+``lookup_picks_one`` in bank 0, which shows that the check reaches the
+queues. Verilator's lint (``-Wall``, assertions on) and slang read the bind
+file with each of the three builds and report only ``SYNCASYNCNET`` as
+above.
 
 A few checks are phrased for a live slice rather than a free environment. The
 recency rows are checked at every state write and, after the check stage's
@@ -1179,17 +1295,20 @@ did ``tag.prove`` (89 s), ``tag.cover`` (97 s) and ``tag.bmc`` (301 s),
 each run alone with its make target.
 
 The ``queue0`` and ``queue1`` tasks are not part of ``make formal``,
-because the gap that they assert does not hold, and ``lines``, which passes,
-took 1,854 s of processor time and, with the helpers added since, 1,400 s,
-far over the 5 minutes aimed at for a task of ``make formal``. They run by
-hand with ``make formal-tag.queue0``, ``make formal-tag.queue1`` and ``make
-formal-tag.lines``, with limits of an hour for the queue tasks and 5,600 s
-for ``lines``, three times its longest time.
-The runs reported above were made by hand from ``formal/`` with a limit of
-30 minutes of processor time for each process. The passing ``lines`` run
-used a copy of ``tag.sby`` that differed only in its depth and engine,
-which ``tag.sby`` now has, on the harness as committed but for one comment
-and a blank line.
+because the gap that they assert does not hold. They run by hand with
+``make formal-tag.queue0`` and ``make formal-tag.queue1``, with limits of
+an hour. The runs reported above were made by hand from ``formal/`` with a
+limit of 30 minutes of processor time for each process, except the runs of
+``lines`` and of the order harness in their cut form, which had 15 minutes.
+
+``tag.lines`` and ``order.prove`` joined ``make formal`` once the queue
+selections were cut. Each was run alone with its make target on the shared
+machine, with a load average near 28, and timed with ``time``: ``make
+formal-tag.lines`` took 108 s of processor time (107 s user, 1 s system)
+and 144 s of wall time, and ``make formal-order.prove`` 45 s (44 s user,
+1 s system) and 80 s of wall time. Their limits are 600 s, three times the
+191 s of the earlier version run by hand, and 150 s. The whole ``make
+formal`` run has not been measured again.
 
 ``queue_case`` is run by hand too (``make formal-tag.queue_case``, limit
 600 s), and it is expected to fail. Timed with ``time``, it failed
@@ -1211,6 +1330,17 @@ and 178 s of wall time, reporting the failure in its step 26 on the gap of
      - bounded, 15 cycles, MSHR lines and commit timing
      - 415 s
      - 1,500 s
+   * - ``tag.lines``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 2, MSHR lines without the file, queue selections
+       cut
+     - 108 s
+     - 600 s
+   * - ``order.prove``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 2, queue order and selections
+     - 45 s
+     - 150 s
    * - ``tag.prove``
      - abc pdr
      - induction (PDR), commit timing only
