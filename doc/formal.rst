@@ -716,7 +716,13 @@ Not proved
   depth 2 in 108 s of processor time (107 s user, 1 s system, timed with
   ``time``) and 144 s of wall time. An earlier version with one more
   assertion (every ready mask within the valid entries) took 191 s, run by
-  hand. On the queue alone, the order by itself took 26 s of processor time
+  hand. Run by hand on the present harness with Yices and with Boolector,
+  the step had not ended after 9 minutes of processor time when each was
+  stopped, so the task keeps Bitwuzla. On a copy of the RTL whose queue
+  leaves the MSHR flag out of a lookup's eligibility (the fault that
+  ``tag.bmc`` catches above), the task ends without a pass, its step
+  failing on ``helper_queue_held`` in bank 1, because the lookup that the
+  fault lets through holds a set that no entry's flags record. On the queue alone, the order by itself took 26 s of processor time
   with transitivity written row by row and 111 s with one term per triple,
   and the whole order harness took 39 s with the scan candidate and 113 s
   without it (Bitwuzla, run by hand). Runs of the order harness with Yices
