@@ -725,8 +725,12 @@ Not proved
   fault lets through holds a set that no entry's flags record. On the queue alone, the order by itself took 26 s of processor time
   with transitivity written row by row and 111 s with one term per triple,
   and the whole order harness took 39 s with the scan candidate and 113 s
-  without it (Bitwuzla, run by hand). Runs of the order harness with Yices
-  were stopped unfinished after 1 to 11 minutes of wall time. A clocked
+  without it (Bitwuzla, run by hand). abc pdr proved the order harness in
+  155 s, and runs with Yices were stopped unfinished after 1 to 11 minutes
+  of wall time. On a copy of the RTL whose push leaves the new slot's
+  column of the age matrix as it was, ``order.prove`` ends without a pass
+  (its step fails ``helper_order``), and a bounded run from reset fails
+  ``helper_order`` in step 4. A clocked
   assertion is checked on the values of the cycle before (``queue_case``
   also reports its failure one step after the cycle of the gap), so a
   clocked step at depth k assumes the properties over k - 1 cycles. The
