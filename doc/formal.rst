@@ -373,6 +373,9 @@ Anything not listed here is a free input, including the whole configuration
    by row, and that each selection holds the oldest ready entry that a scan
    over the slots finds. The scan's running candidate gives the solver the
    chain of steps by which a mask that is not empty has an oldest entry.
+   The harness has no cover task, because it assumes nothing that could
+   rule out a state, and a planted fault in the age matrix fails it from
+   reset (see `Not proved`_).
 
 ``hs_fv_mshr`` (``hs_mshr_file`` alone)
    The tag pipeline takes only offered indices and allocates or returns each
@@ -1316,9 +1319,10 @@ selections were cut. Each was run alone with its make target on the shared
 machine, with a load average near 28, and timed with ``time``: ``make
 formal-tag.lines`` took 108 s of processor time (107 s user, 1 s system)
 and 144 s of wall time, and ``make formal-order.prove`` 45 s (44 s user,
-1 s system) and 80 s of wall time. Their limits are 600 s, three times the
-191 s of the earlier version run by hand, and 150 s. The whole ``make
-formal`` run has not been measured again.
+1 s system) and 80 s of wall time. Run again on the final harnesses, with
+less load, they took 102 s and 35 s. The table gives the first runs. Their
+limits are 600 s, three times the 191 s of the earlier version run by hand,
+and 150 s. The whole ``make formal`` run has not been measured again.
 
 ``queue_case`` is run by hand too (``make formal-tag.queue_case``, limit
 600 s), and it is expected to fail. Timed with ``time``, it failed
