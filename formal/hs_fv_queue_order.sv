@@ -11,42 +11,42 @@ module hs_fv_queue_order
   import hs_pkg::*;
   import hs_tag_pkg::*;
 (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   open_i,
-    input logic                                   lookup_open_i,
-    input logic                                   push_valid_i,
-    input hs_req_t                                push_i,
-    input logic               [    NUM_MSHRS-1:0] mshr_valid_i,
-    input hs_line_t           [    NUM_MSHRS-1:0] mshr_line_i,
-    input logic               [      NUM_WBB-1:0] wbb_valid_i,
-    input hs_line_t           [      NUM_WBB-1:0] wbb_line_i,
-    input logic               [      NUM_WBB-1:0] wbb_around_i,
-    input logic               [      NUM_WBB-1:0] wbb_newest_i,
-    input logic               [      NUM_OWT-1:0] owt_valid_i,
-    input hs_line_t           [      NUM_OWT-1:0] owt_line_i,
-    input logic               [    NUM_MSHRS-1:0] mshr_full_i,
-    input logic               [    NUM_MSHRS-1:0] append_stop_i,
-    input logic                                   owt_alloc_valid_i,
-    input hs_wbb_idx_t                            owt_alloc_wbb_i,
-    input hs_owt_idx_t                            owt_alloc_idx_i,
-    input logic               [      NUM_OWT-1:0] owt_retire_i,
-    input logic                                   mshr_alloc_valid_i,
-    input hs_mshr_idx_t                           mshr_alloc_idx_i,
-    input hs_line_t                               mshr_alloc_line_i,
-    input logic                                   wbb_alloc_valid_i,
-    input hs_wbb_idx_t                            wbb_alloc_idx_i,
-    input hs_line_t                               wbb_alloc_line_i,
-    input logic               [  HOLD_STAGES-1:0] busy_valid_i,
-    input hs_set_t            [  HOLD_STAGES-1:0] busy_set_i,
-    input logic                                   replay_issue_i,
-    input hs_line_t                               replay_line_i,
-    input logic                                   mshr_credit_i,
-    input logic                                   wbb_credit_i,
-    input logic               [      BANK_DQ-1:0] data_credit_i,
-    input logic                                   pred_credit_i,
-    input logic                                   pop_any_i,
-    input logic                                   pop_np_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           open_i,
+    input logic                           lookup_open_i,
+    input logic                           push_valid_i,
+    input hs_req_t                        push_i,
+    input logic         [  NUM_MSHRS-1:0] mshr_valid_i,
+    input hs_line_t     [  NUM_MSHRS-1:0] mshr_line_i,
+    input logic         [    NUM_WBB-1:0] wbb_valid_i,
+    input hs_line_t     [    NUM_WBB-1:0] wbb_line_i,
+    input logic         [    NUM_WBB-1:0] wbb_around_i,
+    input logic         [    NUM_WBB-1:0] wbb_newest_i,
+    input logic         [    NUM_OWT-1:0] owt_valid_i,
+    input hs_line_t     [    NUM_OWT-1:0] owt_line_i,
+    input logic         [  NUM_MSHRS-1:0] mshr_full_i,
+    input logic         [  NUM_MSHRS-1:0] append_stop_i,
+    input logic                           owt_alloc_valid_i,
+    input hs_wbb_idx_t                    owt_alloc_wbb_i,
+    input hs_owt_idx_t                    owt_alloc_idx_i,
+    input logic         [    NUM_OWT-1:0] owt_retire_i,
+    input logic                           mshr_alloc_valid_i,
+    input hs_mshr_idx_t                   mshr_alloc_idx_i,
+    input hs_line_t                       mshr_alloc_line_i,
+    input logic                           wbb_alloc_valid_i,
+    input hs_wbb_idx_t                    wbb_alloc_idx_i,
+    input hs_line_t                       wbb_alloc_line_i,
+    input logic         [HOLD_STAGES-1:0] busy_valid_i,
+    input hs_set_t      [HOLD_STAGES-1:0] busy_set_i,
+    input logic                           replay_issue_i,
+    input hs_line_t                       replay_line_i,
+    input logic                           mshr_credit_i,
+    input logic                           wbb_credit_i,
+    input logic         [    BANK_DQ-1:0] data_credit_i,
+    input logic                           pred_credit_i,
+    input logic                           pop_any_i,
+    input logic                           pop_np_i
 );
 
   logic         any_valid;
@@ -141,15 +141,15 @@ module hs_fv_queue_order
   // Queue state and selections
   localparam int unsigned DEPTH = REQ_QUEUE_DEPTH;
 
-  logic [DEPTH-1:0]             valid;
-  logic [DEPTH-1:0][DEPTH-1:0]  older;
-  logic [DEPTH-1:0]             lookup_ready;
-  logic [DEPTH-1:0]             lookup_np_ready;
-  logic [DEPTH-1:0]             append_ready;
-  logic [DEPTH-1:0]             lookup_sel;
-  logic [DEPTH-1:0]             lookup_np_sel;
-  logic [DEPTH-1:0]             append_sel;
-  logic [DEPTH-1:0]             first_np_sel;
+  logic [DEPTH-1:0]            valid;
+  logic [DEPTH-1:0][DEPTH-1:0] older;
+  logic [DEPTH-1:0]            lookup_ready;
+  logic [DEPTH-1:0]            lookup_np_ready;
+  logic [DEPTH-1:0]            append_ready;
+  logic [DEPTH-1:0]            lookup_sel;
+  logic [DEPTH-1:0]            lookup_np_sel;
+  logic [DEPTH-1:0]            append_sel;
+  logic [DEPTH-1:0]            first_np_sel;
 
   assign valid           = u_queue.valid_q;
   assign older           = u_queue.older_q;
@@ -216,12 +216,18 @@ module hs_fv_queue_order
   always_comb begin
     if (rst_ni) begin
       helper_order : assert ((order_ok | ~valid) == '1);
-      lookup_picks_one : assert (picks_one(lookup_sel, lookup_ready)
-                                 && ((lookup_sel & lookup_oldest) == lookup_oldest));
-      lookup_np_picks_one : assert (picks_one(lookup_np_sel, lookup_np_ready)
-                                    && ((lookup_np_sel & lookup_np_oldest) == lookup_np_oldest));
-      append_picks_one : assert (picks_one(append_sel, append_ready)
-                                 && ((append_sel & append_oldest) == append_oldest));
+      lookup_picks_one :
+      assert (picks_one(
+          lookup_sel, lookup_ready
+      ) && ((lookup_sel & lookup_oldest) == lookup_oldest));
+      lookup_np_picks_one :
+      assert (picks_one(
+          lookup_np_sel, lookup_np_ready
+      ) && ((lookup_np_sel & lookup_np_oldest) == lookup_np_oldest));
+      append_picks_one :
+      assert (picks_one(
+          append_sel, append_ready
+      ) && ((append_sel & append_oldest) == append_oldest));
       first_np_picks_one : assert (picks_one(first_np_sel, lookup_np_ready));
     end
   end

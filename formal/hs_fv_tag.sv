@@ -949,10 +949,15 @@ module hs_fv_tag
 
     always_comb begin
       if (rst_ni) begin
-        assume (picks_one(lookup_sel, lookup_ready) && ((lookup_ready == '0) || (lookup_sel != '0)));
-        assume (picks_one(lookup_np_sel, lookup_np_ready)
-                && ((lookup_np_ready == '0) || (lookup_np_sel != '0)));
-        assume (picks_one(append_sel, append_ready) && ((append_ready == '0) || (append_sel != '0)));
+        assume (picks_one(
+            lookup_sel, lookup_ready
+        ) && ((lookup_ready == '0) || (lookup_sel != '0)));
+        assume (picks_one(
+            lookup_np_sel, lookup_np_ready
+        ) && ((lookup_np_ready == '0) || (lookup_np_sel != '0)));
+        assume (picks_one(
+            append_sel, append_ready
+        ) && ((append_ready == '0) || (append_sel != '0)));
         assume (picks_one(first_np_sel, lookup_np_ready));
       end
     end
@@ -1117,11 +1122,11 @@ module hs_fv_tag
         helper_line_sets : assert (sets_ok);
         helper_line_free : assert (free_ok);
         helper_line_rearm : assert (rearm_ok);
-        helper_alloc_released : assert (!alloc_valid_q[b] || alloc_q[b].rearm
-                                        || !rsv_flight[alloc_q[b].idx]);
+        helper_alloc_released :
+        assert (!alloc_valid_q[b] || alloc_q[b].rearm || !rsv_flight[alloc_q[b].idx]);
         mshr_rearm_own_line : assert (own_line_ok);
-        mshr_alloc_line_free : assert (!mshr_alloc_valid[b] || mshr_alloc[b].rearm
-                                       || (alloc_held == '0));
+        mshr_alloc_line_free :
+        assert (!mshr_alloc_valid[b] || mshr_alloc[b].rearm || (alloc_held == '0));
       end
     end
   end
@@ -1142,8 +1147,8 @@ module hs_fv_tag
       helper_rsv_free : assert ((rsv_flight & mshr_valid) == '0);
       helper_rsv_once : assert (rsv_once);
       mshr_line_unique : assert (!mshr_line_shared(mshr_valid, mshr_line));
-      mshr_alloc_banks_differ : assert ((mshr_alloc_valid != '1)
-                                        || (mshr_alloc[0].line != mshr_alloc[1].line));
+      mshr_alloc_banks_differ :
+      assert ((mshr_alloc_valid != '1) || (mshr_alloc[0].line != mshr_alloc[1].line));
     end
   end
 `endif

@@ -1133,8 +1133,8 @@ endmodule
 module hs_queue_pick_props
   import hs_pkg::*;
 (
-    input logic                                           clk_i,
-    input logic                                           rst_ni,
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
     input logic [REQ_QUEUE_DEPTH-1:0]                      valid_q,
     input logic [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] older_q,
     input logic [REQ_QUEUE_DEPTH-1:0]                      lookup_ready,
@@ -1169,12 +1169,12 @@ module hs_queue_pick_props
   end
 
   `HS_ASSERT(queue_order, (order_ok | ~valid_q) == '1)
-  `HS_ASSERT(lookup_picks_one, picks_one(lookup_sel, lookup_ready) &&
-                               ((lookup_ready == '0) || (lookup_sel != '0)))
-  `HS_ASSERT(lookup_np_picks_one, picks_one(lookup_np_sel, lookup_np_ready) &&
-                                  ((lookup_np_ready == '0) || (lookup_np_sel != '0)))
-  `HS_ASSERT(append_picks_one, picks_one(append_sel, append_ready) &&
-                               ((append_ready == '0) || (append_sel != '0)))
+  `HS_ASSERT(lookup_picks_one, picks_one(lookup_sel, lookup_ready
+             ) && ((lookup_ready == '0) || (lookup_sel != '0)))
+  `HS_ASSERT(lookup_np_picks_one, picks_one(lookup_np_sel, lookup_np_ready
+             ) && ((lookup_np_ready == '0) || (lookup_np_sel != '0)))
+  `HS_ASSERT(append_picks_one, picks_one(append_sel, append_ready
+             ) && ((append_ready == '0) || (append_sel != '0)))
   `HS_ASSERT(first_np_picks_one, picks_one(first_np_sel, lookup_np_ready))
 
 endmodule
