@@ -596,7 +596,11 @@ Not proved
   runs given under `Running the proofs`_, and each of its last three cycles
   takes about three times as long as the one before. At that rate the 21
   cycles derived below would take several hundred times as long, far past
-  the time that ``make formal`` is given. The
+  the time that ``make formal`` is given. Run by hand to 21 cycles with a
+  limit of 10 minutes of processor time on a loaded machine, abc bmc3
+  finished its 15th cycle after about 3 minutes and not the 16th, and
+  smtbmc with Bitwuzla finished 16 cycles, the last two taking about 140 s
+  and 255 s of wall time. The
   earliest miss commits in cycle 9, and a second request to its line that
   issues as soon as the same-set hold allows commits in cycle 14. The run
   therefore covers that case and a second request issued while the first is
