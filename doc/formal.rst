@@ -709,59 +709,60 @@ Not proved
   assertions), nearly all in its last induction step, so it stayed out of
   ``make formal``. With Yices that step had not ended after about 14
   minutes of processor time when it was stopped. Most of the step's time
-  went to the age matrix's transitivity, which it needed only so that every
-  queue selection names the oldest ready entry. A run that dropped
-  transitivity ended its step in about a minute but failed, because a cycle
-  in the age matrix lets a bank grant an issue with no entry selected, which
-  would issue a read of line 0. We therefore proved the selection rule on
-  one queue alone
-  (``order.prove``) and cut the selections in ``lines``. Run by hand with
-  the order still asserted in ``lines`` (as a count of older entries per
-  entry, immediate assertions, depth 2), the step had not ended after 18
-  minutes of wall time on a loaded machine when it was stopped. With the
-  selections cut and no order helper, ``make formal-tag.lines`` passed at
-  depth 2 in 108 s of processor time (107 s user, 1 s system, timed with
-  ``time``) and 144 s of wall time. An earlier version with one more
-  assertion (every ready mask within the valid entries) took 191 s, run by
-  hand. Run by hand on the present harness with Yices and with Boolector,
-  the step had not ended after 9 minutes of processor time when each was
-  stopped, so the task keeps Bitwuzla. On a copy of the RTL whose queue
-  leaves the MSHR flag out of a lookup's eligibility (the fault that
-  ``tag.bmc`` catches above), the task ends without a pass, its step
-  failing on ``helper_queue_held`` in bank 1, because the lookup that the
-  fault lets through holds a set that no entry's flags record. On the queue alone, the order by itself took 26 s of processor time
-  with transitivity written row by row and 111 s with one term per triple,
-  and the whole order harness took 39 s with the scan candidate and 113 s
-  without it (Bitwuzla, run by hand). abc pdr proved the order harness in
-  155 s, and runs with Yices were stopped unfinished after 1 to 11 minutes
-  of wall time. On a copy of the RTL whose push leaves the new slot's
-  column of the age matrix as it was, ``order.prove`` ends without a pass
-  (its step fails ``helper_order``), and a bounded run from reset fails
-  ``helper_order`` in step 4. A clocked
-  assertion is checked on the values of the cycle before (``queue_case``
-  also reports its failure one step after the cycle of the gap), so a
-  clocked step at depth k assumes the properties over k - 1 cycles. The
-  helpers and properties of ``lines`` are now immediate assertions, which
-  are checked in the cycle of their values, so depth 2 gives the step the
-  two cycles that depth 3 gave the clocked ones. The helpers cover the
-  queue (same-line and same-set matrices,
-  stage holds and MSHR flags), the pipeline stages (bank, set, MSHR flag
-  and re-arm of every operation in flight) and the reservations in flight
-  (each held once, never by a valid MSHR, and released by an allocation).
-  Runs with fewer helpers failed the step within a few minutes on states
-  that no reset reaches, and each failure named the helper that was
-  missing. At depth 1 the clocked version failed every property at once,
-  on a trace whose last cycle is in reset. A copy of the older task with the read
-  data of both banks' tag and state arrays cut to free values also passed
-  at depth 3, in 1,462 s, so the arrays and their decoders were not where
-  the step spent its time, and the present task does not cut them. None of
-  these runs found a fault in the RTL. Before the ``lines`` task, PDR on
-  the tag harness without the MSHR file was stopped after a few minutes
-  without a result, and k-induction with the MSHR file failed at depth 6 on
-  ``mshr_alloc_banks_differ`` from a pipeline state that no reset reaches.
-  On the eviction harness PDR did not decide the release check or the
-  budgets in about ten minutes either, and k-induction closed them only
-  once the helper invariants counted the last W beat of each open burst.
+  went to the age matrix's transitivity, which it needed only so that
+  every queue selection names the oldest ready entry. A run that dropped
+  transitivity ended its step in about a minute but failed, because a
+  cycle in the age matrix lets a bank grant an issue with no entry
+  selected, which would issue a read of line 0. We therefore proved the
+  selection rule on one queue alone (``order.prove``) and cut the
+  selections in ``lines``. Run by hand with the order still asserted in
+  ``lines`` (as a count of older entries per entry, immediate assertions,
+  depth 2), the step had not ended after 18 minutes of wall time on a
+  loaded machine when it was stopped. With the selections cut and no order
+  helper, ``make formal-tag.lines`` passed at depth 2 in 108 s of
+  processor time (107 s user, 1 s system, timed with ``time``) and 144 s
+  of wall time. An earlier version with one more assertion (every ready
+  mask within the valid entries) took 191 s, run by hand. Run by hand on
+  the present harness with Yices and with Boolector, the step had not
+  ended after 9 minutes of processor time when each was stopped, so the
+  task keeps Bitwuzla. On a copy of the RTL whose queue leaves the MSHR
+  flag out of a lookup's eligibility (the fault that ``tag.bmc`` catches
+  above), the task ends without a pass, its step failing on
+  ``helper_queue_held`` in bank 1, because the lookup that the fault lets
+  through holds a set that no entry's flags record. On the queue alone,
+  the order by itself took 26 s of processor time with transitivity
+  written row by row and 111 s with one term per triple, and the whole
+  order harness took 39 s with the scan candidate and 113 s without it
+  (Bitwuzla, run by hand). abc pdr proved the order harness in 155 s, and
+  runs with Yices were stopped unfinished after 1 to 11 minutes of wall
+  time. On a copy of the RTL whose push leaves the new slot's column of
+  the age matrix as it was, ``order.prove`` ends without a pass (its step
+  fails ``helper_order``), and a bounded run from reset fails
+  ``helper_order`` in step 4. A clocked assertion is checked on the values
+  of the cycle before (``queue_case`` also reports its failure one step
+  after the cycle of the gap), so a clocked step at depth k assumes the
+  properties over k - 1 cycles. The helpers and properties of ``lines``
+  are now immediate assertions, which are checked in the cycle of their
+  values, so depth 2 gives the step the two cycles that depth 3 gave the
+  clocked ones. The helpers cover the queue (same-line and same-set
+  matrices, stage holds and MSHR flags), the pipeline stages (bank, set,
+  MSHR flag and re-arm of every operation in flight) and the reservations
+  in flight (each held once, never by a valid MSHR, and released by an
+  allocation). Runs with fewer helpers failed the step within a few
+  minutes on states that no reset reaches, and each failure named the
+  helper that was missing. At depth 1 the clocked version failed every
+  property at once, on a trace whose last cycle is in reset. A copy of the
+  older task with the read data of both banks' tag and state arrays cut to
+  free values also passed at depth 3, in 1,462 s, so the arrays and their
+  decoders were not where the step spent its time, and the present task
+  does not cut them. None of these runs found a fault in the RTL. Before
+  the ``lines`` task, PDR on the tag harness without the MSHR file was
+  stopped after a few minutes without a result, and k-induction with the
+  MSHR file failed at depth 6 on ``mshr_alloc_banks_differ`` from a
+  pipeline state that no reset reaches. On the eviction harness PDR did
+  not decide the release check or the budgets in about ten minutes either,
+  and k-induction closed them only once the helper invariants counted the
+  last W beat of each open burst.
 * A bounded run that covers a whole miss, fill, replay and writeback cycle
   would need these depths. In the tag harness the earliest miss commits in
   cycle 9, its AR is presented 3 cycles later, memory may return both beats
