@@ -2,6 +2,7 @@
 
 module tb;
   import hs_pkg::*;
+  import hs_tb_atomic_pkg::*;
 
   localparam int unsigned TRIALS = 40000;
   localparam int unsigned LATENCY = 4;
@@ -38,84 +39,6 @@ module tb;
       .fail_o     (out_fail)
   );
 
-  // Model: gather the value byte by byte in order of significance, compute on
-  // integers of 8n bits and scatter the result back
-  function automatic int unsigned value_bytes(hs_atomic_t op);
-    return (op.kind == ATOMIC_COMPARE) ? (1 << (op.size - 1)) : (1 << op.size);
-  endfunction
-
-  function automatic int unsigned lane(hs_atomic_t op, int unsigned i);
-    int unsigned n;
-    n = value_bytes(op);
-    return op.big_endian ? (32'(op.offset) + n - 1 - i) : (32'(op.offset) + i);
-  endfunction
-
-  function automatic longint signed sign_extend(logic [63:0] value, int unsigned n);
-    int unsigned shift;
-    shift = 64 - 8 * n;
-    return $signed(value << shift) >>> shift;
-  endfunction
-
-  function automatic void model(input hs_data_t old_value, input hs_data_t operand_value,
-                                input hs_atomic_t op, output hs_data_t expect_row,
-                                output hs_strb_t expect_strb);
-    int unsigned n;
-    logic [63:0] m;
-    logic [63:0] d;
-    logic [63:0] r;
-    logic [63:0] mask;
-    logic equal;
-    n = value_bytes(op);
-    expect_row = old_value;
-    expect_strb = '0;
-    for (int unsigned i = 0; i < n; i++) begin
-      expect_strb[32'(op.offset)+i] = 1'b1;
-    end
-    unique case (op.kind)
-      ATOMIC_SWAP: begin
-        for (int unsigned i = 0; i < n; i++) begin
-          expect_row[8*(32'(op.offset)+i)+:8] = operand_value[8*(32'(op.offset)+i)+:8];
-        end
-      end
-      ATOMIC_COMPARE: begin
-        equal = 1'b1;
-        for (int unsigned i = 0; i < n; i++) begin
-          if (old_value[8*(32'(op.offset)+i)+:8] != operand_value[8*(32'(op.offset)+i)+:8]) begin
-            equal = 1'b0;
-          end
-        end
-        if (equal) begin
-          for (int unsigned i = 0; i < n; i++) begin
-            expect_row[8*(32'(op.offset)+i)+:8] = operand_value[8*((32'(op.offset)^n)+i)+:8];
-          end
-        end
-      end
-      default: begin
-        m = '0;
-        d = '0;
-        for (int unsigned i = 0; i < n; i++) begin
-          m[8*i+:8] = old_value[8*lane(op, i)+:8];
-          d[8*i+:8] = operand_value[8*lane(op, i)+:8];
-        end
-        mask = (n == 8) ? '1 : ((64'd1 << (8 * n)) - 1);
-        unique case (op.fn)
-          ATOMIC_ADD:  r = m + d;
-          ATOMIC_CLR:  r = m & ~d;
-          ATOMIC_EOR:  r = m ^ d;
-          ATOMIC_SET:  r = m | d;
-          ATOMIC_SMAX: r = (sign_extend(m, n) > sign_extend(d, n)) ? m : d;
-          ATOMIC_SMIN: r = (sign_extend(m, n) < sign_extend(d, n)) ? m : d;
-          ATOMIC_UMAX: r = (m > d) ? m : d;
-          default:     r = (m < d) ? m : d;
-        endcase
-        r &= mask;
-        for (int unsigned i = 0; i < n; i++) begin
-          expect_row[8*lane(op, i)+:8] = r[8*i+:8];
-        end
-      end
-    endcase
-  endfunction
-
   // Bytes near the edges of the signed and unsigned ranges come up often
   function automatic logic [7:0] pick_byte();
     unique case ($urandom_range(
@@ -137,7 +60,7 @@ module tb;
       old_row[8*j+:8] = pick_byte();
       operand[8*j+:8] = pick_byte();
     end
-    n = value_bytes(op);
+    n = atomic_value_bytes(op);
     // Half the compares see their compare value in memory
     if ((op.kind == ATOMIC_COMPARE) && $urandom_range(0, 1)) begin
       for (int unsigned i = 0; i < n; i++) begin
@@ -147,7 +70,7 @@ module tb;
         operand[8*(32'(op.offset)+$urandom_range(0, n-1))+:8] ^= 8'h01;
       end
     end
-    model(old_row, operand, op, expect_row, expect_strb);
+    atomic_model(old_row, operand, op, expect_row, expect_strb);
 
     // Inputs change on the falling edge, away from the sampling edge
     @(negedge clk);
@@ -183,23 +106,6 @@ module tb;
     end
   endtask
 
-  function automatic hs_atomic_t random_op();
-    hs_atomic_t  op;
-    int unsigned n;
-    op.kind = hs_atomic_kind_e'($urandom_range(0, 3));
-    op.fn = hs_atomic_fn_e'($urandom_range(0, 7));
-    op.big_endian = 1'($urandom);
-    if (op.kind == ATOMIC_COMPARE) begin
-      op.size = 3'($urandom_range(1, 5));
-      n = 1 << (op.size - 1);
-    end else begin
-      op.size = 3'($urandom_range(0, 3));
-      n = 1 << op.size;
-    end
-    op.offset = BEAT_OFFSET_W'($urandom_range(0, BEAT_BYTES / n - 1) * n);
-    return op;
-  endfunction
-
   initial begin
     hs_atomic_t op;
     errors   = 0;
@@ -223,7 +129,7 @@ module tb;
             op.big_endian = 1'(e);
             op.size = 3'(s);
             if ((op.kind == ATOMIC_COMPARE) ? (s == 0) : (s > 3)) continue;
-            for (int o = 0; o < BEAT_BYTES; o += value_bytes(op)) begin
+            for (int o = 0; o < BEAT_BYTES; o += atomic_value_bytes(op)) begin
               op.offset = BEAT_OFFSET_W'(o);
               one_trial(op, 1'b0);
             end
@@ -233,7 +139,7 @@ module tb;
     end
 
     for (int unsigned t = 0; t < TRIALS; t++) begin
-      one_trial(random_op(), ($urandom_range(0, 15) == 0));
+      one_trial(atomic_random_op(), ($urandom_range(0, 15) == 0));
     end
 
     if (errors != 0) begin
