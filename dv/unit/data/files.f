@@ -9,4 +9,5 @@ rtl/hs_data_queue.sv
 rtl/hs_atomic_alu.sv
 rtl/hs_data_bank.sv
 rtl/hs_data_array.sv
+dv/tb/hs_tb_atomic_pkg.sv
 dv/unit/data/tb_data.sv

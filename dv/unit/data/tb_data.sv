@@ -9,6 +9,7 @@ module tb;
 
   import hs_pkg::*;
   import hs_data_pkg::*;
+  import hs_tb_atomic_pkg::*;
 
   // Rows used by the test: four sets and four ways in every bank
   localparam int unsigned POOL_SETS = 4;
@@ -36,6 +37,8 @@ module tb;
     bit            readout;
     hs_beat_mask_t beats;
     int unsigned   strb_kind[BEATS_PER_LINE];
+    hs_atomic_t    atomic;
+    bit            match;  // compare value copied from the row
   } dop_desc_t;
 
   typedef struct {
@@ -46,6 +49,13 @@ module tb;
     bit                to_rdb;
     hs_resp_e          resp;
     int unsigned       delay;
+    // Atomic written around: two beats in order, the first takes the
+    // write-around entry, the slot and the RDB row for both
+    bit                around;
+    bit                alu;
+    bit                first;
+    bit                match;
+    hs_atomic_t        atomic;
   } fill_desc_t;
 
   typedef struct {
@@ -56,11 +66,12 @@ module tb;
   } rdb_exp_t;
 
   typedef struct {
-    bit       valid;
-    bit            check_data;
+    bit        valid;
+    bit        check_data;
     hs_words_t poison;
-    hs_strb_t      strb;
-    hs_data_t data;
+    hs_strb_t  strb;
+    hs_data_t  data;
+    hs_strb_t  data_bytes;  // bytes whose data is checked
   } wbb_exp_t;
 
   // Clock, reset and the unit
@@ -156,12 +167,25 @@ module tb;
   longint unsigned ue_logged = 0;
   longint unsigned bresp_slverr = 0;
 
+  // Atomics
+  int unsigned     random_atomic_pct = 0;
+  int unsigned     random_around_pct = 0;
+  longint unsigned atomic_hits = 0;
+  longint unsigned atomic_arounds = 0;
+  longint unsigned compare_equal = 0;
+  longint unsigned compare_differ = 0;
+  longint unsigned atomic_slverr = 0;
+  int              around_wbb = -1;
+  int              around_slot = -1;
+  int              around_row = -1;
+
   // Arrival and credit return cycles of each bank's data operations
   bit              timing_on = 1'b0;
   longint unsigned arrival_open         [NUM_DATA_BANKS] [$];
   longint unsigned arrival_done         [NUM_DATA_BANKS] [$];
   longint unsigned pop_done             [NUM_DATA_BANKS] [$];
   longint unsigned rdb_done             [$];
+  longint unsigned bresp_done           [$];
 
   function automatic int key_of(int unsigned bank, hs_data_row_t row);
     return int'(bank * DATA_BANK_ROWS) + int'(row);
@@ -267,6 +291,52 @@ module tb;
     rdb_exp[row] = '{valid: 1'b1, check_data: check_data, resp: resp, data: data};
   endfunction
 
+  function automatic bit compare_matches(hs_data_t old_value, hs_data_t operand, hs_atomic_t op);
+    for (int unsigned i = 0; i < atomic_value_bytes(op); i++) begin
+      int unsigned lane = 32'(op.offset) + i;
+      if (old_value[8*lane+:8] != operand[8*lane+:8]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void count_atomic(hs_data_t old_value, hs_data_t operand, hs_atomic_t op,
+                                       bit failed);
+    if (failed) begin
+      atomic_slverr++;
+    end else if (op.kind == ATOMIC_COMPARE) begin
+      if (compare_matches(old_value, operand, op)) begin
+        compare_equal++;
+      end else begin
+        compare_differ++;
+      end
+    end
+  endfunction
+
+  // An atomic hit reads its row, returns the old half and writes the result
+  // with fresh check bits. A double-bit error anywhere in the row answers
+  // SLVERR and leaves the row as it was.
+  function automatic void model_atomic_hit(hs_dop_t d, int k, int unsigned beat);
+    bit       ue;
+    hs_data_t operand = wdb_data[d.wslot][beat];
+    hs_data_t result;
+    hs_strb_t written;
+    note_read(k, 1'b1, ue);
+    atomic_hits++;
+    count_atomic(ref_mem[k], operand, d.atomic, ue);
+    if (atomic_returns(d.atomic.kind)) begin
+      expect_rdb(d.rdb_row[beat], ue ? RESP_SLVERR : RESP_OKAY, ref_mem[k], !ue);
+    end
+    if (!ue) begin
+      atomic_model(ref_mem[k], operand, d.atomic, result, written);
+      ref_mem[k] = result;
+      ref_err[k] = ROW_CLEAN;
+    end
+    bresp_exp_valid[d.wslot] = 1'b1;
+    bresp_exp[d.wslot]       = ue ? RESP_SLVERR : RESP_OKAY;
+  endfunction
+
   // Apply one dop to the model in bank order
   function automatic void model_dop(hs_dop_t d);
     int unsigned bank = bank_of(d.set);
@@ -281,7 +351,8 @@ module tb;
             check_data: !ue,
             poison: ue ? ref_ue_words[k] : '0,
             strb: '1,
-            data: ref_mem[k]
+            data: ref_mem[k],
+            data_bytes: '1
         };
       end
     end
@@ -326,8 +397,14 @@ module tb;
               check_data: 1'b1,
               poison: '0,
               strb: wdb_strb[d.wslot][b],
-              data: wdb_data[d.wslot][b]
+              data: wdb_data[d.wslot][b],
+              data_bytes: '1
           };
+        end
+        DACT_ATOMIC: begin
+          if (d.beats[b]) begin
+            model_atomic_hit(d, k, b);
+          end
         end
         default: begin
         end
@@ -339,8 +416,48 @@ module tb;
     end
   endfunction
 
+  // A fill beat of an atomic written around goes into its write-around entry,
+  // through the ALU on the atomic's half and with no strobes on the other.
+  // A failed beat on the atomic's half answers SLVERR and writes no strobes.
+  function automatic void model_fill_around(hs_fill_op_t f);
+    hs_data_t operand = wdb_data[f.wslot][f.beat];
+    hs_data_t result;
+    hs_strb_t written;
+    bit       ok = (f.resp == RESP_OKAY);
+    if (f.beat == 0) begin
+      // Holds the entry until the second beat is modelled
+      wbb_exp[f.wbb][1] = '{valid: 1'b1, check_data: 1'b0, poison: '0, strb: '0, data: '0,
+                            data_bytes: '0};
+    end
+    if (!f.alu) begin
+      wbb_exp[f.wbb][f.beat] = '{valid: 1'b1, check_data: 1'b0, poison: '0, strb: '0, data: '0,
+                                 data_bytes: '0};
+      return;
+    end
+    atomic_arounds++;
+    count_atomic(f.data, operand, f.atomic, !ok);
+    atomic_model(f.data, operand, f.atomic, result, written);
+    wbb_exp[f.wbb][f.beat] = '{
+        valid: 1'b1,
+        check_data: ok,
+        poison: '0,
+        strb: ok ? written : '0,
+        data: result,
+        data_bytes: written
+    };
+    if (f.to_rdb) begin
+      expect_rdb(f.rdb_row, f.resp, f.data, ok);
+    end
+    bresp_exp_valid[f.wslot] = 1'b1;
+    bresp_exp[f.wslot]       = f.resp;
+  endfunction
+
   function automatic void model_fill(hs_fill_op_t f);
     int k = key_of(bank_of(f.set), row_of(f.set, f.way, f.beat));
+    if (f.around) begin
+      model_fill_around(f);
+      return;
+    end
     if (f.write) begin
       ref_mem[k] = f.data;
       ref_err[k] = ROW_CLEAN;
@@ -382,6 +499,15 @@ module tb;
     return -1;
   endfunction
 
+  // Puts the row's bytes on the compare lanes, so that the compare matches
+  // unless the row changes before the atomic reaches it
+  function automatic void copy_compare(hs_data_t row, hs_atomic_t op, inout hs_data_t operand);
+    for (int unsigned i = 0; i < atomic_value_bytes(op); i++) begin
+      int unsigned lane = 32'(op.offset) + i;
+      operand[8*lane+:8] = row[8*lane+:8];
+    end
+  endfunction
+
   // Turns a description into a dop with its resources, or fails
   function automatic bit build_dop(dop_desc_t desc, output hs_dop_t d);
     int unsigned bank = bank_of(desc.set);
@@ -389,9 +515,16 @@ module tb;
     int          row1 = -1;
     int          wbb = -1;
     int          slot = -1;
+    int          atomic_row = -1;
     d = '0;
     if (credits[bank] == 0) begin
       return 1'b0;
+    end
+    if ((desc.act == DACT_ATOMIC) && atomic_returns(desc.atomic.kind)) begin
+      atomic_row = find_free_rdb(-1);
+      if (atomic_row < 0) begin
+        return 1'b0;
+      end
     end
     if (desc.act inside {DACT_READ, DACT_ERROR}) begin
       row0 = find_free_rdb(-1);
@@ -406,7 +539,7 @@ module tb;
         return 1'b0;
       end
     end
-    if (desc.act inside {DACT_WRITE, DACT_AROUND}) begin
+    if (desc.act inside {DACT_WRITE, DACT_AROUND, DACT_ATOMIC}) begin
       slot = find_free_slot();
       if (slot < 0) begin
         return 1'b0;
@@ -419,6 +552,14 @@ module tb;
     d.readout = desc.readout;
     d.act     = desc.act;
     d.beats   = desc.beats;
+    if (desc.act == DACT_ATOMIC) begin
+      d.atomic = desc.atomic;
+    end
+    if (atomic_row >= 0) begin
+      d.rdb_row[0]         = hs_rdb_row_t'(atomic_row);
+      d.rdb_row[1]         = hs_rdb_row_t'(atomic_row);
+      rdb_busy[atomic_row] = 1'b1;
+    end
     if (row0 >= 0) begin
       d.rdb_row[0]   = hs_rdb_row_t'(row0);
       d.rdb_row[1]   = hs_rdb_row_t'(row1);
@@ -435,6 +576,14 @@ module tb;
       for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
         wdb_data[slot][b] = random_data();
         wdb_strb[slot][b] = make_strb(desc.strb_kind[b]);
+      end
+      if ((desc.act == DACT_ATOMIC) && desc.match) begin
+        for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+          int k = key_of(bank, row_of(desc.set, desc.way, b[BEAT_W-1:0]));
+          if (desc.beats[b] && ref_mem.exists(k)) begin
+            copy_compare(ref_mem[k], desc.atomic, wdb_data[slot][b]);
+          end
+        end
       end
     end
     credits[bank]--;
@@ -469,11 +618,20 @@ module tb;
     if ((desc.act != DACT_AROUND) && ($urandom_range(99, 0) < 15)) begin
       desc.readout = 1'b1;
     end
+    desc.atomic = '0;
+    desc.match  = 1'b0;
+    if ((random_atomic_pct != 0) && ($urandom_range(99, 0) < random_atomic_pct)) begin
+      desc.act     = DACT_ATOMIC;
+      desc.readout = 1'b0;
+      desc.beats   = hs_beat_mask_t'(1 << $urandom_range(BEATS_PER_LINE - 1, 0));
+      desc.atomic  = atomic_random_op();
+      desc.match   = ($urandom_range(1, 0) == 1);
+    end
     return desc;
   endfunction
 
   function automatic bit desc_rows_known(dop_desc_t desc);
-    bit reads_rows = desc.readout || (desc.act inside {DACT_READ, DACT_WRITE});
+    bit reads_rows = desc.readout || (desc.act inside {DACT_READ, DACT_WRITE, DACT_ATOMIC});
     if (!reads_rows) begin
       return 1'b1;
     end
@@ -492,13 +650,70 @@ module tb;
     if (!f.write && ($urandom_range(99, 0) < 30)) begin
       f.resp = RESP_SLVERR;
     end
-    f.delay = 0;
+    f.delay  = 0;
+    f.around = 1'b0;
+    f.alu    = 1'b0;
+    f.first  = 1'b0;
+    f.match  = 1'b0;
+    f.atomic = '0;
     return f;
+  endfunction
+
+  // Resources of an atomic written around, taken with its first fill beat
+  function automatic bit open_around(fill_desc_t desc);
+    int wbb = find_free_wbb();
+    int slot = find_free_slot();
+    int row = -1;
+    if (atomic_returns(desc.atomic.kind)) begin
+      row = find_free_rdb(-1);
+      if (row < 0) begin
+        return 1'b0;
+      end
+    end
+    if ((wbb < 0) || (slot < 0)) begin
+      return 1'b0;
+    end
+    around_wbb  = wbb;
+    around_slot = slot;
+    around_row  = row;
+    wbb_busy[wbb]   = 1'b1;
+    slot_busy[slot] = 1'b1;
+    if (row >= 0) begin
+      rdb_busy[row] = 1'b1;
+    end
+    for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+      wdb_data[slot][b] = random_data();
+      wdb_strb[slot][b] = make_strb(random_strb_kind());
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit build_fill(fill_desc_t desc, output hs_fill_op_t f);
     int row = -1;
     f = '0;
+    if (desc.around) begin
+      if (desc.first && !open_around(desc)) begin
+        return 1'b0;
+      end
+      f.set    = desc.set;
+      f.way    = desc.way;
+      f.beat   = desc.beat;
+      f.to_rdb = desc.to_rdb;
+      f.resp   = desc.resp;
+      f.data   = random_data();
+      f.around = 1'b1;
+      f.alu    = desc.alu;
+      f.wbb    = hs_wbb_idx_t'(around_wbb);
+      f.wslot  = hs_wslot_t'(around_slot);
+      f.atomic = desc.atomic;
+      if (desc.to_rdb) begin
+        f.rdb_row = hs_rdb_row_t'(around_row);
+      end
+      if (desc.alu && desc.match) begin
+        copy_compare(f.data, desc.atomic, wdb_data[around_slot][desc.beat]);
+      end
+      return 1'b1;
+    end
     if (desc.to_rdb) begin
       row = find_free_rdb(-1);
       if (row < 0) begin
@@ -515,6 +730,14 @@ module tb;
     f.resp   = desc.resp;
     f.data   = random_data();
     return 1'b1;
+  endfunction
+
+  function automatic hs_data_t byte_bits(hs_strb_t bytes);
+    hs_data_t bits;
+    for (int unsigned i = 0; i < BEAT_BYTES; i++) begin
+      bits[8*i+:8] = {8{bytes[i]}};
+    end
+    return bits;
   endfunction
 
   // Output checks
@@ -551,7 +774,8 @@ module tb;
                  wbb_wr.beat, wbb_wr.poison, wbb_wr.strb, e.poison, e.strb);
           errors++;
         end
-        if (e.check_data && (wbb_wr.data !== e.data)) begin
+        if (e.check_data && ((wbb_wr.data & byte_bits(e.data_bytes)) !==
+                             (e.data & byte_bits(e.data_bytes)))) begin
           $error("WBB entry %0d beat %0d data %h, expected %h", wbb_wr.idx, wbb_wr.beat,
                  wbb_wr.data, e.data);
           errors++;
@@ -617,6 +841,9 @@ module tb;
     if (rdb_wr_valid && timing_on) begin
       rdb_done.push_back(cycle);
     end
+    if (bresp_valid && timing_on) begin
+      bresp_done.push_back(cycle);
+    end
 
     for (int unsigned b = 0; b < NUM_DATA_BANKS; b++) begin
       if (dq_pop[b] && (arrival_open[b].size() != 0)) begin
@@ -668,7 +895,10 @@ module tb;
     dop_script0.delete();
     dop_script1.delete();
     fill_script.delete();
-    fill_wait = 0;
+    fill_wait   = 0;
+    around_wbb  = -1;
+    around_slot = -1;
+    around_row  = -1;
   endfunction
 
   // WDB read port and the event trace, sampled before anything is freed
@@ -792,8 +1022,12 @@ module tb;
           sent = 1'b1;
         end
       end else if (random_on && ($urandom_range(99, 0) < random_fill_pct)) begin
-        fdesc = random_fill();
-        sent  = build_fill(fdesc, f);
+        if ((random_around_pct != 0) && ($urandom_range(99, 0) < random_around_pct)) begin
+          random_around();
+        end else begin
+          fdesc = random_fill();
+          sent  = build_fill(fdesc, f);
+        end
       end
       fill_valid <= sent;
       if (sent) begin
@@ -900,7 +1134,29 @@ module tb;
     d.beats        = beats;
     d.strb_kind[0] = strb0;
     d.strb_kind[1] = strb1;
+    d.atomic       = '0;
+    d.match        = 1'b0;
     return d;
+  endfunction
+
+  function automatic dop_desc_t make_atomic(hs_set_t set, hs_way_t way, int unsigned half,
+                                            hs_atomic_t op, bit match);
+    dop_desc_t d = make_dop(DACT_ATOMIC, set, way, 1'b0, '0, STRB_RANDOM, STRB_RANDOM);
+    d.beats[half] = 1'b1;
+    d.atomic      = op;
+    d.match       = match;
+    return d;
+  endfunction
+
+  function automatic hs_atomic_t atomic_op(hs_atomic_kind_e kind, hs_atomic_fn_e fn, bit big_endian,
+                                           int unsigned size, int unsigned offset);
+    hs_atomic_t op;
+    op.kind       = kind;
+    op.fn         = fn;
+    op.big_endian = big_endian;
+    op.size       = 3'(size);
+    op.offset     = BEAT_OFFSET_W'(offset);
+    return op;
   endfunction
 
   function automatic fill_desc_t make_fill(hs_set_t set, hs_way_t way, int unsigned beat, bit write,
@@ -913,7 +1169,35 @@ module tb;
     f.to_rdb = to_rdb;
     f.resp   = RESP_OKAY;
     f.delay  = delay;
+    f.around = 1'b0;
+    f.alu    = 1'b0;
+    f.first  = 1'b0;
+    f.match  = 1'b0;
+    f.atomic = '0;
     return f;
+  endfunction
+
+  // Both fill beats of an atomic without allocation. Once a beat has failed,
+  // it and every later beat of the fill carry SLVERR.
+  function automatic void push_around(hs_set_t set, hs_atomic_t op, int unsigned half, bit fail0,
+                                      bit fail1, bit match);
+    for (int unsigned b = 0; b < BEATS_PER_LINE; b++) begin
+      fill_desc_t f = make_fill(set, 0, b, 1'b0, atomic_returns(op.kind) && (b == half), 0);
+      f.around = 1'b1;
+      f.alu    = (b == half);
+      f.first  = (b == 0);
+      f.match  = match;
+      f.atomic = op;
+      f.resp   = (fail0 || ((b == 1) && fail1)) ? RESP_SLVERR : RESP_OKAY;
+      fill_script.push_back(f);
+    end
+  endfunction
+
+  function automatic void random_around();
+    int unsigned bank = $urandom_range(NUM_DATA_BANKS - 1, 0);
+    push_around(pool_set(bank, $urandom_range(POOL_SETS - 1, 0)), atomic_random_op(),
+                $urandom_range(BEATS_PER_LINE - 1, 0), ($urandom_range(9, 0) == 0),
+                ($urandom_range(9, 0) == 0), ($urandom_range(1, 0) == 1));
   endfunction
 
   function automatic void push_dop(dop_desc_t d);
@@ -1068,6 +1352,7 @@ module tb;
       pop_done[b].delete();
     end
     rdb_done.delete();
+    bresp_done.delete();
   endfunction
 
   // An operation with nothing to move (an invalidate, or no action, without a
@@ -1156,6 +1441,178 @@ module tb;
     end
   endtask
 
+
+  // Raw SRAM row, check bits included
+  function automatic logic [DATA_ROW_W-1:0] raw_row(hs_set_t set, hs_way_t way, int unsigned beat);
+    hs_data_row_t row = row_of(set, way, beat[BEAT_W-1:0]);
+    unique case (bank_of(set))
+      0: return dut.g_bank[0].u_bank.u_ram.g_flops.mem_q[row];
+      1: return dut.g_bank[1].u_bank.u_ram.g_flops.mem_q[row];
+      2: return dut.g_bank[2].u_bank.u_ram.g_flops.mem_q[row];
+      default: return dut.g_bank[3].u_bank.u_ram.g_flops.mem_q[row];
+    endcase
+  endfunction
+
+  // Row of the pool for the n-th directed atomic, every bank and half in turn
+  function automatic hs_set_t atomic_set(int unsigned n);
+    return pool_set(n % NUM_DATA_BANKS, (n / NUM_DATA_BANKS) % POOL_SETS);
+  endfunction
+
+  function automatic hs_way_t atomic_way(int unsigned n);
+    return hs_way_t'((n / (NUM_DATA_BANKS * POOL_SETS)) % POOL_WAYS);
+  endfunction
+
+  function automatic int unsigned atomic_half(int unsigned n);
+    return (n / NUM_DATA_BANKS) % BEATS_PER_LINE;
+  endfunction
+
+  function automatic int unsigned random_offset(int unsigned bytes);
+    return $urandom_range(BEAT_BYTES / bytes - 1, 0) * bytes;
+  endfunction
+
+  // Directed atomics. Each hit is followed by a read of its line in the same
+  // bank queue, which must wait for the atomic's write.
+  task automatic directed_atomics();
+    int unsigned     n = 0;
+    hs_atomic_t      op;
+    hs_atomic_kind_e kinds[4] = '{ATOMIC_STORE, ATOMIC_LOAD, ATOMIC_SWAP, ATOMIC_COMPARE};
+    hs_set_t         set;
+    hs_way_t         way;
+
+    // Clean rows first, since the random phases leave errors behind
+    fill_pool();
+    wait_idle("rows rewritten for atomics");
+
+    // Store and load: every function, both endiannesses, 1 to 8 bytes
+    for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned f = 0; f < 8; f++) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          for (int unsigned size = 0; size < 4; size++) begin
+            op = atomic_op(kinds[k], hs_atomic_fn_e'(f), e[0], size, random_offset(1 << size));
+            push_dop(make_atomic(atomic_set(n), atomic_way(n), atomic_half(n), op, 1'b0));
+            push_dop(make_dop(DACT_READ, atomic_set(n), atomic_way(n), 1'b0, 2'b11, 0, 0));
+            n++;
+          end
+        end
+      end
+    end
+    wait_idle("atomic store and load");
+
+    // Swap of 1 to 8 bytes, compare of 2 to 32 bytes at both places in its
+    // container, with and without a match
+    for (int unsigned size = 0; size < 4; size++) begin
+      op = atomic_op(ATOMIC_SWAP, ATOMIC_ADD, 1'b0, size, random_offset(1 << size));
+      push_dop(make_atomic(atomic_set(n), atomic_way(n), atomic_half(n), op, 1'b0));
+      push_dop(make_dop(DACT_READ, atomic_set(n), atomic_way(n), 1'b0, 2'b11, 0, 0));
+      n++;
+    end
+    for (int unsigned size = 1; size < 6; size++) begin
+      int unsigned bytes = 1 << (size - 1);
+      for (int unsigned place = 0; place < 4; place++) begin
+        int unsigned offset = random_offset(2 * bytes) + ((place % 2) * bytes);
+        op = atomic_op(ATOMIC_COMPARE, ATOMIC_ADD, 1'b0, size, offset);
+        push_dop(make_atomic(atomic_set(n), atomic_way(n), atomic_half(n), op, place / 2 == 0));
+        push_dop(make_dop(DACT_READ, atomic_set(n), atomic_way(n), 1'b0, 2'b11, 0, 0));
+        n++;
+      end
+    end
+    wait_idle("atomic swap and compare");
+
+    // Atomics back to back in one bank, on one row and on rows of their own,
+    // with other accesses of the bank between them
+    for (int unsigned spread = 0; spread < 2; spread++) begin
+      timing_clear();
+      timing_on = 1'b1;
+      for (int unsigned i = 0; i < 8; i++) begin
+        set = pool_set(1, spread ? (i % POOL_SETS) : 2);
+        way = hs_way_t'(spread ? (i / POOL_SETS) : 1);
+        op  = atomic_op(ATOMIC_STORE, ATOMIC_ADD, 1'b0, 3, 8 * (i % 4));
+        push_dop(make_atomic(set, way, 0, op, 1'b0));
+      end
+      wait_idle("atomics back to back");
+      timing_on = 1'b0;
+      if (bresp_done.size() != 8) begin
+        $error("atomics back to back: %0d responses", bresp_done.size());
+        errors++;
+      end else begin
+        $display("atomics back to back in one bank, %s: B every %0.1f cycles",
+                 spread ? "rows of their own" : "one row",
+                 real'(bresp_done[7] - bresp_done[0]) / 7.0);
+      end
+      for (int unsigned i = 0; i < 8; i++) begin
+        set = pool_set(1, 3);
+        op  = atomic_random_op();
+        push_dop(make_atomic(set, hs_way_t'(i % 2), i % 2, op, 1'b1));
+        push_dop(make_dop((i % 2) ? DACT_WRITE : DACT_READ, set, hs_way_t'(2 + i % 2), 1'b0, 2'b11,
+                          STRB_RANDOM, STRB_BYTE));
+        push_dop(make_dop(DACT_READ, set, hs_way_t'(i % 2), 1'b0, 2'b11, 0, 0));
+      end
+      wait_idle("atomics among other accesses");
+    end
+
+    // A correctable error is corrected into the result and the row rewritten,
+    // so the read behind it logs nothing
+    foreach (kinds[k]) begin
+      set = atomic_set(k);
+      way = atomic_way(k);
+      inject(set, way, k % 2, 1'b0);
+      op = atomic_random_op();
+      op.kind = kinds[k];
+      if (kinds[k] == ATOMIC_COMPARE) begin
+        op.size   = 3'd3;
+        op.offset = BEAT_OFFSET_W'(random_offset(4));
+      end else begin
+        op.size   = 3'd2;
+        op.offset = BEAT_OFFSET_W'(random_offset(4));
+      end
+      push_dop(make_atomic(set, way, k % 2, op, 1'b1));
+      push_dop(make_dop(DACT_READ, set, way, 1'b0, 2'b11, 0, 0));
+    end
+    wait_idle("atomics on correctable errors");
+
+    // A double-bit error answers SLVERR and leaves the row's bits as they were
+    foreach (kinds[k]) begin
+      logic [DATA_ROW_W-1:0] stored;
+      set = atomic_set(k + 4);
+      way = atomic_way(k + 4);
+      inject(set, way, k % 2, 1'b1);
+      stored = raw_row(set, way, k % 2);
+      op = atomic_random_op();
+      op.kind = kinds[k];
+      op.size = 3'd1;
+      op.offset = BEAT_OFFSET_W'(random_offset(2));
+      push_dop(make_atomic(set, way, k % 2, op, 1'b1));
+      wait_idle("atomic on an uncorrectable error");
+      if (raw_row(set, way, k % 2) !== stored) begin
+        $error("atomic %s on an uncorrectable error wrote its row", kinds[k].name());
+        errors++;
+      end
+      push_dop(make_dop(DACT_WRITE, set, way, 1'b0, 2'b11, STRB_FULL, STRB_FULL));
+      push_dop(make_dop(DACT_READ, set, way, 1'b0, 2'b11, 0, 0));
+      wait_idle("row rewritten after an uncorrectable error");
+    end
+
+    // Written around: every kind on either half, with good beats, a failed
+    // beat of its half, and a failed beat on the other half
+    foreach (kinds[k]) begin
+      for (int unsigned half = 0; half < BEATS_PER_LINE; half++) begin
+        for (int unsigned fail = 0; fail < 3; fail++) begin
+          bit own_fails = (fail == 1);
+          bit other_fails = (fail == 2);
+          op = atomic_random_op();
+          op.kind = kinds[k];
+          if (kinds[k] != ATOMIC_COMPARE) begin
+            op.size = 3'(fail + half);
+            op.offset = BEAT_OFFSET_W'(random_offset(1 << op.size));
+          end
+          push_around(pool_set(k, fail), op, half, (half == 0) ? own_fails : other_fails,
+                      (half == 0) ? other_fails : own_fails, !other_fails);
+        end
+      end
+    end
+    wait_idle("atomics written around");
+  endtask
+
   task automatic random_phase(int unsigned cycles, bit with_reset);
     int unsigned reset_at = $urandom_range(cycles - 1, cycles / 4);
     // Errors in a few idle rows first
@@ -1217,11 +1674,19 @@ module tb;
     for (int unsigned p = 0; p < phases; p++) begin
       random_phase(1500, (p % 4) == 3);
     end
+    directed_atomics();
+    random_atomic_pct = 25;
+    random_around_pct = 20;
+    for (int unsigned p = 0; p < phases / 2; p++) begin
+      random_phase(1500, (p % 4) == 3);
+    end
 
     $display("cycles %0d, dops %0d, fills %0d, RDB beats %0d", cycle, dops_sent, fills_taken,
              rdb_beats);
     $display("injected %0d CE, %0d UE; logged %0d CE, %0d UE; %0d SLVERR bresps", ce_injected,
              ue_injected, ce_logged, ue_logged, bresp_slverr);
+    $display("atomics: %0d hits, %0d written around, %0d compares equal, %0d differ, %0d SLVERR",
+             atomic_hits, atomic_arounds, compare_equal, compare_differ, atomic_slverr);
     if (errors != 0) begin
       $error("TEST FAILED: %0d errors", errors);
     end else begin

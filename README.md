@@ -400,8 +400,9 @@ Nothing listed below is a known data corruption.
 * Each data bank has one ALU result register, so a second atomic in a bank
   waits until the first one's write has issued. Atomics to one bank run at
   one per five cycles at best, while other accesses of the bank pass them.
-  The data unit testbench (`dv/unit/data`) sends no atomics, so the bank's
-  atomic path is checked by the top-level tests only.
+  The data unit testbench measures this (`make test`, `unit_data`): eight
+  atomics to rows of their own in one bank get a B every 5.0 cycles, and
+  eight to one row a B every 8.0 cycles.
 * Two flipped bits among one way's reuse and lastmiss bits are not
   detected. The row is still a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
