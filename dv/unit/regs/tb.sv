@@ -95,9 +95,8 @@ module tb;
   endtask
 
   // APB transfers, driven on the falling edge
-  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
-                            input logic [31:0] data, input logic [3:0] strb,
-                            output logic [31:0] rdata, output logic slverr);
+  task automatic apb_setup(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                           input logic [31:0] data, input logic [3:0] strb);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -105,6 +104,12 @@ module tb;
     paddr   = addr;
     pwdata  = data;
     pstrb   = write ? strb : 4'b0;
+  endtask
+
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] data, input logic [3:0] strb,
+                            output logic [31:0] rdata, output logic slverr);
+    apb_setup(write, addr, data, strb);
     @(negedge clk);
     penable = 1'b1;
     if (pready !== 1'b1) begin
@@ -366,13 +371,7 @@ module tb;
 
     // A write in the cycle of the copy waits for the next drain
     write_reg(policy_reg(0, H_POL_THETA), 32'd10);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = policy_reg(0, H_POL_F_INSERT);
-    pwdata  = 32'd5;
-    pstrb   = 4'hF;
+    apb_setup(1'b1, policy_reg(0, H_POL_F_INSERT), 32'd5, 4'hF);
     @(negedge clk);
     penable     = 1'b1;
     idle_enable = 1'b1;
@@ -582,13 +581,7 @@ module tb;
 
     // A commit in the clearing write's access phase counts, one in its
     // setup phase does not
-    @(negedge clk);
-    psel         = 1'b1;
-    penable      = 1'b0;
-    pwrite       = 1'b1;
-    paddr        = APB_ADDR_W'(H_CNT_CLEAR);
-    pwdata       = H_CNT_CLEAR_ALL;
-    pstrb        = 4'hF;
+    apb_setup(1'b1, APB_ADDR_W'(H_CNT_CLEAR), H_CNT_CLEAR_ALL, 4'hF);
     commit_valid = 2'b01;
     commit[0]    = pred_hit;
     @(negedge clk);
@@ -818,13 +811,7 @@ module tb;
     // the access phase of an IRQ_STATUS clear leaves its bit set
     foreach (events[p]) events[p] = '0;
     events[P_MSHR] = event_of(ERR_FILL, 3);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = APB_ADDR_W'(H_ERR_STATUS);
-    pwdata  = H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW;
-    pstrb   = 4'hF;
+    apb_setup(1'b1, APB_ADDR_W'(H_ERR_STATUS), H_ERR_STATUS_VALID | H_ERR_STATUS_OVERFLOW, 4'hF);
     @(negedge clk);
     penable   = 1'b1;
     err_valid = ERR_PORTS'(1 << P_MSHR);
@@ -839,13 +826,7 @@ module tb;
     expect_kind_counts(counts);
 
     write_reg(APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = APB_ADDR_W'(H_IRQ_STATUS);
-    pwdata  = H_IRQ_ALL;
-    pstrb   = 4'hF;
+    apb_setup(1'b1, APB_ADDR_W'(H_IRQ_STATUS), H_IRQ_ALL, 4'hF);
     @(negedge clk);
     penable   = 1'b1;
     err_valid = ERR_PORTS'(1 << P_MSHR);
