@@ -1,9 +1,10 @@
 // RAM wrapper test: every macro grid against a plain model of the wrapper
 
-module ram_1p_check #(
+module ram_check #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned CYCLES = 4000
+    parameter int unsigned CYCLES = 4000,
+    parameter bit TWO_PORT = 1'b0
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -12,81 +13,7 @@ module ram_1p_check #(
 );
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
-  logic              req;
-  logic              we;
-  logic [ADDR_W-1:0] addr;
-  logic [ WIDTH-1:0] wdata;
-  logic [ WIDTH-1:0] rdata;
-
-  logic [ WIDTH-1:0] model_mem     [DEPTH];
-  bit                model_written [DEPTH];
-  logic [ WIDTH-1:0] model_rdata;
-  bit                model_valid;
-
-  hs_ram_1p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_dut (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (req),
-      .we_i   (we),
-      .addr_i (addr),
-      .wdata_i(wdata),
-      .rdata_o(rdata)
-  );
-
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'($urandom());
-    return word;
-  endfunction
-
-  initial begin
-    errors_o    = 0;
-    done_o      = 1'b0;
-    model_valid = 1'b0;
-    req         = 1'b0;
-    we          = 1'b0;
-    addr        = '0;
-    wdata       = '0;
-    @(posedge rst_ni);
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
-      @(negedge clk_i);
-      if (model_valid && rdata !== model_rdata) begin
-        if (errors_o < 5) $error("%m: cycle %0d read %h, expected %h", cycle, rdata, model_rdata);
-        errors_o++;
-      end
-      req   = ($urandom_range(3) != 0);
-      we    = ($urandom_range(1) != 0);
-      addr  = ADDR_W'(($urandom_range(1) != 0) ? $urandom_range(DEPTH - 1) : $urandom_range(3));
-      wdata = random_word();
-      @(posedge clk_i);
-      if (req && !we) begin
-        model_rdata = model_mem[addr];
-        model_valid = model_written[addr];
-      end
-      if (req && we) begin
-        model_mem[addr]     = wdata;
-        model_written[addr] = 1'b1;
-      end
-    end
-    done_o = 1'b1;
-  end
-endmodule
-
-module ram_1r1w_check #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned CYCLES = 4000
-) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    output int   errors_o,
-    output logic done_o
-);
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
-
+  // The single-port wrapper uses re and raddr as req and addr
   logic              re;
   logic              we;
   logic [ADDR_W-1:0] raddr;
@@ -99,24 +26,43 @@ module ram_1r1w_check #(
   logic [ WIDTH-1:0] model_rdata;
   bit                model_valid;
 
-  hs_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_dut (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (re),
-      .raddr_i(raddr),
-      .rdata_o(rdata),
-      .we_i   (we),
-      .waddr_i(waddr),
-      .wdata_i(wdata)
-  );
+  if (TWO_PORT) begin : g_1r1w
+    hs_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (re),
+        .raddr_i(raddr),
+        .rdata_o(rdata),
+        .we_i   (we),
+        .waddr_i(waddr),
+        .wdata_i(wdata)
+    );
+  end else begin : g_1p
+    hs_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (re),
+        .we_i   (we),
+        .addr_i (raddr),
+        .wdata_i(wdata),
+        .rdata_o(rdata)
+    );
+  end
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
     for (int i = 0; i < WIDTH; i += 32) word = (word << 32) | WIDTH'($urandom());
     return word;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr();
+    return ADDR_W'(($urandom_range(1) != 0) ? $urandom_range(DEPTH - 1) : $urandom_range(3));
   endfunction
 
   initial begin
@@ -135,17 +81,19 @@ module ram_1r1w_check #(
         if (errors_o < 5) $error("%m: cycle %0d read %h, expected %h", cycle, rdata, model_rdata);
         errors_o++;
       end
-      re    = ($urandom_range(2) != 0);
-      we    = ($urandom_range(1) != 0);
-      raddr = ADDR_W'(($urandom_range(1) != 0) ? $urandom_range(DEPTH - 1) : $urandom_range(3));
-      waddr = ADDR_W'(($urandom_range(1) != 0) ? $urandom_range(DEPTH - 1) : $urandom_range(3));
+      re = TWO_PORT ? ($urandom_range(2) != 0) : ($urandom_range(3) != 0);
+      we = ($urandom_range(1) != 0);
+      raddr = random_addr();
+      if (TWO_PORT) waddr = random_addr();
+      else waddr = raddr;
       wdata = random_word();
       @(posedge clk_i);
-      if (re) begin
+      // One port reads or writes, two ports may do both
+      if (re && (TWO_PORT || !we)) begin
         model_rdata = model_mem[raddr];
         model_valid = model_written[raddr];
       end
-      if (we) begin
+      if (we && (TWO_PORT || re)) begin
         model_mem[waddr]     = wdata;
         model_written[waddr] = 1'b1;
       end
@@ -179,7 +127,7 @@ module tb;
   end
 
   for (genvar i = 0; i < NUM_1P; i++) begin : g_1p
-    ram_1p_check #(
+    ram_check #(
         .DEPTH(DEPTH_1P[i]),
         .WIDTH(WIDTH_1P[i])
     ) u_check (
@@ -191,9 +139,10 @@ module tb;
   end
 
   for (genvar i = 0; i < NUM_1R1W; i++) begin : g_1r1w
-    ram_1r1w_check #(
+    ram_check #(
         .DEPTH(DEPTH_1R1W[i]),
-        .WIDTH(WIDTH_1R1W[i])
+        .WIDTH(WIDTH_1R1W[i]),
+        .TWO_PORT(1'b1)
     ) u_check (
         .clk_i   (clk),
         .rst_ni  (rst_n),
