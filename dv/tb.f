@@ -3,6 +3,7 @@ formal/hs_fv_pkg.sv
 formal/hs_props_bind.sv
 +incdir+dv/tests
 dv/tb/hs_tb_regs_pkg.sv
+dv/tb/hs_tb_atomic_pkg.sv
 dv/tb/hs_tb_pkg.sv
 dv/model/hs_model_pkg.sv
 dv/tb/hs_tb_requester.sv

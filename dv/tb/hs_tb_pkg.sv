@@ -1,6 +1,7 @@
 // Testbench transactions, AXI burst arithmetic, memory store and data scoreboard
 package hs_tb_pkg;
   import hs_pkg::*;
+  import hs_tb_atomic_pkg::*;
 
   typedef bit [LINE_BYTES*8-1:0] line_data_t;
   typedef bit [LINE_BYTES-1:0] line_strb_t;
@@ -139,11 +140,6 @@ package hs_tb_pkg;
     return bytes;
   endfunction
 
-  function automatic longint signed_value(bit [63:0] value, int n);
-    int shift = 64 - 8 * n;
-    return longint'(value << shift) >>> shift;
-  endfunction
-
   // New memory value of an atomic from the original n bytes at its address.
   // For AtomicCompare, n is the size of one half, and operand is the swap
   // value and compare the compare value.
@@ -151,28 +147,15 @@ package hs_tb_pkg;
                                                   atomic_bytes_t operand, atomic_bytes_t compare);
     bit [63:0] a;
     bit [63:0] b;
-    bit [63:0] r;
-    bit [63:0] mask;
     bit big = atop[3];
     if (atop == ATOP_COMPARE) begin
       for (int i = 0; i < n; i++) if (original[i*8+:8] != compare[i*8+:8]) return original;
       return operand;
     end
     if (atop == ATOP_SWAP) return operand;
-    a    = bytes_to_value(original, n, big);
-    b    = bytes_to_value(operand, n, big);
-    mask = (n >= 8) ? '1 : (64'd1 << (8 * n)) - 1;
-    case (atop[2:0])
-      AOP_ADD:  r = a + b;
-      AOP_CLR:  r = a & ~b;
-      AOP_EOR:  r = a ^ b;
-      AOP_SET:  r = a | b;
-      AOP_SMAX: r = (signed_value(a, n) > signed_value(b, n)) ? a : b;
-      AOP_SMIN: r = (signed_value(a, n) < signed_value(b, n)) ? a : b;
-      AOP_UMAX: r = (a > b) ? a : b;
-      default:  r = (a < b) ? a : b;
-    endcase
-    return value_to_bytes(r & mask, n, big);
+    a = bytes_to_value(original, n, big);
+    b = bytes_to_value(operand, n, big);
+    return value_to_bytes(atomic_combine(hs_atomic_fn_e'(atop[2:0]), a, b, n), n, big);
   endfunction
 
   // One AXI transaction of the requester
