@@ -704,6 +704,17 @@ task automatic test_writearound_order();
   check(sb.writebacks_checked >= 16, $sformatf("%0d writebacks checked", sb.writebacks_checked));
 endtask
 
+// The first read and write after a reset are each taken in the first cycle
+// that their address channel is ready
+task automatic check_first_ready(int round, hs_txn read, hs_txn write);
+  check(first_arready >= 0 && read.t_addr == first_arready, $sformatf(
+        "round %0d: AR accepted in the first ready cycle (%0d, ready at %0d)", round, read.t_addr,
+        first_arready));
+  check(first_awready >= 0 && write.t_addr == first_awready, $sformatf(
+        "round %0d: AW accepted in the first ready cycle (%0d, ready at %0d)", round,
+        write.t_addr, first_awready));
+endtask
+
 // An access in the first cycle after the initialisation walk, with AR and AW
 // offered all through the walk; once after a plain reset and once after a
 // reset that cut a walk short
@@ -745,18 +756,7 @@ task automatic test_reset_first_access();
     writes.push_back(write_bytes(make_addr(1, round, 8), 3, 12'h63, make_user(16'hd801)));
     wait_init();
     wait_idle();
-    check(first_arready >= 0 && reads[0].t_addr == first_arready, $sformatf(
-          "round %0d: AR accepted in the first ready cycle (%0d, ready at %0d)",
-          round,
-          reads[0].t_addr,
-          first_arready
-          ));
-    check(first_awready >= 0 && writes[0].t_addr == first_awready, $sformatf(
-          "round %0d: AW accepted in the first ready cycle (%0d, ready at %0d)",
-          round,
-          writes[0].t_addr,
-          first_awready
-          ));
+    check_first_ready(round, reads[0], writes[0]);
   end
   check_counters();
 endtask
@@ -815,23 +815,7 @@ task automatic test_reprogram_inflight();
         0: reg_write(reg_part($urandom_range(3)), 32'($urandom_range(16'hffff)) & 32'hfff0);
         1: reg_write(REG_CTRL, 32'($urandom_range(1)));
         2: reg_write(reg_pol(0, POL_T_BYPASS), 32'($urandom_range(60)) - 32'd20);
-        3:
-        reg_write(reg_pol(0, POL_FEAT + 12'(4 * $urandom_range(9))), feat_word(
-                  hs_feat_kind_e'($urandom_range(
-                      6
-                  )),
-                  $urandom_range(
-                      20
-                  ),
-                  $urandom_range(
-                      15
-                  ),
-                  $urandom_range(
-                      15
-                  ),
-                  $urandom_range(
-                      1)
-                  ));
+        3: write_random_feature();
         4: reg_write(reg_pol(0, POL_TAU_INS), 32'($urandom()) & 32'h001f_1f1f);
         default: reg_write(reg_pol(0, POL_SAMPLE_OFFSET), 32'($urandom_range(NUM_SETS - 1)));
       endcase

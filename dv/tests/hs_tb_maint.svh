@@ -556,6 +556,24 @@ task automatic backpressure_setup(int unsigned base, longint unsigned tag);
   wait_responses();
 endtask
 
+// An operation started with AWREADY low and B held stays busy, and stays
+// incomplete once AWREADY returns, until B is released
+task automatic maint_held_b(string name, int busy_cycles, int held_cycles, bit error,
+                            output bit [31:0] status);
+  check(!error, {name, ": START answered OKAY"});
+  cycles(busy_cycles);
+  reg_read(REG_MAINT_STATUS, status);
+  check(status[MAINT_STATUS_BUSY] && !status[MAINT_STATUS_DONE], $sformatf(
+        "%s: busy with AWREADY low and B held (MAINT_STATUS %h)", name, status));
+  u_mem.awready_pct = 100;
+  cycles(held_cycles);
+  reg_read(REG_MAINT_STATUS, status);
+  check(!status[MAINT_STATUS_DONE], $sformatf(
+        "%s: not complete with B held (MAINT_STATUS %h)", name, status));
+  u_mem.hold_b = 0;
+  maint_wait(1, status, {name, " with the WBB full"});
+endtask
+
 task automatic test_maint_backpressure();
   hs_addr_t target = make_addr(50, 3);
   hs_line_t target_line = line_at(target);
@@ -589,18 +607,7 @@ task automatic test_maint_backpressure();
 
   start = commit_log.size();
   maint_start(MAINT_CLEAN, MAINT_MODE_ADDR, target, 0, 0, error);
-  check(!error, "clean: START answered OKAY");
-  cycles(400);
-  reg_read(REG_MAINT_STATUS, status);
-  check(status[MAINT_STATUS_BUSY] && !status[MAINT_STATUS_DONE], $sformatf(
-        "clean: busy with AWREADY low and B held (MAINT_STATUS %h)", status));
-  u_mem.awready_pct = 100;
-  cycles(400);
-  reg_read(REG_MAINT_STATUS, status);
-  check(!status[MAINT_STATUS_DONE], $sformatf(
-        "clean: not complete with B held (MAINT_STATUS %h)", status));
-  u_mem.hold_b = 0;
-  maint_wait(1, status, "clean with the WBB full");
+  maint_held_b("clean", 400, 400, error, status);
   check(maint_cover.exists(target_line) && maint_cover[target_line] >= 2, $sformatf(
         "clean covers the earlier eviction and its own writeback (%0d)",
         maint_cover.exists(
@@ -621,18 +628,7 @@ task automatic test_maint_backpressure();
   // The flush, from the same starting point
   backpressure_setup(100, 70);
   maint_start(0, MAINT_MODE_FLUSH, '0, 0, 0, error);
-  check(!error, "flush: START answered OKAY");
-  cycles(NUM_SETS * NUM_WAYS / 2 + 500);
-  reg_read(REG_MAINT_STATUS, status);
-  check(status[MAINT_STATUS_BUSY] && !status[MAINT_STATUS_DONE], $sformatf(
-        "flush: busy with AWREADY low and B held (MAINT_STATUS %h)", status));
-  u_mem.awready_pct = 100;
-  cycles(500);
-  reg_read(REG_MAINT_STATUS, status);
-  check(!status[MAINT_STATUS_DONE], $sformatf(
-        "flush: not complete with B held (MAINT_STATUS %h)", status));
-  u_mem.hold_b = 0;
-  maint_wait(1, status, "flush with the WBB full");
+  maint_held_b("flush", NUM_SETS * NUM_WAYS / 2 + 500, 500, error, status);
   begin
     longint last_b = -1;
     foreach (u_mem.write_log[i])
@@ -943,18 +939,7 @@ task automatic test_maint_reset();
     check(status == 0, $sformatf("round %0d: IRQ_STATUS reads %h after reset", round, status));
     wait_init();
     wait_idle();
-    check(first_arready >= 0 && reads[0].t_addr == first_arready, $sformatf(
-          "round %0d: AR accepted in the first ready cycle (%0d, ready at %0d)",
-          round,
-          reads[0].t_addr,
-          first_arready
-          ));
-    check(first_awready >= 0 && writes[0].t_addr == first_awready, $sformatf(
-          "round %0d: AW accepted in the first ready cycle (%0d, ready at %0d)",
-          round,
-          writes[0].t_addr,
-          first_awready
-          ));
+    check_first_ready(round, reads[0], writes[0]);
     // A new operation runs normally
     maint_irq_only();
     maint_start(MAINT_CLEAN, MAINT_MODE_ADDR, make_addr(2, NUM_SETS - 1 - round), 0, 0, error);
@@ -1215,6 +1200,20 @@ task automatic set_traffic(ref bit stop, input int unsigned sets[6], int unsigne
   end
 endtask
 
+// Traffic beside random operations: reordered and jittered memory, light
+// backpressure, partition 1 in ways 0 and 1 and partition 2 uncached
+task automatic maint_traffic_setup();
+  maint_irq_only();
+  u_mem.reorder = 1;
+  u_mem.jitter  = 30;
+  set_backpressure(10);
+endtask
+
+task automatic maint_traffic_partitions();
+  reg_write(reg_part(1), 32'h0000_0003);
+  reg_write(reg_part(2), 32'h0000_0000);
+endtask
+
 // Operations by address and by set and way, of every kind, started back to
 // back under random traffic on a few sets, so that they meet accesses to
 // their lines, fills, evictions and write-arounds
@@ -1222,12 +1221,8 @@ task automatic test_maint_random(int unsigned count = 200);
   int unsigned sets[6];
   bit stop = 0;
   int unsigned kinds[4];
-  maint_irq_only();
-  u_mem.reorder = 1;
-  u_mem.jitter  = 30;
-  set_backpressure(10);
-  reg_write(reg_part(1), 32'h0000_0003);
-  reg_write(reg_part(2), 32'h0000_0000);
+  maint_traffic_setup();
+  maint_traffic_partitions();
   for (int i = 0; i < 6; i++) sets[i] = (i * 53 + 9) % NUM_SETS;
   fork
     set_traffic(stop, sets, 20, 50, 16'hf600);
@@ -1270,14 +1265,10 @@ task automatic test_maint_errors(int unsigned count = 120);
   int unsigned flushes = 0;
   // A flush of the full build takes about 20,000 cycles, so it gets fewer
   int unsigned flush_every = (NUM_SETS > 256) ? 40 : 10;
-  maint_irq_only();
-  u_mem.reorder = 1;
-  u_mem.jitter = 30;
+  maint_traffic_setup();
   u_mem.write_error_pct = 6;
-  set_backpressure(10);
   max_cycles = cycle + 600000;
-  reg_write(reg_part(1), 32'h0000_0003);
-  reg_write(reg_part(2), 32'h0000_0000);
+  maint_traffic_partitions();
   for (int i = 0; i < 6; i++) sets[i] = (i * 41 + 14) % NUM_SETS;
   fork
     set_traffic(stop, sets, 16, 60, 16'hf700);

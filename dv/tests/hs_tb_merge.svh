@@ -44,6 +44,12 @@ function automatic string fetch_cycles(hs_line_t line, longint after);
   return (text == "") ? "none" : text;
 endfunction
 
+task automatic check_fetches(hs_line_t line, longint after, int unsigned expected, string what);
+  check(line_fetches(line, after) == expected, $sformatf(
+        "%s: L fetched %0d times, AR at %s", what, line_fetches(line, after),
+        fetch_cycles(line, after)));
+endtask
+
 // Read address cycle of the k-th fetch of a line at or after a cycle
 function automatic longint fetch_start(hs_line_t line, longint after, int k = 0);
   foreach (u_mem.read_log[i])
@@ -122,9 +128,7 @@ task automatic test_merge_bypass();
     line_commits(start, line, c);
     check(c.size() == (round >= 2 ? 5 : 3), $sformatf(
           "round %0d: %0d commits of L", round, c.size()));
-    check(line_fetches(line, t0) == 1, $sformatf(
-          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, 1, $sformatf("round %0d", round));
     if (c.size() < 3) continue;
     expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, $sformatf("round %0d A", round));
     expect_commit(c[1], OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, $sformatf(
@@ -168,9 +172,7 @@ task automatic test_merge_full();
       others_before++;
     check(others_before == 8, $sformatf(
           "round %0d: %0d reads of other lines commit before the ninth", round, others_before));
-    check(line_fetches(line, t0) == (round == 0 ? 1 : 2), $sformatf(
-          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, (round == 0 ? 1 : 2), $sformatf("round %0d", round));
     if (c.size() != 9) continue;
     for (int i = 1; i < 8; i++)
     expect_commit(c[i], OP_READ, round == 0 ? COMMIT_MERGED : COMMIT_FROM_FILL,
@@ -208,9 +210,7 @@ task automatic test_merge_ids();
     line_commits(start, line, c);
     check(c.size() == n, $sformatf(
           "round %0d: %0d commits of L for %0d requests", round, c.size(), n));
-    check(line_fetches(line, t0) == 1, $sformatf(
-          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, 1, $sformatf("round %0d", round));
     if (c.size() > 0)
       expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_MISS, $sformatf("round %0d primary", round));
     for (int i = 1; i < c.size(); i++)
@@ -258,9 +258,7 @@ task automatic test_merge_fill_error();
     check(b.expect_error, $sformatf("case %0d: B gets SLVERR", k));
     check(cw.expect_error, $sformatf("case %0d: C gets SLVERR", k));
     check(!d.expect_error && d.error_half == '0, $sformatf("case %0d: D gets OKAY", k));
-    check(line_fetches(line, t0) == 2, $sformatf(
-          "case %0d: L fetched %0d times, AR at %s", k, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, 2, $sformatf("case %0d", k));
     inval = find_commit(start, OP_FILL_INVAL, line);
     line_commits(start, line, c);
     for (int i = c.size() - 1; i >= 0; i--) if (c[i] == inval) c.delete(i);
@@ -386,9 +384,7 @@ task automatic test_merge_rearm();
     end
     wait_idle();
     line_commits(start, line, c);
-    check(line_fetches(line, t0) == (partial ? 2 : 1), $sformatf(
-          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, (partial ? 2 : 1), $sformatf("round %0d", round));
     check(c.size() == (partial ? 5 : 3), $sformatf("round %0d: %0d commits of L", round, c.size()));
     if (c.size() < 3) continue;
     expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_BYPASS, $sformatf("round %0d A", round));
@@ -430,9 +426,7 @@ task automatic test_merge_around();
     wait_idle();
     line_commits(start, line, c);
     w = write_event(line, t0);
-    check(line_fetches(line, t0) == 2, $sformatf(
-          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, 2, $sformatf("round %0d", round));
     check(w >= 0 && fetch_start(line, t0, 1) > u_mem.write_log[w].b_cycle, $sformatf(
           "round %0d: the second fetch follows the write's B", round));
     check(c.size() == 3, $sformatf("round %0d: %0d commits of L", round, c.size()));
@@ -544,9 +538,7 @@ task automatic test_merge_atomic();
     line_commits(start, line, c);
     x_at = round == 0 ? 1 : round == 1 ? 2 : 0;
     check(c.size() == x_at + 2, $sformatf("round %0d: %0d commits of L", round, c.size()));
-    check(line_fetches(line, t0) == (round == 0 ? 1 : round == 1 ? 3 : 2), $sformatf(
-          "round %0d: L fetched %0d times, AR at %s", round, line_fetches(line, t0),
-          fetch_cycles(line, t0)));
+    check_fetches(line, t0, (round == 0 ? 1 : round == 1 ? 3 : 2), $sformatf("round %0d", round));
     if (c.size() != x_at + 2) continue;
     case (round)
       0: begin

@@ -243,16 +243,7 @@ task automatic test_replay_pick_slot();
 
     line_commits(start, line, c);
     check(c.size() == 3, $sformatf("offset %0d: %0d commits of L", offset, c.size()));
-    check(line_fetches(line, t0) == 1, $sformatf(
-          "offset %0d: L fetched %0d times, AR at %s",
-          offset,
-          line_fetches(
-              line, t0
-          ),
-          fetch_cycles(
-              line, t0
-          )
-          ));
+    check_fetches(line, t0, 1, $sformatf("offset %0d", offset));
     if (c.size() != 3) continue;
     expect_commit(c[0], OP_READ, COMMIT_NEW, OUT_MISS, $sformatf("offset %0d A", offset));
     expect_commit(c[1], OP_READ, COMMIT_MERGED, OUT_HIT, $sformatf("offset %0d B", offset));

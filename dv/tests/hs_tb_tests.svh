@@ -22,6 +22,13 @@ task automatic check(bit ok, string what);
   end
 endtask
 
+// Policy 0's descriptor of a random feature, with random fields
+task automatic write_random_feature();
+  reg_write(reg_pol(0, POL_FEAT + 12'(4 * $urandom_range(9))),
+            feat_word(hs_feat_kind_e'($urandom_range(6)), $urandom_range(20), $urandom_range(15),
+                      $urandom_range(15), $urandom_range(1)));
+endtask
+
 task automatic cycles(int n);
   repeat (n) @(posedge clk);
 endtask
@@ -720,23 +727,7 @@ task automatic test_reprogram();
       cycles(300);
       case (k % 4)
         0: reg_write(reg_pol(0, POL_T_BYPASS), 32'($urandom_range(200)));
-        1:
-        reg_write(reg_pol(0, POL_FEAT + 12'(4 * $urandom_range(9))), feat_word(
-                  hs_feat_kind_e'($urandom_range(
-                      6
-                  )),
-                  $urandom_range(
-                      20
-                  ),
-                  $urandom_range(
-                      15
-                  ),
-                  $urandom_range(
-                      15
-                  ),
-                  $urandom_range(
-                      1)
-                  ));
+        1: write_random_feature();
         2: reg_write(REG_CTRL, 32'($urandom_range(1)));
         default: reg_write(reg_part(0), 32'($urandom_range(16'hffff)));
       endcase
