@@ -695,32 +695,16 @@ module tb;
       if (desc.first && !open_around(desc)) begin
         return 1'b0;
       end
-      f.set    = desc.set;
-      f.way    = desc.way;
-      f.beat   = desc.beat;
-      f.to_rdb = desc.to_rdb;
-      f.resp   = desc.resp;
-      f.data   = random_data();
-      f.around = 1'b1;
-      f.alu    = desc.alu;
-      f.wbb    = hs_wbb_idx_t'(around_wbb);
-      f.wslot  = hs_wslot_t'(around_slot);
-      f.atomic = desc.atomic;
-      if (desc.to_rdb) begin
-        f.rdb_row = hs_rdb_row_t'(around_row);
-      end
-      if (desc.alu && desc.match) begin
-        copy_compare(f.data, desc.atomic, wdb_data[around_slot][desc.beat]);
-      end
-      return 1'b1;
-    end
-    if (desc.to_rdb) begin
+      row = desc.to_rdb ? around_row : -1;
+    end else if (desc.to_rdb) begin
       row = find_free_rdb(-1);
       if (row < 0) begin
         return 1'b0;
       end
-      f.rdb_row     = hs_rdb_row_t'(row);
       rdb_busy[row] = 1'b1;
+    end
+    if (row >= 0) begin
+      f.rdb_row = hs_rdb_row_t'(row);
     end
     f.set    = desc.set;
     f.way    = desc.way;
@@ -729,6 +713,16 @@ module tb;
     f.to_rdb = desc.to_rdb;
     f.resp   = desc.resp;
     f.data   = random_data();
+    if (desc.around) begin
+      f.around = 1'b1;
+      f.alu    = desc.alu;
+      f.wbb    = hs_wbb_idx_t'(around_wbb);
+      f.wslot  = hs_wslot_t'(around_slot);
+      f.atomic = desc.atomic;
+      if (desc.alu && desc.match) begin
+        copy_compare(f.data, desc.atomic, wdb_data[around_slot][desc.beat]);
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -1288,13 +1282,28 @@ module tb;
     wait_idle("uncorrectable errors");
   endtask
 
+  // RDB beats or fills taken per cycle over a window, once the stream runs
+  task automatic stream_rate(bit fills, int unsigned window, string figure, string unit,
+                             string stream, string idle);
+    longint unsigned start_cycle;
+    longint unsigned start_count;
+    real             rate;
+    repeat (10) @(negedge clk);
+    start_cycle = cycle;
+    start_count = fills ? fills_taken : rdb_beats;
+    repeat (window) @(negedge clk);
+    rate = real'((fills ? fills_taken : rdb_beats) - start_count) / real'(cycle - start_cycle);
+    $display("%s: %0.3f %s per cycle", figure, rate, unit);
+    if (rate < 0.95) begin
+      $error("%s below one beat per cycle", stream);
+      errors++;
+    end
+    wait_idle(idle);
+  endtask
+
   // Streams read hits over all banks and fills into one bank, and measures
   // the RDB beats and fills taken per cycle.
   task automatic throughput();
-    longint unsigned start_cycle;
-    longint unsigned start_beats;
-    longint unsigned start_fills;
-    real             rate;
     for (int unsigned n = 0; n < 160; n++) begin
       int unsigned bank = n % NUM_DATA_BANKS;
       push_dop(make_dop(
@@ -1309,17 +1318,7 @@ module tb;
                0
                ));
     end
-    repeat (10) @(negedge clk);
-    start_cycle = cycle;
-    start_beats = rdb_beats;
-    repeat (128) @(negedge clk);
-    rate = real'(rdb_beats - start_beats) / real'(cycle - start_cycle);
-    $display("read hits: %0.3f RDB beats per cycle", rate);
-    if (rate < 0.95) begin
-      $error("read hit stream below one beat per cycle");
-      errors++;
-    end
-    wait_idle("read stream");
+    stream_rate(1'b0, 128, "read hits", "RDB beats", "read hit stream", "read stream");
 
     for (int unsigned n = 0; n < 256; n++) begin
       fill_script.push_back(make_fill(
@@ -1333,17 +1332,7 @@ module tb;
                             0
                             ));
     end
-    repeat (10) @(negedge clk);
-    start_cycle = cycle;
-    start_fills = fills_taken;
-    repeat (200) @(negedge clk);
-    rate = real'(fills_taken - start_fills) / real'(cycle - start_cycle);
-    $display("fills: %0.3f beats per cycle", rate);
-    if (rate < 0.95) begin
-      $error("fill stream below one beat per cycle");
-      errors++;
-    end
-    wait_idle("fill stream");
+    stream_rate(1'b1, 200, "fills", "beats", "fill stream", "fill stream");
   endtask
 
   function automatic void timing_clear();
