@@ -365,7 +365,6 @@ m65   rtl/hs_mshr_targets.sv  98    control  unit_mshr           killed
 m66   rtl/hs_regs.sv          217   data     unit_regs           killed
 m67   rtl/hs_regs.sv          891   control  unit_regs           killed
 m68   rtl/hs_repl_decide.sv   119   data     unit_repl           killed
-m69   rtl/hs_tag_queue.sv     225   control  unit_tag_pipe       killed
 m70   rtl/hs_tag_queue.sv     281   control  unit_tag_pipe       killed
 m71   rtl/hs_tag_select.sv    343   data     maint_lines         killed
 m72   rtl/hs_tag_select.sv    376   data     unit_tag_pipe       killed
