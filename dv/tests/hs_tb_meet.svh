@@ -77,7 +77,9 @@ endtask
 // while B's target may still be on its way into the list. B and C are reads
 // or partial writes of either half. A read C and a write B that reach the
 // bank together (C's last W beat one cycle after B's AR) may queue in
-// either order, and then the order is read from the commits.
+// either order, and then the order is read from the commits. The cycle of
+// an append shows at no port and in no commit, so the spacing of the two
+// appends is still taken from the MSHR file's append inputs.
 localparam int unsigned MEET_GAP_MAX = 7;
 
 task automatic test_meet_append_gap();
@@ -360,14 +362,55 @@ endtask
 // ways, full and partial writes and atomics, while R and B are held back in
 // phases, so that the RDB fills and the data banks back up. The model checks
 // every decision and the scoreboard every value.
+//
+// A data bank counts as busy in a cycle when it holds a credit of its tag
+// bank, as far as the commit record shows it. Every read, write and atomic
+// takes a credit at issue, four cycles before its commit, and holds it at
+// least until the commit. A hit and a miss with a dirty victim also send a
+// data operation, which holds its credit until the bank takes it off its
+// in-order queue, no earlier than the cycle after the commit and no earlier
+// than the end of the operation ahead of it. The bank's port is single, so a
+// victim readout (two rows) and an atomic (a read and a write of its row)
+// take it for two cycles at least, and every other operation for one. Other
+// data operations, fills and the bank's real times are not seen from
+// outside, so the count is a lower bound of the cycles in which the bank
+// owed work.
 localparam int unsigned BANKS_SETS = 8;
 localparam int unsigned BANKS_WARM = 6;
 
+function automatic int unsigned banks_all_busy(int start, longint first, longint last);
+  bit busy[NUM_DATA_BANKS][longint];
+  longint free_at[NUM_DATA_BANKS];
+  int unsigned n = 0;
+  foreach (free_at[d]) free_at[d] = -1;
+  for (int i = start; i < commit_log.size(); i++)
+  if (commit_log[i].op inside {OP_READ, OP_WRITE, OP_ATOMIC}) begin
+    hs_commit_t rec = commit_log[i];
+    int d = int'(rec.set[1:0]);
+    longint c = commit_cycle[i];
+    longint held_to = c;
+    bit victim = rec.outcome == OUT_MISS && rec.victim_valid && rec.victim_dirty;
+    if (rec.resp == RESP_OKAY && (rec.outcome == OUT_HIT || victim)) begin
+      held_to = (free_at[d] > c + 1) ? free_at[d] : c + 1;
+      free_at[d] = held_to + ((victim || rec.op == OP_ATOMIC) ? 2 : 1);
+    end
+    for (longint t = c - (PIPE_STAGES - 2); t <= held_to; t++) busy[d][t] = 1;
+  end
+  for (longint t = first; t <= last; t++) begin
+    bit all = 1;
+    for (int d = 0; d < NUM_DATA_BANKS; d++) if (!busy[d].exists(t)) all = 0;
+    if (all) n++;
+  end
+  return n;
+endfunction
+
 task automatic test_meet_banks(int unsigned count = 3000);
   int unsigned sets[BANKS_SETS];
-  int unsigned all_busy = 0;
+  int unsigned all_busy;
   int unsigned r_held = 0;
   int unsigned run_cycles = 0;
+  int run_log;
+  longint run_first;
   bit done = 0;
   for (int i = 0; i < BANKS_SETS; i++) sets[i] = (4 * (37 * i + 11) + i % 4) % NUM_SETS;
   reg_write(reg_part(1), 32'h0000_0003);
@@ -382,6 +425,8 @@ task automatic test_meet_banks(int unsigned count = 3000);
   void'(read_line(make_addr(t, sets[i]), sid_t'(t), make_user(16'h9400)));
   wait_idle();
 
+  run_log = commit_log.size();
+  run_first = cycle + 1;
   fork
     begin
       for (int i = 0; i < count; i++) begin
@@ -415,23 +460,18 @@ task automatic test_meet_banks(int unsigned count = 3000);
       done = 1;
     end
 
-    // Cycles in which both tag banks owe work to both of their data banks
     while (!done) begin
       @(posedge clk);
       run_cycles++;
       if (s_rvalid === 1'b1 && s_rready !== 1'b1) r_held++;
-      if (dut.u_tag_pipe.g_bank[0].u_bank.credit_q[0] != DATA_QUEUE_DEPTH &&
-          dut.u_tag_pipe.g_bank[0].u_bank.credit_q[1] != DATA_QUEUE_DEPTH &&
-          dut.u_tag_pipe.g_bank[1].u_bank.credit_q[0] != DATA_QUEUE_DEPTH &&
-          dut.u_tag_pipe.g_bank[1].u_bank.credit_q[1] != DATA_QUEUE_DEPTH)
-        all_busy++;
     end
   join
   u_req.rready_pct = 100;
   u_req.bready_pct = 100;
   wait_idle(200000);
+  all_busy = banks_all_busy(run_log, run_first, run_first + run_cycles - 1);
   $display(
-      "meet_banks: all four data banks owed work in %0d of %0d cycles, R held back in %0d, %0d atomic values checked",
+      "meet_banks: all four data banks held a credit, by the commit record, in at least %0d of %0d cycles, R held back in %0d, %0d atomic values checked",
       all_busy, run_cycles, r_held, sb.atomic_values_checked);
   // These two floors check the stimulus, not the slice
   check(all_busy * 10 >= run_cycles, "all four data banks owed work in a tenth of the cycles");
