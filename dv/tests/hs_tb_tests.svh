@@ -793,6 +793,7 @@ endtask
 `include "hs_tb_starve.svh"
 `include "hs_tb_edges.svh"
 `include "hs_tb_meet.svh"
+`include "hs_tb_release.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
 // runs from the one that knows its name. Verilator inlines every task into its
@@ -844,6 +845,7 @@ initial begin
   `HS_RUN_TESTS(run_starve_test)
   `HS_RUN_TESTS(run_edge_test)
   `HS_RUN_TESTS(run_meet_test)
+  `HS_RUN_TESTS(run_release_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end
