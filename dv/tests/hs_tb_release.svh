@@ -33,10 +33,15 @@ endtask
 // after a read T and a partial or full-line write after a write T, reaches
 // the bank from 3 cycles before that issue to 3 after it. D is appended or
 // finds the MSHR freed, and either way it commits after T, hits, and L is
-// fetched once. The scoreboard checks the data and the order of R and B
-// within ID x. mshr_free covers D from another ID. An atomic D is left out,
-// because AXI5 does not let an atomic take the ID of an outstanding
-// transaction, and T is outstanding until after the free.
+// fetched once. In the second form A is bypassed and B and T are reads
+// served from its fill, so the list empties and the MSHR frees as T
+// issues. D comes after the fill's first beat and is never served: a read
+// re-arms the MSHR or misses after the free and is bypassed, a write
+// allocates, and L is fetched again unless D writes the whole line. The
+// scoreboard checks the data and the order of R and B within ID x.
+// mshr_free covers D from another ID. An atomic D is left out, because
+// AXI5 does not let an atomic take the ID of an outstanding transaction,
+// and T is outstanding until after the free.
 localparam int RELEASE_AIM_FIRST = -9;
 localparam int RELEASE_AIM_LAST = 5;
 
@@ -51,73 +56,90 @@ task automatic release_free_chain(hs_addr_t l, int unsigned pc, sid_t id, bit wr
 endtask
 
 task automatic test_release_free_id();
-  longint replay_time[2];
+  longint replay_time[2][2];
   int round = 0;
   u_mem.read_latency = 40;
   u_mem.jitter = 0;
   u_mem.reorder = 0;
   set_backpressure(0);
 
-  // One chain of each kind without D gives the time from A's AR to T's issue
-  for (int w = 0; w < 2; w++) begin
-    hs_addr_t l = make_addr(1099, (302 + w) % NUM_SETS);
-    int start = commit_log.size();
-    int tc;
-    hs_txn a;
-    hs_txn t;
-    release_free_chain(l, 16'ha3f0 + 4 * w, 12'ha41, w, a, t);
-    wait_idle();
-    tc = release_commit_of(start, line_at(l), 16'ha3f2 + 4 * w);
-    check(tc >= 0, "release_free_id: T of the calibration chain commits");
-    replay_time[w] = (tc >= 0) ? commit_cycle[tc] - 4 - a.t_addr : 60;
-  end
+  for (int bypassed = 0; bypassed < 2; bypassed++) begin
+    bypass_all(bypassed);
 
-  for (int kind = 0; kind < 3; kind++) begin
-    edge_offsets_t seen = '0;
-    int unsigned appended = 0;
-    bit write_last = kind != 0;
-    for (int aim = RELEASE_AIM_FIRST; aim <= RELEASE_AIM_LAST; aim++) begin
-      hs_addr_t l = make_addr(1100 + round, (310 + 3 * round) % NUM_SETS);
-      hs_line_t line = line_at(l);
-      int unsigned pc = 16'ha400 + 4 * round;
-      sid_t id = sid_t'(12'ha41 + round % 8);
-      string what = $sformatf("release_free_id %s, aim %0d", kind_name(kind), aim);
+    // One chain of each kind without D gives the time from A's AR to T's
+    // issue
+    for (int w = 0; w < 2 - bypassed; w++) begin
+      hs_addr_t l = make_addr(1099 - bypassed, (302 + 2 * bypassed + w) % NUM_SETS);
       int start = commit_log.size();
-      longint t0 = cycle;
       int tc;
-      int dc;
       hs_txn a;
       hs_txn t;
-      hs_txn d;
-      release_free_chain(l, pc, id, write_last, a, t);
-      while (a.t_addr == 0) @(posedge clk);
-      while (cycle < a.t_addr + replay_time[write_last] + aim - release_latency(kind) - 1)
-        @(posedge clk);
-      d = kind_request(kind, l, id, make_user(pc + 3));
+      release_free_chain(l, 16'ha3f0 + 4 * w, 12'ha41, w, a, t);
       wait_idle();
-      round++;
-
-      tc = release_commit_of(start, line, pc + 2);
-      dc = release_commit_of(start, line, pc + 3);
-      check(tc >= 0 && commit_log[tc].merged && commit_log[tc].outcome == OUT_HIT, $sformatf(
-            "%s: T replays into the filled way", what));
-      check(dc > tc && commit_log[dc].outcome == OUT_HIT && commit_log[dc].op == request_op(d),
-            $sformatf("%s: D commits after T and hits, %s", what,
-                      (dc >= 0) ? commit_text(dc) : "no commit"));
-      check(line_fetches(line, t0) == 1, $sformatf("%s: L fetched %0d times", what,
-                                                  line_fetches(line, t0)));
-      if (tc < 0 || dc < 0) continue;
-      edge_offset_mark(seen, int'(release_arrival(d) - (commit_cycle[tc] - 4)));
-      if (commit_log[dc].merged) appended++;
-      if (verbose)
-        $display("%s: D reaches the bank %0d cycles after T's issue, %s", what,
-                 release_arrival(d) - (commit_cycle[tc] - 4), commit_text(dc));
+      tc = release_commit_of(start, line_at(l), 16'ha3f2 + 4 * w);
+      check(tc >= 0, "release_free_id: T of the calibration chain commits");
+      replay_time[bypassed][w] = (tc >= 0) ? commit_cycle[tc] - 4 - a.t_addr : 60;
     end
-    release_cover(seen, -3, 3, $sformatf("release_free_id: %s of T's ID around T's issue",
-                                         kind_name(kind)));
-    $display("release_free_id: %s appended in %0d of %0d rounds", kind_name(kind), appended,
-             RELEASE_AIM_LAST - RELEASE_AIM_FIRST + 1);
+
+    for (int kind = 0; kind < 3; kind++) begin
+      edge_offsets_t seen = '0;
+      int unsigned appended = 0;
+      bit write_last = kind != 0 && !bypassed;
+      string name = $sformatf("release_free_id: %s of T's ID, %s", kind_name(kind),
+                              bypassed ? "after served reads" : "after replays");
+      for (int aim = RELEASE_AIM_FIRST; aim <= RELEASE_AIM_LAST; aim++) begin
+        hs_addr_t l = make_addr(1100 + round, (310 + 3 * round) % NUM_SETS);
+        hs_line_t line = line_at(l);
+        int unsigned pc = 16'ha400 + 4 * round;
+        sid_t id = sid_t'(12'ha41 + round % 8);
+        string what = $sformatf("%s, aim %0d", name, aim);
+        int start = commit_log.size();
+        longint t0 = cycle;
+        int tc;
+        int dc;
+        hs_txn a;
+        hs_txn t;
+        hs_txn d;
+        release_free_chain(l, pc, id, write_last, a, t);
+        while (a.t_addr == 0) @(posedge clk);
+        while (cycle < a.t_addr + replay_time[bypassed][write_last] + aim - release_latency(kind) - 1)
+          @(posedge clk);
+        d = kind_request(kind, l, id, make_user(pc + 3));
+        wait_idle();
+        round++;
+
+        tc = release_commit_of(start, line, pc + 2);
+        dc = release_commit_of(start, line, pc + 3);
+        if (!bypassed) begin
+          check(tc >= 0 && commit_log[tc].merged && commit_log[tc].outcome == OUT_HIT, $sformatf(
+                "%s: T replays into the filled way", what));
+          check(dc > tc && commit_log[dc].outcome == OUT_HIT && commit_log[dc].op == request_op(d),
+                $sformatf("%s: D commits after T and hits, %s", what,
+                          (dc >= 0) ? commit_text(dc) : "no commit"));
+          check(line_fetches(line, t0) == 1, $sformatf("%s: L fetched %0d times", what,
+                                                      line_fetches(line, t0)));
+        end else begin
+          expect_commit(tc, OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, {what, ": T served"});
+          check(dc > tc && !commit_log[dc].from_fill && commit_log[dc].op == request_op(d) &&
+                commit_log[dc].outcome == ((kind == 0) ? OUT_BYPASS : OUT_MISS), $sformatf(
+                "%s: D commits after T, %s", what, (dc >= 0) ? commit_text(dc) : "no commit"));
+          check(line_fetches(line, t0) == ((kind == 2) ? 1 : 2), $sformatf(
+                "%s: L fetched %0d times, AR at %s", what, line_fetches(line, t0),
+                fetch_cycles(line, t0)));
+        end
+        if (tc < 0 || dc < 0) continue;
+        edge_offset_mark(seen, int'(release_arrival(d) - (commit_cycle[tc] - 4)));
+        if (commit_log[dc].merged) appended++;
+        if (verbose)
+          $display("%s: D reaches the bank %0d cycles after T's issue, %s", what,
+                   release_arrival(d) - (commit_cycle[tc] - 4), commit_text(dc));
+      end
+      release_cover(seen, -3, 3, {name, ", around T's issue"});
+      $display("%s: D appended in %0d of %0d rounds", name, appended,
+               RELEASE_AIM_LAST - RELEASE_AIM_FIRST + 1);
+    end
   end
+  bypass_all(0);
   check_counters();
 endtask
 
@@ -637,19 +659,20 @@ endtask
 // appends. Partition 1 has only way 0, and read A of L allocates way 0 of
 // its bank-0 set S and waits 150 cycles for its fill. A clean and invalidate
 // of S, way 0 is started once A has committed, so it waits for A's MSHR.
-// Then ten reads of L stay outstanding, a new one sent for every one
+// Then fourteen reads of L stay outstanding, a new one sent for every one
 // answered, and in most rounds full-line write misses to other bank-0 sets
 // rewrite their set rows, which keeps lookup slots closed in cycles in which
 // a replay of L could issue, so that appends of L get in between the
 // replays. The MSHR may take MSHR_TARGETS appends during the wait and then
 // none until the operation has issued, so no more than that many reads
 // commit as targets of A's MSHR, and the others issue as lookups after it
-// frees. The sweep must reach the stop, MSHR_TARGETS appends, in some round.
+// frees. The sweep must reach the stop in some round: MSHR_TARGETS appends,
+// with a later read of L at the bank before the MSHR's last target issued.
 // The appends are counted from the commits of merged targets on A's MSHR up
 // to the first lookup of L after A, and every read counted was sent after
 // the START. The completion bound does not cover requests during
 // maintenance, so the operation gets the limit of starve_maint_way.
-localparam int unsigned STOP_READS = 10;
+localparam int unsigned STOP_READS = 14;
 localparam int unsigned STOP_LATENCY = 150;
 localparam int unsigned STOP_ROUNDS = 6;
 
@@ -685,7 +708,9 @@ task automatic test_release_way_stop();
     bit stop = 0;
     bit error;
     bit [31:0] status;
+    int unsigned held = 0;
     hs_txn reads[$];
+    hs_txn sent_reads[$];
     hs_txn writes[$];
     hs_txn a;
 
@@ -708,6 +733,7 @@ task automatic test_release_way_stop();
           if (pending(reads) < STOP_READS) begin
             reads.push_back(read_half(l + hs_addr_t'(32 * (sent % 2)), sid_t'(12'hac1 + sent % 15),
                                       make_user(16'hbc01 + sent, 1)));
+            sent_reads.push_back(reads[$]);
             sent++;
           end
           @(posedge clk);
@@ -734,6 +760,9 @@ task automatic test_release_way_stop();
         stop = 1;
       end
     join
+    maint_wait(1, status, what);
+    maint_clear(what);
+    wait_idle();
 
     // Targets of A's MSHR up to the first lookup of L after A
     for (int i = ac + 1; i < commit_log.size(); i++) begin
@@ -754,11 +783,24 @@ task automatic test_release_way_stop();
       if (commit_log[i].line == line && commit_log[i].op == OP_READ && !commit_log[i].replay &&
           (mc < 0 || i < mc))
         later++;
+    // Reads of L that reached the bank while A's MSHR was live and were not
+    // appended to it
+    if (last_target >= 0)
+      foreach (sent_reads[k]) begin
+        int rc = release_commit_of(ac + 1, line, 16'hbc01 + k);
+        if (sent_reads[k].t_addr > 0 && release_arrival(sent_reads[k]) < commit_cycle[last_target] - 4 &&
+            rc >= 0 && !(commit_log[rc].merged && int'(commit_log[rc].mshr) == mshr))
+          held++;
+        if (verbose)
+          $display("%s: read %0d of L at the bank %0d, %s mshr %0d", what, k,
+                   release_arrival(sent_reads[k]), (rc >= 0) ? commit_text(rc) : "no commit",
+                   (rc >= 0) ? int'(commit_log[rc].mshr) : -1);
+      end
     if (appends > most) most = appends;
-    if (appends == MSHR_TARGETS) reached++;
+    if (appends == MSHR_TARGETS && held > 0) reached++;
     $display(
-        "%s: %0d appends to A's MSHR after the START, %0d reads of L issued as lookups before the operation, operation %s %0d cycles after START (limit %0d), %0d reads of L and %0d row writes sent",
-        what, appends, later, done_cycle >= 0 ? "done" : "still not done",
+        "%s: %0d appends to A's MSHR after the START, %0d reads of L at the bank before its last target issued and not appended, %0d reads of L issued as lookups before the operation, operation %s %0d cycles after START (limit %0d), %0d reads of L and %0d row writes sent",
+        what, appends, held, later, done_cycle >= 0 ? "done" : "still not done",
         (done_cycle >= 0) ? done_cycle - started : cycle - started, limit, sent, written);
     check(appends <= MSHR_TARGETS, $sformatf(
           "%s: A's MSHR took %0d appends while the operation waited", what, appends));
@@ -769,10 +811,6 @@ task automatic test_release_way_stop();
     if (mc >= 0)
       check(commit_log[mc].maint.by_way && commit_log[mc].way == 0, $sformatf(
             "%s: the operation acts on way 0 of S", what));
-
-    maint_wait(1, status, what);
-    maint_clear(what);
-    wait_idle();
   end
   $display("way_stop: the stop reached in %0d of %0d rounds, at most %0d appends during a wait",
            reached, STOP_ROUNDS, most);
