@@ -364,25 +364,47 @@ endtask
 // every decision and the scoreboard every value.
 //
 // A data bank counts as busy in a cycle when it holds a credit of its tag
-// bank, as far as the commit record shows it. Every read, write and atomic
-// takes a credit at issue, four cycles before its commit, and holds it at
-// least until the commit. A hit and a miss with a dirty victim also send a
-// data operation, which holds its credit until the bank takes it off its
-// in-order queue, no earlier than the cycle after the commit and no earlier
-// than the end of the operation ahead of it. The bank's port is single, so a
-// victim readout (two rows) and an atomic (a read and a write of its row)
-// take it for two cycles at least, and every other operation for one. Other
-// data operations, fills and the bank's real times are not seen from
-// outside, so the count is a lower bound of the cycles in which the bank
-// owed work.
+// bank, as far as the commit record and the data array's rules bound it.
+// Every read, write and atomic takes a credit at issue, four cycles before
+// its commit, and holds it at least until the commit. A hit and a miss with
+// a dirty victim also send a data operation, whose credit comes back one
+// cycle after its last row access issues. A bank issues one row access a
+// cycle at most, in queue order, and no earlier than the cycle after the
+// operation reaches it, so an operation's last access comes no earlier than
+// its own rows after the rows of the ones ahead of it: one for a hit or a
+// write-around copy, two for a victim readout and two for a full-line write
+// miss, which is the write miss that is not replayed later. Atomics may be
+// passed, so their rows are left out of that order. An atomic reads its row and writes it after the ALU, and a
+// second atomic of the bank reads only after the first one's write, at one
+// per five cycles at best, so an atomic's write comes at least four cycles
+// after its read and its read at least five after the bank's last atomic
+// read. Fills, scrubs and each access's waits for its ports are not seen
+// from outside, so the count is a lower bound of the cycles in which the
+// bank owed work.
 localparam int unsigned BANKS_SETS = 8;
 localparam int unsigned BANKS_WARM = 6;
 
 function automatic int unsigned banks_all_busy(int start, longint first, longint last);
   bit busy[NUM_DATA_BANKS][longint];
-  longint free_at[NUM_DATA_BANKS];
+  longint row_next[NUM_DATA_BANKS];
+  longint atomic_next[NUM_DATA_BANKS];
   int unsigned n = 0;
-  foreach (free_at[d]) free_at[d] = -1;
+  bit partial[int];
+  int missed[hs_line_t][$];
+  foreach (row_next[d]) begin
+    row_next[d] = -1;
+    atomic_next[d] = -1;
+  end
+
+  // Write misses that replay after their fill are partial writes
+  for (int i = start; i < commit_log.size(); i++) begin
+    hs_commit_t rec = commit_log[i];
+    if (rec.op != OP_WRITE) continue;
+    if (rec.outcome == OUT_MISS && (!rec.replay || rec.merged)) missed[rec.line].push_back(i);
+    else if (rec.replay && !rec.merged && missed.exists(rec.line) && missed[rec.line].size() > 0)
+      partial[missed[rec.line].pop_front()] = 1;
+  end
+
   for (int i = start; i < commit_log.size(); i++)
   if (commit_log[i].op inside {OP_READ, OP_WRITE, OP_ATOMIC}) begin
     hs_commit_t rec = commit_log[i];
@@ -390,9 +412,18 @@ function automatic int unsigned banks_all_busy(int start, longint first, longint
     longint c = commit_cycle[i];
     longint held_to = c;
     bit victim = rec.outcome == OUT_MISS && rec.victim_valid && rec.victim_dirty;
-    if (rec.resp == RESP_OKAY && (rec.outcome == OUT_HIT || victim)) begin
-      held_to = (free_at[d] > c + 1) ? free_at[d] : c + 1;
-      free_at[d] = held_to + ((victim || rec.op == OP_ATOMIC) ? 2 : 1);
+    bit hit = rec.outcome == OUT_HIT;
+    bit full_write = rec.op == OP_WRITE && rec.outcome == OUT_MISS && !partial.exists(i);
+    bit around = rec.op == OP_WRITE && rec.outcome == OUT_NOALLOC;
+    if (rec.resp == RESP_OKAY && hit && rec.op == OP_ATOMIC) begin
+      longint read_at = (atomic_next[d] > c + 1) ? atomic_next[d] : c + 1;
+      atomic_next[d] = read_at + 5;
+      held_to = read_at + 4;
+    end else if (rec.resp == RESP_OKAY && (hit || victim || full_write || around)) begin
+      longint first_row = (row_next[d] > c + 1) ? row_next[d] : c + 1;
+      int rows = (victim ? 2 : 0) + (full_write ? 2 : (hit || around) ? 1 : 0);
+      held_to = first_row + rows - 1;
+      row_next[d] = held_to + 1;
     end
     for (longint t = c - (PIPE_STAGES - 2); t <= held_to; t++) busy[d][t] = 1;
   end
