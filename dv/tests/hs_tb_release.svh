@@ -505,9 +505,9 @@ endtask
 
 // A predicted replay that waits for the prediction engine. Read A of L in a
 // bank-0 set S misses and read B of L is appended, so B replays after the
-// fill as a predicted operation. From before the fill, full-line write
-// hits to three other lines of S keep S's queue busy, one issuing whenever
-// the set is free, and in most rounds predicted reads to the sampled sets
+// fill as a predicted operation. From before the fill, six full-line write
+// hits to three other lines of S stay outstanding, so that one can issue
+// whenever the set is free, and in most rounds predicted reads to the sampled sets
 // of every policy, all in bank 1, keep training, which shares the engine
 // with predictions. Two rounds run without the training traffic for
 // comparison. B must commit within the wait that the specification gives a
@@ -516,7 +516,9 @@ endtask
 // the data array's budget T_D in front for the fill behind S's writes. The
 // write stream stops when B commits, or at twice that limit. The engine's
 // readiness shows at no port, so the sweep must show B held longer in some
-// round with training than in the rounds without it.
+// round with training than in the rounds without it. A predicted replay
+// goes ahead of the other bank for the prediction slot, so the training
+// reads cannot hold B through the slot.
 localparam int unsigned ENGINE_ROUNDS = 12;
 localparam int unsigned ENGINE_QUIET_ROUNDS = 2;
 localparam int unsigned ENGINE_WRITES = 6;
