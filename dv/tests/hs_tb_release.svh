@@ -36,12 +36,13 @@ endtask
 // fetched once. In the second form A is bypassed and B and T are reads
 // served from its fill, so the list empties and the MSHR frees as T
 // issues. D comes after the fill's first beat and is never served: a read
-// re-arms the MSHR or misses after the free and is bypassed, a write
-// allocates, and L is fetched again unless D writes the whole line. The
-// scoreboard checks the data and the order of R and B within ID x.
-// mshr_free covers D from another ID. An atomic D is left out, because
-// AXI5 does not let an atomic take the ID of an outstanding transaction,
-// and T is outstanding until after the free.
+// or an atomic re-arms the MSHR or misses after the free and is bypassed, a
+// write allocates, and L is fetched again unless D writes the whole line.
+// This form also sends D from another ID, and an atomic D. The scoreboard
+// checks the data and the order of R and B within ID x. mshr_free covers
+// D from another ID after replays. An atomic D of T's ID is left out,
+// because AXI5 does not let an atomic take the ID of an outstanding
+// transaction, and T is outstanding until after the free.
 localparam int RELEASE_AIM_FIRST = -9;
 localparam int RELEASE_AIM_LAST = 5;
 
@@ -81,12 +82,15 @@ task automatic test_release_free_id();
       replay_time[bypassed][w] = (tc >= 0) ? commit_cycle[tc] - 4 - a.t_addr : 60;
     end
 
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = 0; kind < 4; kind++)
+    for (int same = 0; same < 2; same++) begin
       edge_offsets_t seen = '0;
       int unsigned appended = 0;
       bit write_last = kind != 0 && !bypassed;
-      string name = $sformatf("release_free_id: %s of T's ID, %s", kind_name(kind),
-                              bypassed ? "after served reads" : "after replays");
+      string name = $sformatf("release_free_id: %s of %s ID, %s", kind_name(kind),
+                              same ? "T's" : "another", bypassed ? "after served reads" :
+                              "after replays");
+      if ((same && kind == 3) || (!same && !bypassed)) continue;
       for (int aim = RELEASE_AIM_FIRST; aim <= RELEASE_AIM_LAST; aim++) begin
         hs_addr_t l = make_addr(1100 + round, (310 + 3 * round) % NUM_SETS);
         hs_line_t line = line_at(l);
@@ -104,7 +108,7 @@ task automatic test_release_free_id();
         while (a.t_addr == 0) @(posedge clk);
         while (cycle < a.t_addr + replay_time[bypassed][write_last] + aim - release_latency(kind) - 1)
           @(posedge clk);
-        d = kind_request(kind, l, id, make_user(pc + 3));
+        d = kind_request(kind, l, same ? id : sid_t'(12'ha4e), make_user(pc + 3));
         wait_idle();
         round++;
 
@@ -121,7 +125,7 @@ task automatic test_release_free_id();
         end else begin
           expect_commit(tc, OP_READ, COMMIT_FROM_FILL, OUT_BYPASS, {what, ": T served"});
           check(dc > tc && !commit_log[dc].from_fill && commit_log[dc].op == request_op(d) &&
-                commit_log[dc].outcome == ((kind == 0) ? OUT_BYPASS : OUT_MISS), $sformatf(
+                commit_log[dc].outcome == ((kind == 0 || kind == 3) ? OUT_BYPASS : OUT_MISS), $sformatf(
                 "%s: D commits after T, %s", what, (dc >= 0) ? commit_text(dc) : "no commit"));
           check(line_fetches(line, t0) == ((kind == 2) ? 1 : 2), $sformatf(
                 "%s: L fetched %0d times, AR at %s", what, line_fetches(line, t0),
