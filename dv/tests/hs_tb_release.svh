@@ -151,12 +151,11 @@ endtask
 // buffer entry, which frees one cycle after its last W beat. In variant 0,
 // L is dirty in the only way of partition 1 and full-line write E of another
 // line of the set evicts it into a full entry, so the way is free again at
-// E's commit and D can allocate it, and memory answers the write one
-// cycle after its last W beat, so a forward taken just before the entry's
+// E's commit and D can allocate it, and memory answers each write within
+// two cycles of its last W beat, so a forward taken just before the entry's
 // AW lands around the writeback's B (design review row 5). In variant 1, a
 // partial write W of L in partition 4, which has no ways, is written around,
-// and its B comes in the cycle after its last W beat, so the entry frees and
-// the write ends together. D is a read, a partial or a full-line write or an
+// and its B comes as soon, so the entry frees and the write ends together. D is a read, a partial or a full-line write or an
 // atomic of another ID, or a read or write with the ID of E or W, and it
 // reaches the bank from 8 cycles before the release to 4 after it. An
 // atomic keeps to IDs of its own, as AXI5 requires.
