@@ -77,7 +77,9 @@ endtask
 // while B's target may still be on its way into the list. B and C are reads
 // or partial writes of either half. A read C and a write B that reach the
 // bank together (C's last W beat one cycle after B's AR) may queue in
-// either order, and then the order is read from the commits.
+// either order, and then the order is read from the commits. The cycle of
+// an append shows at no port and in no commit, so the spacing of the two
+// appends is still taken from the MSHR file's append inputs.
 localparam int unsigned MEET_GAP_MAX = 7;
 
 task automatic test_meet_append_gap();
@@ -360,14 +362,86 @@ endtask
 // ways, full and partial writes and atomics, while R and B are held back in
 // phases, so that the RDB fills and the data banks back up. The model checks
 // every decision and the scoreboard every value.
+//
+// A data bank counts as busy in a cycle when it holds a credit of its tag
+// bank, as far as the commit record and the data array's rules bound it.
+// Every read, write and atomic takes a credit at issue, four cycles before
+// its commit, and holds it at least until the commit. A hit and a miss with
+// a dirty victim also send a data operation, whose credit comes back one
+// cycle after its last row access issues. A bank issues one row access a
+// cycle at most, in queue order, and no earlier than the cycle after the
+// operation reaches it, so an operation's last access comes no earlier than
+// its own rows after the rows of the ones ahead of it: one for a hit or a
+// write-around copy, two for a victim readout and two for a full-line write
+// miss, which is the write miss that is not replayed later. Atomics may be
+// passed, so their rows are left out of that order. An atomic reads its row and writes it after the ALU, and a
+// second atomic of the bank reads only after the first one's write, at one
+// per five cycles at best, so an atomic's write comes at least four cycles
+// after its read and its read at least five after the bank's last atomic
+// read. Fills, scrubs and each access's waits for its ports are not seen
+// from outside, so the count is a lower bound of the cycles in which the
+// bank owed work.
 localparam int unsigned BANKS_SETS = 8;
 localparam int unsigned BANKS_WARM = 6;
 
+function automatic int unsigned banks_all_busy(int start, longint first, longint last);
+  bit busy[NUM_DATA_BANKS][longint];
+  longint row_next[NUM_DATA_BANKS];
+  longint atomic_next[NUM_DATA_BANKS];
+  int unsigned n = 0;
+  bit partial[int];
+  int missed[hs_line_t][$];
+  foreach (row_next[d]) begin
+    row_next[d] = -1;
+    atomic_next[d] = -1;
+  end
+
+  // Write misses that replay after their fill are partial writes
+  for (int i = start; i < commit_log.size(); i++) begin
+    hs_commit_t rec = commit_log[i];
+    if (rec.op != OP_WRITE) continue;
+    if (rec.outcome == OUT_MISS && (!rec.replay || rec.merged)) missed[rec.line].push_back(i);
+    else if (rec.replay && !rec.merged && missed.exists(rec.line) && missed[rec.line].size() > 0)
+      partial[missed[rec.line].pop_front()] = 1;
+  end
+
+  for (int i = start; i < commit_log.size(); i++)
+  if (commit_log[i].op inside {OP_READ, OP_WRITE, OP_ATOMIC}) begin
+    hs_commit_t rec = commit_log[i];
+    int d = int'(rec.set[1:0]);
+    longint c = commit_cycle[i];
+    longint held_to = c;
+    bit victim = rec.outcome == OUT_MISS && rec.victim_valid && rec.victim_dirty;
+    bit hit = rec.outcome == OUT_HIT;
+    bit full_write = rec.op == OP_WRITE && rec.outcome == OUT_MISS && !partial.exists(i);
+    bit around = rec.op == OP_WRITE && rec.outcome == OUT_NOALLOC;
+    if (rec.resp == RESP_OKAY && hit && rec.op == OP_ATOMIC) begin
+      longint read_at = (atomic_next[d] > c + 1) ? atomic_next[d] : c + 1;
+      atomic_next[d] = read_at + 5;
+      held_to = read_at + 4;
+    end else if (rec.resp == RESP_OKAY && (hit || victim || full_write || around)) begin
+      longint first_row = (row_next[d] > c + 1) ? row_next[d] : c + 1;
+      int rows = (victim ? 2 : 0) + (full_write ? 2 : (hit || around) ? 1 : 0);
+      held_to = first_row + rows - 1;
+      row_next[d] = held_to + 1;
+    end
+    for (longint t = c - (PIPE_STAGES - 2); t <= held_to; t++) busy[d][t] = 1;
+  end
+  for (longint t = first; t <= last; t++) begin
+    bit all = 1;
+    for (int d = 0; d < NUM_DATA_BANKS; d++) if (!busy[d].exists(t)) all = 0;
+    if (all) n++;
+  end
+  return n;
+endfunction
+
 task automatic test_meet_banks(int unsigned count = 3000);
   int unsigned sets[BANKS_SETS];
-  int unsigned all_busy = 0;
+  int unsigned all_busy;
   int unsigned r_held = 0;
   int unsigned run_cycles = 0;
+  int run_log;
+  longint run_first;
   bit done = 0;
   for (int i = 0; i < BANKS_SETS; i++) sets[i] = (4 * (37 * i + 11) + i % 4) % NUM_SETS;
   reg_write(reg_part(1), 32'h0000_0003);
@@ -382,6 +456,8 @@ task automatic test_meet_banks(int unsigned count = 3000);
   void'(read_line(make_addr(t, sets[i]), sid_t'(t), make_user(16'h9400)));
   wait_idle();
 
+  run_log = commit_log.size();
+  run_first = cycle + 1;
   fork
     begin
       for (int i = 0; i < count; i++) begin
@@ -415,23 +491,18 @@ task automatic test_meet_banks(int unsigned count = 3000);
       done = 1;
     end
 
-    // Cycles in which both tag banks owe work to both of their data banks
     while (!done) begin
       @(posedge clk);
       run_cycles++;
       if (s_rvalid === 1'b1 && s_rready !== 1'b1) r_held++;
-      if (dut.u_tag_pipe.g_bank[0].u_bank.credit_q[0] != DATA_QUEUE_DEPTH &&
-          dut.u_tag_pipe.g_bank[0].u_bank.credit_q[1] != DATA_QUEUE_DEPTH &&
-          dut.u_tag_pipe.g_bank[1].u_bank.credit_q[0] != DATA_QUEUE_DEPTH &&
-          dut.u_tag_pipe.g_bank[1].u_bank.credit_q[1] != DATA_QUEUE_DEPTH)
-        all_busy++;
     end
   join
   u_req.rready_pct = 100;
   u_req.bready_pct = 100;
   wait_idle(200000);
+  all_busy = banks_all_busy(run_log, run_first, run_first + run_cycles - 1);
   $display(
-      "meet_banks: all four data banks owed work in %0d of %0d cycles, R held back in %0d, %0d atomic values checked",
+      "meet_banks: all four data banks held a credit, by the commit record, in at least %0d of %0d cycles, R held back in %0d, %0d atomic values checked",
       all_busy, run_cycles, r_held, sb.atomic_values_checked);
   // These two floors check the stimulus, not the slice
   check(all_busy * 10 >= run_cycles, "all four data banks owed work in a tenth of the cycles");
