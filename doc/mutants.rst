@@ -291,6 +291,16 @@ bank. Under the row the lone invalidate's credit comes back after 3 cycles,
 the run falls one cycle further behind with each operation, and the read
 behind it writes its row after 10, so ``run.sh m90`` kills it.
 
+Row m69 left the table when the queue's append check came to read one mask
+of closed MSHRs (full, not valid or stopped), which rewrote its line. Rows
+m98 to m104 were drawn by ``draw.sh 8 BASE`` from the lines added for the
+registered MSHR flags of the queue entries, the writeback buffer's AW pick a
+cycle ahead and the replay's waiting report. It gave seven rows, because
+one unit had fewer new lines of one kind than its share of the eight. All seven were killed in their first run by the tests they
+were drawn with (``run.sh --record``). The data unit test now sends atomics,
+and on a copy with row m42 it stops on its own progress limit, although the
+row still names ``atomic_ops_hit``.
+
 Row m96 inverts the queue's eligibility of the cycle before in maintenance's
 choice of the unpredicted slot. On the queue's turn maintenance then takes that
 slot when the queue could have used it, and leaves it when the queue had
@@ -390,6 +400,13 @@ m94   rtl/hs_regs.sv          620   data     unit_regs           killed
 m95   rtl/hs_regs.sv          873   control  unit_regs           killed
 m96   rtl/hs_tag_select.sv    362   control  maint_flush_random  killed
 m97   rtl/hs_tag_select.sv    481   data     starve_flush_read   killed
+m98   rtl/hs_evict_wbb.sv     169   control  random              killed
+m99   rtl/hs_evict_wbb.sv     380   data     random              killed
+m100  rtl/hs_tag_issue.sv     67    control  unit_tag_pipe       killed
+m101  rtl/hs_tag_queue.sv     229   data     unit_tag_pipe       killed
+m102  rtl/hs_tag_queue.sv     255   control  unit_tag_pipe       killed
+m103  rtl/hs_tag_queue.sv     501   data     unit_tag_pipe       killed
+m104  rtl/hs_tag_queue.sv     502   control  unit_tag_pipe       killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
