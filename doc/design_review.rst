@@ -607,10 +607,14 @@ reproduced by a top-level test before it was fixed.
        there, and a list whose fill succeeds replays back to back ahead of
        appends and frees. The stop is needed only while the replays wait
        for a WBB index or a data queue credit and appends refill the list.
-       No test is known to reach that: a run of ``starve_maint_way`` with a
-       print added to a copy of the RTL counted no append during the wait,
-       and a trial with the WBB kept full by write-arounds froze the line's
-       writes as well, so the stop itself is not exercised.
+       A run of ``starve_maint_way`` with a print added to a copy of the
+       RTL counted no append during the wait. ``release_way_stop`` reaches
+       the stop: a clean and invalidate by set and way waits while the
+       way's MSHR takes appends, and in 3 of its 6 rounds the eighth append
+       is followed by 9 to 10 reads of the line that are held back. From the
+       ports a read held by the stop cannot be told from one held by a full
+       list, so the test checks the limit of 8 appends and the data, and
+       ``way_appends_in_limit`` checks the count.
    * - L14
      - The MSHR round budget R counts one cycle for each replay through the
        replay port, and the MSHR proof takes every replay in the cycle it is
