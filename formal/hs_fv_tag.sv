@@ -476,10 +476,11 @@ module hs_fv_tag
 `ifdef HS_FV_QUEUE
   // Queue budget. The solver picks one push to follow. While it waits, no
   // drain, re-seed, maintenance or replay starts, no MSHR, OWT entry or
-  // write-around holds its line, and the bank holds every reservation and
-  // credit. Later pushes to its bank are free.
+  // write-around holds its line, no older entry that guards it waits for a
+  // write-around, and the bank holds every reservation and credit. Later
+  // pushes to its bank are free.
   localparam int unsigned AGE_W = 9;
-  localparam int unsigned QUEUE_GAP = PIPE_STAGES + 3;
+  localparam int unsigned QUEUE_GAP = PIPE_STAGES + 4;
 `ifdef HS_FV_TRACK1
   localparam int unsigned TRACK_BANK = 1;
 `else
@@ -501,6 +502,9 @@ module hs_fv_tag
   logic [REQ_QUEUE_DEPTH-1:0]              mshr_live    [NUM_TAG_BANKS];
   logic [REQ_QUEUE_DEPTH-1:0]              owt_live     [NUM_TAG_BANKS];
   logic [REQ_QUEUE_DEPTH-1:0]              around       [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              around_held  [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              starved      [NUM_TAG_BANKS];
+  logic [REQ_QUEUE_DEPTH-1:0]              guard_free   [NUM_TAG_BANKS];
   logic [REQ_QUEUE_DEPTH-1:0]              credit_ok    [NUM_TAG_BANKS];
   logic [REQ_QUEUE_DEPTH-1:0]              valid_q      [NUM_TAG_BANKS];
   logic [REQ_QUEUE_DEPTH-1:0]              older        [NUM_TAG_BANKS];
@@ -511,12 +515,17 @@ module hs_fv_tag
   logic                                    track_around;
   logic                                    track_credit;
 
-  for (genvar b = 0; b < NUM_TAG_BANKS; b++) begin : g_queue
+  // Only the followed bank's queue is read, so the other bank's logic, whose
+  // outputs the task cuts, stays out of the properties' cone
+  for (genvar b = TRACK_BANK; b <= TRACK_BANK; b++) begin : g_queue
     assign push_slot[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.push_slot;
     assign pop_vec[b]     = u_pipe.g_bank[b].u_bank.u_select.u_queue.pop_vec;
     assign mshr_live[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.mshr_live;
     assign owt_live[b]    = u_pipe.g_bank[b].u_bank.u_select.u_queue.owt_live;
     assign around[b]      = u_pipe.g_bank[b].u_bank.u_select.u_queue.around;
+    assign around_held[b] = u_pipe.g_bank[b].u_bank.u_select.u_queue.around_held;
+    assign starved[b]     = u_pipe.g_bank[b].u_bank.u_select.u_queue.starved;
+    assign guard_free[b]  = u_pipe.g_bank[b].u_bank.u_select.u_queue.guard_free;
     assign credit_ok[b]   = u_pipe.g_bank[b].u_bank.u_select.u_queue.credit_ok;
     assign valid_q[b]     = u_pipe.g_bank[b].u_bank.u_select.u_queue.valid_q;
     assign older[b]       = u_pipe.g_bank[b].u_bank.u_select.u_queue.older_q[track_slot_q];
@@ -524,11 +533,11 @@ module hs_fv_tag
     assign data_credit[b] = u_pipe.g_bank[b].u_bank.credit_ok;
   end
 
-  assign track_push = !tracking_q && track_i && req_valid_i[track_bank_i] &&
-      req_ready[track_bank_i];
-  assign track_pop = tracking_q && pop_vec[track_bank_q][track_slot_q];
-  assign older_pop = (pop_vec[track_bank_q] & older[track_bank_q] & valid_q[track_bank_q]) != '0;
-  assign older_left = $countones(older[track_bank_q] & valid_q[track_bank_q]);
+  assign track_push = !tracking_q && track_i && req_valid_i[TRACK_BANK] &&
+      req_ready[TRACK_BANK];
+  assign track_pop = tracking_q && pop_vec[TRACK_BANK][track_slot_q];
+  assign older_pop = (pop_vec[TRACK_BANK] & older[TRACK_BANK] & valid_q[TRACK_BANK]) != '0;
+  assign older_left = $countones(older[TRACK_BANK] & valid_q[TRACK_BANK]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -540,7 +549,7 @@ module hs_fv_tag
     end else if (track_push) begin
       tracking_q   <= 1'b1;
       track_bank_q <= track_bank_i;
-      track_slot_q <= push_slot[track_bank_i];
+      track_slot_q <= push_slot[TRACK_BANK];
       age_q        <= '0;
       gap_q        <= '0;
     end else if (tracking_q) begin
@@ -556,10 +565,10 @@ module hs_fv_tag
     end
   end
 
-  assign track_mshr   = mshr_live[track_bank_q][track_slot_q];
-  assign track_owt    = owt_live[track_bank_q][track_slot_q];
-  assign track_around = around[track_bank_q][track_slot_q];
-  assign track_credit = credit_ok[track_bank_q][track_slot_q];
+  assign track_mshr   = mshr_live[TRACK_BANK][track_slot_q];
+  assign track_owt    = owt_live[TRACK_BANK][track_slot_q];
+  assign track_around = around_held[TRACK_BANK][track_slot_q];
+  assign track_credit = credit_ok[TRACK_BANK][track_slot_q];
 
   // One bank is followed per task. The other bank's outputs are cut to free
   // values in the task's script, except that its walk ends with ours, since
@@ -583,15 +592,26 @@ module hs_fv_tag
       assume (!track_mshr && !track_owt && !track_around);
 
       // Older entries of its line see the same tables. The tables here are
-      // free and may change under a waiting entry, so we state it.
+      // free and may change under a waiting entry, so we state it. The
+      // write-around is taken as the kept flags see it, which is hold rule 4
+      // with the end of the entry seen a cycle late. The WBB's write-around
+      // bits are free here, so the kept flag alone could hold an entry
+      // after every allocation of its line.
       for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
-        if (same_line[track_bank_q][i] && valid_q[track_bank_q][i]) begin
-          assume (!mshr_live[track_bank_q][i] && !owt_live[track_bank_q][i] &&
-                  !around[track_bank_q][i]);
+        if (same_line[TRACK_BANK][i] && valid_q[TRACK_BANK][i]) begin
+          assume (!mshr_live[TRACK_BANK][i] && !owt_live[TRACK_BANK][i] &&
+                  !around_held[TRACK_BANK][i]);
+        end
+
+        // An older entry that guards the followed one does not wait for a
+        // write-around of its line, which would hold both until its AW
+        if (older[TRACK_BANK][i] && valid_q[TRACK_BANK][i] && starved[TRACK_BANK][i] &&
+            guard_free[TRACK_BANK][i]) begin
+          assume (!around_held[TRACK_BANK][i]);
         end
       end
-      assume (track_credit && mshr_rsv_valid[track_bank_q] && wbb_rsv_valid_i[track_bank_q]);
-      assume (data_credit[track_bank_q] == '1);
+      assume (track_credit && mshr_rsv_valid[TRACK_BANK] && wbb_rsv_valid_i[TRACK_BANK]);
+      assume (data_credit[TRACK_BANK] == '1);
       assume (pred_ready_i);
     end
   end
@@ -603,7 +623,8 @@ module hs_fv_tag
   // read T (line 0, set 0) is pushed while write X of set 0 issues, write Q
   // of set 2 issues three cycles later, and S's MSHR frees in the next cycle.
   // S then holds T back as a starved entry while Q holds set 2, and when the
-  // set is free bank 1 takes the prediction slot.
+  // set is free bank 1 takes the prediction slot. S issues in cycle 25 with
+  // the gap at QUEUE_GAP, so the budget's gap is reached.
   logic           [5:0] case_cycle_q;
   hs_tag_commit_t       case_commit;
 
@@ -669,6 +690,9 @@ module hs_fv_tag
       endcase
     end
   end
+
+  queue_case_gap_reached :
+  assert property (@(posedge clk_i) !rst_ni || (case_cycle_q != 6'd25) || (32'(gap_q) == QUEUE_GAP));
 `endif
 
   // Each older entry that leaves buys QUEUE_GAP + 1 cycles, so the age stays
@@ -682,20 +706,79 @@ module hs_fv_tag
   assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(age_q) <= QUEUE_BOUND));
 
   // No request of the followed one's set issues after it while it waits,
-  // because the followed request or an older one of its line would be
-  // eligible first. An operation that holds its set in stage s therefore
-  // issued no later than the last reset of the gap.
-  logic [HOLD_STAGES-1:0] track_held;
-  logic [HOLD_STAGES-1:0] track_busy;
+  // because the followed request or the oldest entry of its line would be
+  // eligible first. An operation that holds that set in stage s therefore
+  // issued no later than the last reset of the gap. Every entry of the set
+  // has the same hold flag for a stage in use, the commit stage included,
+  // which the queue tasks' cut commit record leaves out of the queue
+  // helpers below.
+  logic    [REQ_QUEUE_DEPTH-1:0][HOLD_STAGES-1:0] queue_held;
+  hs_req_t [REQ_QUEUE_DEPTH-1:0]                  queue_req;
+  logic    [    HOLD_STAGES-1:0]                  track_held;
+  logic    [    HOLD_STAGES-1:0]                  track_busy;
+  logic    [    HOLD_STAGES-1:0]                  set_agrees;
 
-  assign track_held = u_pipe.g_bank[TRACK_BANK].u_bank.u_select.u_queue.held_q[track_slot_q];
+  assign queue_held = u_pipe.g_bank[TRACK_BANK].u_bank.u_select.u_queue.held_q;
+  assign queue_req  = u_pipe.g_bank[TRACK_BANK].u_bank.u_select.u_queue.req_q;
+  assign track_held = queue_held[track_slot_q];
   assign track_busy = u_pipe.g_bank[TRACK_BANK].u_bank.busy_valid;
+
+  always_comb begin
+    set_agrees = '1;
+    for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+      if (valid_q[TRACK_BANK][i] &&
+          (line_set(queue_req[i].line) == line_set(queue_req[track_slot_q].line))) begin
+        set_agrees &= ~(queue_held[i] ^ track_held);
+      end
+    end
+  end
+
+  helper_set_held :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || ((set_agrees | ~track_busy) == '1));
+
+  // Queued lines keep to the tags that the harness pushes, which spares the
+  // solver the upper bits of every line compare
+  logic span_ok;
+
+  always_comb begin
+    span_ok = 1'b1;
+    for (int unsigned i = 0; i < REQ_QUEUE_DEPTH; i++) begin
+      if (valid_q[TRACK_BANK][i]) begin
+        span_ok &= queue_req[i].line[LINE_W-1:SET_W+TAG_SPAN_W] == '0;
+      end
+    end
+  end
+
+  helper_queue_span :
+  assert property (@(posedge clk_i) !rst_ni || span_ok);
 
   for (genvar s = 0; s < HOLD_STAGES; s++) begin : g_hold_helper
     helper_hold_before_gap :
     assert property (@(posedge clk_i) !rst_ni || !tracking_q || !(track_held[s] && track_busy[s])
                      || (32'(gap_q) <= s));
+
+    // Younger lookups issue only while that set is held, so every operation
+    // in the pipeline issued within the first four cycles of the gap, and
+    // the last lookup slot that one of them closes falls on gap 6
+    helper_stage_in_gap :
+    assert property (@(posedge clk_i) !rst_ni || !tracking_q || !track_busy[s]
+                     || (32'(gap_q) <= s + HOLD_STAGES));
   end
+
+  // From gap 8 the pipeline is empty and the lookup slot open, so the
+  // followed request or the oldest entry that guards it is eligible. Only
+  // the other bank's turn at the prediction slot keeps it out, and the turn
+  // then passes to this bank.
+  logic track_prio;
+
+  assign track_prio = u_pipe.u_issue.prio_q == 1'(TRACK_BANK);
+
+  helper_gap_turn :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(gap_q) != QUEUE_GAP)
+                   || track_prio);
+  helper_maint_idle :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q
+                   || !u_pipe.g_bank[TRACK_BANK].u_bank.u_select.maint_valid_q);
 
   helper_track_bank :
   assert property (@(posedge clk_i) !rst_ni || !tracking_q || (track_bank_q == 1'(TRACK_BANK)));
