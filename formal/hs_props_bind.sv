@@ -1166,8 +1166,8 @@ bind hs_tag_bank hs_tag_bank_props u_tag_bank_props (
 );
 
 bind hs_tag_select hs_tag_queue_props #(
-    .QUEUE_BOUND(hs_pkg::REQ_QUEUE_DEPTH * (hs_pkg::PIPE_STAGES + 4) - 1),
-    .QUEUE_GAP  (hs_pkg::PIPE_STAGES + 3)
+    .QUEUE_BOUND(hs_pkg::REQ_QUEUE_DEPTH * (hs_pkg::PIPE_STAGES + 5) - 1),
+    .QUEUE_GAP  (hs_pkg::PIPE_STAGES + 4)
 ) u_tag_queue_props (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
