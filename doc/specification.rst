@@ -2009,10 +2009,11 @@ T\ :sub:`T`, and a write-around adds T\ :sub:`WB` before its B.
      - Budget in cycles
    * - AR handshake to the bank queue, or last W beat to the bank queue
      - 3 for a read, 2 for a write
-   * - Bank queue to issue (T\ :sub:`Q`), while its line has no MSHR, OWT
-       entry or write-around, the prediction engine is ready and no replay
-       is offered
-     - REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 + W\ :sub:`Q` = 143 +
+   * - Bank queue to issue (T\ :sub:`Q`), while hold rules 3 and 4 find no
+       MSHR, OWT entry or write-around of its line, no older entry that
+       guards it under the pass limit waits for a write-around of its own
+       line, the prediction engine is ready and no replay is offered
+     - REQ_QUEUE_DEPTH (PIPE_STAGES + 5) - 1 + W\ :sub:`Q` = 159 +
        W\ :sub:`Q`, where W\ :sub:`Q` is the wait for reservations and
        credits given below, 0 while the bank holds an MSHR and a WBB
        reservation and both data queue credits
@@ -2150,12 +2151,38 @@ T\ :sub:`Q` counts the lookups that can issue from the request's queue
 before it: the older entries, at most REQ_QUEUE_DEPTH - 1 of them, and at
 most QUEUE_PASS_LIMIT younger ones ("Pass limit"). While the bank holds every
 reservation and credit, the request or an older entry leaves within
-PIPE_STAGES + 3 = 8 cycles of the last one to leave, because an older entry
-of the same set holds the set for 4 cycles after it issues and the tag
-writes of requests that issued meanwhile can close the lookup slot for up to
-2 more. Each leaves once, which gives the 143 cycles. Each lookup ahead of
-the request can also take a reservation or a credit that the request then
-waits for, and so can those that issued before it arrived. Once the limit is
+G = PIPE_STAGES + 4 = 9 cycles of the last one to leave (the gap), and each
+leaves once, so the request waits at most REQ_QUEUE_DEPTH (G + 1) - 1 = 159
+cycles. We call the cycle after that last issue, or after the push, gap 0:
+
+* An operation of the request's set that issued by then holds the set
+  until gap 3. No younger lookup of the set issues while the request waits.
+  While the set is held it is held for them too, and otherwise the request,
+  or the oldest entry of its line, is eligible unless the lookup slot is
+  closed or a starved entry guards it, which stops the younger lookup as
+  well.
+* Younger lookups of other sets can therefore issue only in gaps 0 to 3.
+  Each may close the lookup slot three cycles later, the last on gap 6,
+  and each holds its own set until gap 7 at the latest.
+* An older entry that has been passed QUEUE_PASS_LIMIT times guards the
+  request from the cycle its own line is free, and until it has issued only
+  it and older entries issue lookups. Its line may come free while a
+  younger lookup of its set, which issued ahead of it in gap 3 while an
+  MSHR or an OWT entry held its line, still holds the set until gap 7.
+* At gap 8 the pipeline is empty and the slot open, so the request or the
+  oldest entry that guards it is eligible. A predicted one may still lose
+  the prediction slot to the other bank, which has priority in every other
+  cycle, so it or an older entry issues at gap 9 at the latest.
+
+An earlier count gave 8 cycles (143 in all) and left out the guard in the
+third case, which a bounded run in the formal proof document reaches with a
+gap of 9. A guard that waits for a write-around of its own line holds the
+request until that write-around's AW goes out, which T\ :sub:`Q` does not
+count, so the bound excludes it.
+
+Each lookup ahead of the request can also take a reservation or a credit
+that the request then waits for, and so can those that issued before it
+arrived. Once the limit is
 reached no younger lookup takes one, and maintenance is excluded, so the
 bank needs at most REQ_QUEUE_DEPTH + QUEUE_PASS_LIMIT of each kind. Every
 MSHR that is busy in some cycle frees within T\ :sub:`M` of it, and a free
