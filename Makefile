@@ -84,13 +84,13 @@ FORMAL_LIMIT.tag.bmc     := 1500
 FORMAL_LIMIT.tag.cover   := 450
 FORMAL_LIMIT.tag.prove   := 600
 FORMAL_LIMIT.tag.rows    := 120
-# Run by hand only: the bank queue proofs take 8 to 9 minutes for the rules
-# alone, and the file-free allocation rule takes about 31 minutes
+# Run by hand only: the bank queue's gap tasks take 12 to 31 minutes, and the
+# file-free allocation rule takes about 31 minutes
 FORMAL_LIMIT.tag.queue0_rules := 1800
-FORMAL_LIMIT.tag.queue0       := 3600
+FORMAL_LIMIT.tag.queue0       := 5600
 FORMAL_LIMIT.tag.queue0_age   := 300
 FORMAL_LIMIT.tag.queue1_rules := 1800
-FORMAL_LIMIT.tag.queue1       := 3600
+FORMAL_LIMIT.tag.queue1       := 5600
 FORMAL_LIMIT.tag.queue1_age   := 300
 # Run by hand only: a directed bounded run that reaches the queue gap in a
 # fixed cycle, which an RTL change of a cycle would move

@@ -71,16 +71,18 @@ further.
      - smtbmc (Bitwuzla), k-induction, depth 8
      - proved
    * - A queued request that waits without a hazard of its line or a
-       missing credit reaches issue within 143 cycles of its push
-       (``queue_wait_bound``), because within 8 cycles either it or an older
+       missing credit reaches issue within 159 cycles of its push
+       (``queue_wait_bound``), because within 9 cycles either it or an older
        entry of its queue leaves (``queue_wait_gap``). The budget and its
        conditions are given below, under `Completion bound`_
-     - ``hs_fv_tag`` (``queue0`` and ``queue1`` tasks, one bank each,
-       without the MSHR file)
-     - smtbmc (Yices), k-induction, depth 8, with helper invariants, and
-       a directed bounded run of 27 cycles (``queue_case`` task)
-     - fails: the gap reaches 9 in the directed run, so neither property
-       is proved (see `Bank queue budget`_)
+     - ``hs_fv_tag`` (``queue0`` and ``queue1`` tasks with their
+       ``_rules`` and ``_age`` parts, one bank each, without the MSHR file)
+     - smtbmc (Bitwuzla), k-induction, depth 2, with helper invariants, in
+       three parts that compose, and a directed bounded run of 27 cycles
+       (``queue_case`` task, smtbmc with Yices)
+     - proved for every reachable state in both banks, with the bank
+       holding every reservation and credit (run by hand, not in ``make
+       formal``). The directed run reaches the gap of 9
    * - Every operation that issues commits exactly 4 cycles later
        (``PIPE_STAGES - 1``) with the line it issued with, and nothing else
        commits
@@ -271,7 +273,9 @@ Anything not listed here is a free input, including the whole configuration
    are checked in simulation (see `Properties in simulation`_).
 
    The ``queue0`` and ``queue1`` tasks use 2 tags per set and add the
-   conditions of the queue budget (see `Bank queue budget`_). Each follows a
+   conditions of the queue budget (see `Bank queue budget`_), among them
+   that no older entry which guards the followed request under the pass
+   limit waits for a write-around of its own line. Each follows a
    request of one bank. Its script cuts every output of the other bank to a
    free value, so the other bank may offer any request, predicted or not, in
    any cycle. Two rules of the RTL are kept as assumptions on the cut values:
@@ -480,20 +484,18 @@ Anything not listed here is a free input, including the whole configuration
 Not proved
 ----------
 
-* The queue budget T\ :sub:`Q` is stated but not proved, and the gap
-  G = 8 that it is built on does not hold. The ``queue_case`` task is a
-  bounded run of 27 cycles from reset whose stimulus is fixed, and it fails
-  ``queue_wait_gap`` with a gap of 9 (see `Bank queue budget`_). The
-  ``queue0`` and ``queue1`` tasks therefore cannot pass as they stand. Run
-  at depth 3, the induction step of ``queue0`` failed ``queue_wait_gap``
-  within 20 seconds on a state that no reset reaches, with the gap at 7 and
-  the lookup slot closed by an operation that had issued at gap 4. A helper
-  that bounds the gap by each stage's issue would rule that state out, but
-  was not added, because the property itself fails. Earlier step runs at
-  depth 8 were stopped by their limit of 30 minutes of processor time, and
-  PDR on the old ``queue`` task had no result after 21 and 30 minutes.
-  ``queue1`` has not been run. The simulation binds check the gap and the
-  bound on every queue entry.
+* The queue budget is proved with the bank holding every reservation and
+  credit. The wait W\ :sub:`Q` for them is counted by hand in the
+  specification and not proved, and neither is the wait behind a guard
+  that waits for a write-around of its own line, which the budget
+  excludes. The queue tasks run by hand and are not in ``make formal``
+  (see `Running the proofs`_). No bounded run with free stimulus goes past
+  the gap. Run by hand on ``queue0``, abc bmc3 had reached 11 cycles after
+  92 s, each cycle taking about twice the one before, and a request pushed
+  after the walk reaches gap 9 no earlier than cycle 13, so the run was
+  stopped. The gap of 9 is reached only in the directed ``queue_case``
+  task, whose stimulus is fixed, and there with an MSHR that the cut commit
+  record allocates.
 * The whole slice is not run through a proof. The data array, prediction
   engine and register file have no formal harness, and the ingress has
   harnesses of its B and R channels only, not of the way in.
@@ -683,10 +685,10 @@ every reachable state. The parts stand as follows:
      - none
      - not proved
    * - Bank queue to issue (T\ :sub:`Q`), under the conditions below
-     - 143
+     - 159
      - ``hs_fv_tag`` (``queue_wait_bound``)
-     - stated and checked in simulation, not proved (the gap G = 8 that
-       it is built on fails in the directed run ``queue_case``)
+     - proved with every reservation and credit held, k-induction at depth 2
+       in three parts a bank, run by hand (W\ :sub:`Q` counted by hand)
    * - Issue to commit
      - 4, exactly
      - ``hs_fv_tag`` (``commit_after_issue``)
@@ -727,10 +729,11 @@ a dirty victim's writeback adds nothing to the request that evicted it.
 The slice testbench checks the composed bound on every request of every
 top-level test, at the size of the build under test and with its models' own
 bounds (``dv/tb/hs_tb_bound.sv``). The models cap every run of low ready and
-every memory wait, and the bank queue, whose stated budget is not proved and
-holds only under conditions that the tests do not keep, takes the interim
-budget given in the specification's section "Completion bound of
-the proof build". A request that passes its bound fails the test.
+every memory wait, and the bank queue, whose stated budget holds only under
+conditions that the tests do not keep and whose wait W\ :sub:`Q` for
+reservations and credits is counted by hand, takes the interim budget given
+in the specification's section "Completion bound of the proof build". A
+request that passes its bound fails the test.
 
 MSHR and target budgets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -802,81 +805,47 @@ Bank queue budget
 The ``queue0`` and ``queue1`` tasks follow one request of bank 0 or bank 1
 from its push into its bank queue. We count the cycles since the request or
 an older entry of its queue last left, or since its push (the gap), and
-assert that the gap never passes G = PIPE_STAGES + 3 = 8. By hand, say an
-older entry of the followed request's set issues in cycle e, so that the gap
-is 0 in cycle e + 1. That entry holds the set while the gap is 0 to 3.
-Requests of other sets may issue meanwhile, and each closes the lookup slot
-three cycles later, in its decide cycle, if it may write its tag row. A
-closed slot lets nothing
-enter lookup, so at most three closures follow one another, and they fall on
-gaps 4 to 6. No younger request of the same set can pass the followed one,
-because it would need the set free and the slot open, and then the followed
-request, or the oldest entry of its line, is eligible first. At gap 7 the
-request is eligible, and a predicted request may still lose the prediction
-slot to the other bank, whose priority alternates with ours. At gap 8 it or
-an older entry issues. The gap therefore reaches 8 in the cycle of that
-issue and never passes it. An earlier hand count took the closures to last
-2 cycles and found a cycle to spare, but the bound is the same. A queue
-holds at most REQ_QUEUE_DEPTH - 1 older entries and each leaves only once,
-so the wait is at most
+assert that the gap never passes G = PIPE_STAGES + 4 = 9
+(``queue_wait_gap``). Say the last of those events is in cycle e, so that
+the gap is 0 in cycle e + 1. The count follows the issue rules of the bank:
 
-   T\ :sub:`Q` = REQ_QUEUE_DEPTH (G + 1) - 1 = 16 x 9 - 1 = 143 cycles.
+* An operation that issued by cycle e holds its set for 4 cycles, so the
+  followed request's set is free from gap 4. No younger lookup of that set
+  can issue while the request waits. While the set is held it is held for
+  the younger one too, and once it is free the followed request, or the
+  oldest entry of its line, is eligible unless the lookup slot is closed or
+  a starved entry guards it. Both stop the younger lookup as well, and the
+  issue select never lets a younger lookup pass an eligible older one.
+* Younger lookups of other sets can therefore issue only in gaps 0 to 3.
+  Each may close the lookup slot three cycles later, in its decide cycle,
+  so the last closed slot falls on gap 6, and each holds its own set until
+  gap 7 at the latest. From gap 8 the pipeline is empty.
+* An older entry S that has been passed ``QUEUE_PASS_LIMIT`` times guards
+  the request from the cycle its own line is free, and then only S and
+  entries older than it issue lookups. S may still wait for its own set,
+  which a younger lookup that issued in gap 3, while S's line had an MSHR
+  or an OWT entry, holds until gap 7.
+* At gap 8 the slot is open and the followed request or the oldest entry
+  that guards it is eligible. A predicted one may lose the prediction slot
+  to the other bank, whose priority alternates with ours, so it or an older
+  entry issues at gap 9 at the latest.
 
-The harness asserts the gap, the age bound, and the relation that carries
-one to the other (age + older entries x (G + 1) <= (REQ_QUEUE_DEPTH - 1)
-(G + 1) + gap), which makes the age bound follow from the gap by
-induction.
+The gap therefore reaches 9 in the cycle of that issue and never passes it.
+A queue holds at most REQ_QUEUE_DEPTH - 1 older entries and each leaves only
+once, so the wait is at most
 
-The induction needs helper invariants. The age matrix is a strict total
-order over the valid entries (no entry older than itself, exactly one of
-two entries older than the other, and transitive), the same-line matrix
-flags exactly the older entries of the same line and never the entry
-itself, the same-set matrix agrees with the sets, and each entry's stage
-hold flags agree with the sets in lookup, check and decide. The followed
-entry is valid, in its bank and past the walk, and an operation that holds
-its set in stage s issued no later than the last reset of the gap (gap <=
-s), which is the argument above that no younger request of the set passes
-it.
+   T\ :sub:`Q` = REQ_QUEUE_DEPTH (G + 1) - 1 = 16 x 10 - 1 = 159 cycles.
 
-The budget is conditional. While the request waits:
+The harness asserts the gap, the age bound (``queue_wait_bound``), and the
+relation that carries one to the other (age + older entries x (G + 1) <=
+(REQ_QUEUE_DEPTH - 1) (G + 1) + gap, ``queue_wait_progress``), which makes
+the age bound follow from the gap by induction.
 
-* no configuration drain, re-seed or maintenance operation starts, and no
-  replay is offered. Replays go ahead of the queue, so the replays of the
-  MSHR lists add to the wait, and they are counted in T\ :sub:`M` and
-  T\ :sub:`T`;
-* no MSHR, OWT entry or write-around WBB entry holds its line, as seen by
-  it and by every older entry of its line. Otherwise the request appends or
-  waits for T\ :sub:`M`, or waits for T\ :sub:`WB`;
-* the prediction engine is ready;
-* its bank holds an MSHR and a WBB reservation and both data queue credits.
-  This condition is the harness's only. The specification's budget drops
-  it and adds the wait W\ :sub:`Q` for them, which the pass limit bounds
-  (specification, "Pass limit" and "Completion bound of the proof build"),
-  because no younger lookup takes a reservation or credit once the request
-  has been passed ``QUEUE_PASS_LIMIT`` times. W\ :sub:`Q` is counted by
-  hand and not proved, so the harness keeps the condition and checks the
-  143 cycles.
-
-The simulation bind (``hs_tag_queue_props``) checks the same 143 cycles on
-every queue entry that has met these conditions in every cycle since its
-push, with the entry's own reservations and credits in place of the bank's.
-Under the pass limit an older line-free entry that lacks a reservation, a
-credit or the engine can hold the entry back, so the bind also leaves out an
-entry in any cycle in which such an older entry is queued.
-
-The hand count above misses one case, which the ``queue_case`` task shows.
-An older entry S of another line can take a hazard of its line and lose it
-again while the followed request waits. While S has the hazard it neither
-guards the followed request nor holds its own set, so a younger request of
-S's set may issue. If S has been passed ``QUEUE_PASS_LIMIT`` times, it
-guards the followed request from the cycle its hazard ends, and it waits
-itself until that younger request has left S's set. Its issue can then lose
-the prediction slot to the other bank, which takes the gap one cycle past G.
-The task fixes its stimulus cycle by cycle and runs the ``queue0``
-properties to 27 cycles (cycles counted from 0, the reset cycle). It takes
-S's hazard from an MSHR that the cut commit record allocates, so the same
-sequence in the slice would need the line's MSHR, OWT entry or write-around
-entry to come and go in the same cycles, which has not been run.
+An earlier count gave G = 8 and T\ :sub:`Q` = 143. It left out the guard in
+the third case, which the ``queue_case`` task reaches. There read S waits
+for an MSHR reservation while four younger writes pass it, then its line
+takes an MSHR that frees while a younger write Q of S's set is in the
+pipeline:
 
 .. list-table::
    :header-rows: 1
@@ -893,11 +862,113 @@ entry to come and go in the same cycles, which has not been run.
        which the followed read T (set 0) is pushed. Write Q (set 2) is
        pushed in cycle 18 and issues in cycle 19. From cycle 24 bank 1
        offers a predicted request in every cycle.
-     - T or an older entry issues within G = 8 cycles of T's push
-       (``queue_wait_gap``).
-     - The gap reaches 9 in cycle 25. S guards T from cycle 20 and waits for
-       set 2 until Q's commit in cycle 23. In cycle 24 bank 1 has priority
-       and takes the prediction slot, and S issues in cycle 25.
+     - T or an older entry issues within G cycles of T's push
+       (``queue_wait_gap``), and the gap reaches G in cycle 25
+       (``queue_case_gap_reached``).
+     - With G = 8 the task failed ``queue_wait_gap`` on the gap of 9 in
+       cycle 25. S guards T from cycle 20 and waits for set 2 until Q's
+       commit in cycle 23. In cycle 24 bank 1 has priority and takes the
+       prediction slot, and S issues in cycle 25. With G = 9 both
+       properties hold.
+
+The task fixes its stimulus cycle by cycle and runs the ``queue0``
+properties and helpers to 27 cycles (cycles counted from 0, the reset
+cycle). It takes S's hazard from an MSHR that the cut commit record
+allocates, so the same sequence in the slice would need the line's MSHR or
+OWT entry to come and go in the same cycles, which has not been run.
+
+The budget is conditional. While the request waits:
+
+* no configuration drain, re-seed or maintenance operation starts, and no
+  replay is offered. Replays go ahead of the queue, so the replays of the
+  MSHR lists add to the wait, and they are counted in T\ :sub:`M` and
+  T\ :sub:`T`;
+* no MSHR, OWT entry or write-around WBB entry holds its line, as hold rules
+  3 and 4 see it (``mshr_live``, ``owt_live`` and ``around_held``), for it
+  and for every older entry of its line. Otherwise the request appends or
+  waits for T\ :sub:`M`, or waits for T\ :sub:`WB`. Hold rule 4 sees a
+  write-around for one cycle after its entry leaves the WBB, and the
+  harness takes the WBB's write-around bits as free, so the condition is
+  stated on the queue's kept flag rather than on the WBB;
+* no older entry that guards the request (one that has been passed
+  ``QUEUE_PASS_LIMIT`` times and whose line has no MSHR, no OWT entry and
+  no older entry queued) waits for a write-around of its own line. Such a
+  guard holds the request until the write-around's AW goes out, and the
+  harness's WBB and OWT inputs are free, so they could hold it for good;
+* the prediction engine is ready;
+* its bank holds an MSHR and a WBB reservation and both data queue credits.
+  This condition is the harness's only. The specification's budget drops
+  it and adds the wait W\ :sub:`Q` for them, which the pass limit bounds
+  (specification, "Pass limit" and "Completion bound of the proof build"),
+  because no younger lookup takes a reservation or credit once the request
+  has been passed ``QUEUE_PASS_LIMIT`` times. W\ :sub:`Q` is counted by
+  hand and not proved, so the harness keeps the condition and checks the
+  159 cycles.
+
+The simulation bind (``hs_tag_queue_props``) checks the same 159 cycles and
+the gap of 9 on every queue entry that has met these conditions in every
+cycle since its push, with the entry's own reservations and credits in place
+of the bank's. Under the pass limit an older line-free entry that lacks a
+reservation, a credit or the engine can hold the entry back, so the bind also
+leaves out an entry in any cycle in which such an older entry is queued. It
+takes the write-around of the entry's own line from the WBB (``around``)
+and does not leave out an entry whose guard waits for a write-around, so it
+checks more cases than the proof covers.
+
+The induction needs helper invariants. Each is stated as a rule of the
+design, so that a change of the RTL that keeps the rule keeps the helper:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Helper
+     - Rule
+     - RTL signals read
+   * - ``helper_queue_order``, ``helper_queue_same``, ``helper_queue_held``
+       (shared with the ``lines`` task)
+     - The age matrix is a strict total order over the valid entries, the
+       same-line matrix flags exactly the older entries of the same line,
+       the same-set matrix agrees with the sets, and each entry's hold
+       flags for lookup, check and decide agree with the sets there
+     - ``u_queue.valid_q``, ``older_q``, ``same_q``, ``same_set_q``,
+       ``held_q`` and ``req_q``, ``u_bank.busy_valid`` and ``busy_set``
+   * - ``helper_queue_span``
+     - Every queued line keeps to the tags that the harness pushes
+     - ``u_queue.valid_q`` and ``req_q``
+   * - ``helper_set_held``
+     - Every entry of the followed request's set has the same hold flag as
+       the request for each stage in use, the commit stage included
+     - ``u_queue.valid_q``, ``held_q`` and ``req_q``, ``u_bank.busy_valid``
+   * - ``helper_hold_before_gap``
+     - An operation that holds the request's set in stage s issued no later
+       than the last reset of the gap (gap <= s)
+     - ``u_queue.held_q``, ``u_bank.busy_valid``
+   * - ``helper_stage_in_gap``
+     - Every operation in stage s issued within the first four cycles of
+       the gap (gap <= s + 4), so the pipeline is empty from gap 8
+     - ``u_bank.busy_valid`` (``valid_l_q``, ``valid_c_q``, ``valid_d_q``,
+       ``valid_m_q``)
+   * - ``helper_gap_turn``
+     - At gap 9 the followed bank has priority for the prediction slot,
+       because it lost the slot at gap 8
+     - ``u_issue.prio_q``
+   * - ``helper_maint_idle``
+     - No maintenance offer is registered in the followed bank while the
+       request waits
+     - ``u_select.maint_valid_q``
+   * - ``helper_track_bank``, ``helper_track_valid``, ``helper_track_open``
+     - The followed entry is valid, in its bank and past the walk
+     - ``u_queue.valid_q``, ``u_pipe.init_done_o``
+
+The helpers read no MSHR, WBB or OWT state and no pass count. They hold
+whenever a younger lookup issues only while the request's set is held, a
+set is held for 4 cycles after its operation issues, a closed slot falls 3
+cycles after its operation issues and the prediction slot alternates
+between the banks. A change that holds a set or closes a slot a cycle
+longer, or lets the guard see its line's hazard end later than its
+eligibility does, moves the counts of ``helper_hold_before_gap``,
+``helper_stage_in_gap`` and ``helper_gap_turn`` and G with them.
 
 Later pushes to the bank are free. An earlier version of the budget also
 needed that no request join the bank queue of a waiting read or atomic,
@@ -1016,7 +1087,8 @@ the 256-set build passed ``smoke``, and the tag pipeline's unit test passed
 
 The queue bind also counts, for every entry, the cycles since its push or
 the last issue of an older entry of its queue, and checks that gap against
-G = 8 (``queue_wait_gap``) while the entry is clean as above and its bank
+G = 9 (``queue_wait_gap``, 8 before the count of `Bank queue budget`_ was
+corrected) while the entry is clean as above and its bank
 holds both reservations, both data credits and the engine's ready, which are
 the proof's conditions. A bind into ``hs_tag_pipe`` checks the MSHR file's
 guarantees that the ``lines`` task assumes (``mshr_rises_by_alloc``,
@@ -1178,24 +1250,103 @@ formal-tag.rows`` passed (23 s and 15 s of processor time in two runs), as
 did ``tag.prove`` (89 s), ``tag.cover`` (97 s) and ``tag.bmc`` (301 s),
 each run alone with its make target.
 
-The ``queue0`` and ``queue1`` tasks are not part of ``make formal``,
-because the gap that they assert does not hold, and ``lines``, which passes,
-took 1,854 s of processor time and, with the helpers added since, 1,400 s,
-far over the 5 minutes aimed at for a task of ``make formal``. They run by
-hand with ``make formal-tag.queue0``, ``make formal-tag.queue1`` and ``make
-formal-tag.lines``, with limits of an hour for the queue tasks and 5,600 s
-for ``lines``, three times its longest time.
-The runs reported above were made by hand from ``formal/`` with a limit of
-30 minutes of processor time for each process. The passing ``lines`` run
+Each bank's queue proof is split in three tasks that compose, as the MSHR
+tasks do. ``queue0_rules`` proves the queue's own rules
+(``helper_queue_order``, ``helper_queue_same``, ``helper_queue_held`` and
+``helper_queue_span``). ``queue0`` takes them as proved and proves the gap
+with the other helpers of `Bank queue budget`_, and ``queue0_age`` takes all
+of those as proved and proves the age relation and the bound. The
+``queue1`` tasks do the same for bank 1. Each of the six cuts the bank's
+commit register (``commit_m_q``) and the harness's copies of the
+configuration and of the maintenance offer to free values, and the gap and
+age tasks also cut the registers of the lookup, check and decide stages
+(``op_l_q``, ``op_c_q`` and ``op_d_q``), whose sets the rules task ties to
+the queue's hold flags with those registers in place. A cut value is free,
+so each model holds every behaviour of the harness and what it proves holds
+for the harness too. Each script then deletes the cells outside the cone of
+its properties and assumptions, because the cut bank's registers still feed
+one another and would otherwise stay in the solver's problem, which took
+the register bits of the model from 9,004 to 5,099, before the stage cuts.
+
+The bank 0 task was first run whole, with every property in one task, at
+depth 2. Its step had not ended with Yices after more than 18 minutes of
+processor time, with Bitwuzla after 9 minutes, or with Yices and the cone
+cut after 7 minutes of wall time, and PDR had proved 3 of its outputs after
+a minute with the others timing out, when each run was stopped. Split and with Bitwuzla, the
+parts ran by hand on the shared machine (load average between 10 and 25),
+the bank 1 tasks with their make targets (``make formal-tag.queue1_rules``
+and the like), timed with ``time``, and the bank 0 tasks from a copy of
+``tag.sby`` that differed only in its file paths and in selecting the cone
+in two commands, with the times that SymbiYosys reports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 30 14 20
+
+   * - Task
+     - Engine
+     - Mode
+     - Processor time
+     - Limit
+   * - ``tag.queue0_rules``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 2, the queue's rules
+     - 422 s
+     - 1,800 s
+   * - ``tag.queue0``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 2, the gap and its helpers, rules taken as proved
+     - 1,853 s
+     - 5,600 s
+   * - ``tag.queue0_age``
+     - smtbmc (Bitwuzla)
+     - k-induction, depth 2, the age relation and the bound, the rest taken
+       as proved
+     - 44 s
+     - 300 s
+   * - ``tag.queue1_rules``
+     - smtbmc (Bitwuzla)
+     - as ``queue0_rules``, bank 1
+     - 515 s
+     - 1,800 s
+   * - ``tag.queue1``
+     - smtbmc (Bitwuzla)
+     - as ``queue0``, bank 1
+     - 730 s
+     - 5,600 s
+   * - ``tag.queue1_age``
+     - smtbmc (Bitwuzla)
+     - as ``queue0_age``, bank 1
+     - 44 s
+     - 300 s
+
+The six tasks took about 60 minutes of processor time together, and each
+gap task alone more than the 10 minutes that a task of ``make formal`` may
+take, so they stay outside it and run by hand. The two gap tasks differ
+only in the bank they follow, and the solver's time for them differed by a
+factor of 2.5, so their limits are three times the longer one. The proofs
+of ``make formal`` have a budget of about 20 core-minutes in all (see the
+README's CI time), which these tasks would more than double.
+
+The ``lines`` task, which passes, took 1,854 s of processor time and, with
+the helpers added since, 1,400 s, far over the 5 minutes aimed at for a
+task of ``make formal``. It runs by hand with ``make formal-tag.lines``,
+with a limit of 5,600 s, three times its longest time. The ``lines`` runs
+reported above were made by hand from ``formal/`` with a limit of 30
+minutes of processor time for each process. The passing ``lines`` run
 used a copy of ``tag.sby`` that differed only in its depth and engine,
 which ``tag.sby`` now has, on the harness as committed but for one comment
 and a blank line.
 
 ``queue_case`` is run by hand too (``make formal-tag.queue_case``, limit
-600 s), and it is expected to fail. Timed with ``time``, it failed
-``queue_wait_gap`` after 138 s of processor time (124 s user, 14 s system)
-and 178 s of wall time, reporting the failure in its step 26 on the gap of
-9 in cycle 25.
+600 s), because it fixes every cycle of its stimulus and a change of the
+RTL by one cycle would move the case rather than break the budget. With the
+gap of 8 it failed ``queue_wait_gap`` after 138 s of processor time,
+reporting the failure in its step 26 on the gap of 9 in cycle 25. With the
+gap of 9 and the cone cut it passed in 58 s of processor time (53 s user,
+5 s system, timed with ``time``), helpers included. A copy of the harness
+that asserts a gap of 8 in cycle 25 (``queue_case_gap_reached``) failed in
+step 26, so the gap there is exactly 9.
 
 .. list-table::
    :header-rows: 1
