@@ -1277,7 +1277,9 @@ parts ran by hand on the shared machine (load average between 10 and 25),
 the bank 1 tasks with their make targets (``make formal-tag.queue1_rules``
 and the like), timed with ``time``, and the bank 0 tasks from a copy of
 ``tag.sby`` that differed only in its file paths and in selecting the cone
-in two commands, with the times that SymbiYosys reports:
+in two commands, with the times that SymbiYosys reports. ``make
+formal-tag.queue0`` was then run as well and passed in 1,845 s of user and
+3 s of system time:
 
 .. list-table::
    :header-rows: 1
