@@ -532,7 +532,7 @@ reproduced by a top-level test before it was fixed.
        until it has issued. Appends still pass. The queue asserts it
        (``starved_not_passed``). The bank queue budget no longer needs the
        reservations and credits to be held, and adds their wait
-       W\ :sub:`Q` to the 143 cycles.
+       W\ :sub:`Q` to the queue budget, now 159 cycles.
      - built
      - ``dv/unit/tag_pipe`` checks the limit on every lookup against its own
        queue model, and each queue slot's pass count against its own count
@@ -630,13 +630,16 @@ reproduced by a top-level test before it was fixed.
        queue credit, a WBB index and closed lookup slots, with the
        prediction engine ready), lets each pass through the port wait
        P = (NUM_MSHRS + 6) W\ :sub:`R`, and counts P in the round and in
-       giving way, so T\ :sub:`M` = 13,708 and T\ :sub:`T` = 9,064. The MSHR
-       proof lets every replay wait up to W\ :sub:`R`, and the slice
-       testbench's bound uses the new budgets. W\ :sub:`R` is counted by
-       hand, and with holds the step budgets are checked only to 30 cycles.
+       giving way, and lets the fetch and fill-operation handshakes wait
+       A\ :sub:`F` = 1 cycle, so T\ :sub:`M` = 13,718 and T\ :sub:`T` =
+       9,069. The MSHR step budgets are proved with replays held for any
+       number of cycles, with a pass budget of 22 cycles in which the replay
+       register is not held, and the slice testbench's bound uses the new
+       budgets. W\ :sub:`R` is counted by hand, and the earlier pass budget
+       of 20 cycles is checked only to 30 cycles.
      - text fixed, proved in part
-     - ``mshr.ages`` and ``mshr.prove`` with replays held, ``mshr.holds``
-       (bounded, 30 cycles), ``mshr.cover`` (``held_replay_reached``); the
+     - ``mshr.ages``, ``mshr.steps`` and ``mshr.prove`` with replays held,
+       ``mshr.holds`` (bounded, 30 cycles), ``mshr.cover`` (``held_replay_reached``); the
        composed bound in every top-level test
    * - L15
      - A merged read of set S in bank 0 waits in the replay register while

@@ -1,8 +1,10 @@
 // Top-level tests of the bank queues
 
 // X's limit, AR handshake to its R beat. The idle hit target (20) covers
-// the path with empty queues, and T_Q = REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1
-// = 143 covers the bank queue. Up to DATA_QUEUE_DEPTH operations ahead of X
+// the path with empty queues, and REQ_QUEUE_DEPTH (PIPE_STAGES + 4) - 1 = 143
+// the bank queue. That is the earlier count of T_Q, which the specification
+// now gives as 159, and the test keeps the tighter limit that it has always
+// passed. Up to DATA_QUEUE_DEPTH operations ahead of X
 // in its data bank at 2 cycles each, and 4 R beats of reads picked ahead of
 // it, add 20, so 183 cycles.
 localparam int unsigned STARVE_HIT_TARGET = 20;
