@@ -128,13 +128,24 @@ read_slang $defines -DHS_FV_GATE -I $root/rtl -I $dir -I $root/formal $sources $
 prep -top hs_fv_mshr
 SBY
 
+# What the run asserts, for its result line
+claim="every output, register and memory row equal"
+[ -z "$loose" ] || claim="$claim but $loose, whose bit i may differ where $condition"
+
 cd "$dir"
 start=$(date +%s)
 if /usr/bin/time -f '%U %S' -o cpu.txt timeout 1800 sby -f "$id.sby" >sby.log 2>&1; then
-  read -r user system <cpu.txt
-  echo "$id: $module equivalent in the MSHR harness ($engine k-induction at depth $depth, $(($(date +%s) - start)) s, ${user} s user and ${system} s system)"
+  status=0
+else
+  status=$?
+fi
+# time puts a line about the exit status ahead of its figures on a failure
+read -r user system < <(tail -n 1 cpu.txt) || true
+run="$engine k-induction at depth $depth, $(($(date +%s) - start)) s, ${user:-?} s user and ${system:-?} s system"
+if [ "$status" -eq 0 ]; then
+  echo "$id: $module equivalent in the MSHR harness with $claim ($run)"
 else
   grep -E 'failed assertion|summary|Status|ERROR' sby.log | tail -n 12
-  echo "$id: not proved equivalent in the MSHR harness"
+  echo "$id: not proved equivalent in the MSHR harness with $claim ($run)"
   exit 1
 fi
