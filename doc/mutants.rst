@@ -158,8 +158,26 @@ fetch and no fill beat:
 
    dv/mutants/prove_harness.sh m74 err_q '!u_dut.alloc_q[i] && !owed_q[i] && !fetched_q[i]'
 
-It passed in 650 s, with 730 s of processor time. The result holds only under
-the harness's assumptions, not for free inputs.
+The prove task is now built with ``HS_FV_FREE_HOLD``, so a replay may wait in
+the replay register for any number of cycles, and the proof was run again on
+that harness. It passed in 215 s, with 233 s of processor time (228 s user and
+5 s system). The same command on the harness before that change, with the
+replay wait bounded by W\ :sub:`R` and every fetch and fill operation taken
+at once, passed in 228 s, with 253 s. The result holds only under the
+harness's assumptions, not for free inputs.
+
+The register and the condition are part of the proof. Run as
+``prove_harness.sh m74`` alone, the script asserts ``err_q`` equal in every
+cycle as well. Its base case passes at depth 8, but the induction step fails
+(297 s, 312 s of processor time), and the difference it shows is a real one.
+A re-arm of MSHR 1 commits with SLVERR and no allocation, the entry frees,
+and in the next cycle the mutant's ``err_q[1]`` is set while the RTL's is
+clear. Every re-arm that commits without an allocation does this, so no
+helper invariant can close that induction. Such a commit is reached from
+reset. A cover of the mutated line's branch, run on a copy of the harness
+like the ``cover`` task, reached a re-arm answered SLVERR in cycle 17, with
+16 s of processor time. The bit is never read before the next allocation of the entry
+clears it, which is what the run with the condition proves.
 
 At most two rows may be waived, each with its reason in the status column.
 
