@@ -52,7 +52,10 @@ The equivalence check of the layout netlist is described in
   every allocation of the cycle before, and the free of an MSHR or the end
   of a write at most one cycle late. The
   prediction slot alternates between the banks, and a queued request that
-  younger lookups have passed four times is not passed again.
+  younger lookups have passed four times is not passed again. A replay that
+  waits at issue keeps its set from other lookups and from maintenance, and
+  while a predicted replay waits for the prediction engine its bank issues
+  only appends.
 * 64 MSHRs, each holding up to 8 targets. A request to a line with a live
   MSHR is appended to its list at issue, and after the fill the targets
   replay into the filled way in arrival order. Reads merged onto a bypassed
@@ -108,8 +111,8 @@ The equivalence check of the layout netlist is described in
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,236 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
 | Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,510 cycles (`atomic_pressure`), against a read's bound of 23,276,669 | `make test` |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -12.5 ps worst and -0.03 ns total at seed 0 (544,537 cells), -75.1 ps and -0.45 ns at seed 1, -41.9 ps and -0.46 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
-| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -97.8 ps and -3.77 ns at seed 0 (565,888 cells), -118.5 ps and -3.14 ns at seed 1, -200.1 ps and -11.9 ns at seed 2 | `make pnr-synth`, with `SYNTH_SEED=1` and `=2` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -108.8 ps worst and -16.8 ns total at seed 0 (544,214 cells), -27.3 ps and -0.05 ns at seed 1, -99.1 ps and -3.67 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
+| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -168.9 ps and -42.9 ns at seed 0 (557,791 cells), -84.1 ps and -0.60 ns at seed 1, -197.7 ps and -36.1 ns at seed 2 | `make pnr-synth` (seed 0 as the first step of `make pnr`), with `SYNTH_SEED=1` and `=2` |
 | Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 72 killed, 2 proved equivalent, 2 waived (76 rows) | `make mutants` |
@@ -125,12 +128,12 @@ reports (`tools/synth.tcl`). The worst path of each synthesis run:
 
 | Run | Worst endpoint, from |
 | --- | --- |
-| `make synth`, seed 0 | bank 1's commit register, from its check stage register through the decide stage |
+| `make synth`, seed 0 | a write data pin of a tag macro of the third policy's sampler, from the RAM wrapper's row select register |
 | `make synth`, seed 1 | an MSHR's state, from a bank 0 queue entry's valid bit through the bank's issue decision and the grant |
-| `make synth`, seed 2 | a bank 0 queue entry's pass count, from another entry's valid bit through the issue decision and the grant |
-| `make pnr-synth`, seed 0 | an MSHR's target count, from a bank 0 queue entry's valid bit through the issue decision and the grant |
-| `make pnr-synth`, seed 1 | a bank 1 queue entry's pass count, from another entry's valid bit through the issue decision and the grant |
-| `make pnr-synth`, seed 2 | an MSHR's count of targets in flight, from a writeback buffer entry's write-around flag through the issue decision and the replay's issue |
+| `make synth`, seed 2 | a writeback buffer entry's pin count, from a bank 0 queue entry's valid bit through the issue decision and the forward pin |
+| `make pnr-synth`, seed 0 | an MSHR's target count, from bank 1's registered maintenance offer through the append stop, the queue's append choice and the grant |
+| `make pnr-synth`, seed 1 | bank 1's commit register, from an MSHR's valid bit |
+| `make pnr-synth`, seed 2 | an MSHR's served-read register, from a bank 0 queue entry's valid bit through the issue decision and the grant |
 
 ### Release checks of the 256-set build
 
@@ -144,40 +147,32 @@ is repaired to 20 ps of slack on every endpoint and to 60 ps at the
 macros' pins, then checked with the clock's own uncertainty
 (`syn/hs_pre_cts.tcl`, `syn/hs_post_grt.tcl`).
 
-`make pnr` was run whole three times this round, on four cores of a shared
-machine. The first two laid out the RTL as it stood before this round's
-RTL changes. With hold repaired to 40 ps on every endpoint, the first
-routed clean and met setup, but took 81,165 hold buffers and missed hold at
-the fast corner by 3.3 ps at the write data pin of a data bank's macro. A
-probe of its timing found that the wires into the data banks' macros lost
-up to 48 ps of hold slack between global and detailed routing, against a
-mean of 4 ps over the macro pins within 60 ps of the margin, which led to
-the extra margin at the macros. With that setting the second run passed its release
-check (setup +92.9 ps at WC, hold +10.0 ps at BC). The third run laid out
-the RTL as it stood before the latest changes to the issue checks and the
-writeback buffer, and passed, with the figures below. Its netlist was then
-checked by the equivalence check, the gate-level test and the X-start
-check, each by its own make target.
+`make pnr` was run whole on the present RTL, on four cores of a shared
+machine, and passed its release check. Its netlist was then checked by the
+equivalence check, the gate-level test and the X-start check, each by its
+own make target.
 
-| Figure | Target | Measured (third run, RTL before the latest issue and writeback buffer changes) | Make target |
+| Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Synthesized cells and registers | none set | 568,895 cells, 92,114 registers, 276 macros | `make pnr-synth` |
-| Core area and utilization after routing | none set | 842,377 um2 at 32.0%, 828,541 standard cells with taps, ties and buffers | `make pnr` |
+| Synthesized cells and registers | none set | 557,791 cells, 92,153 registers, 276 macros | `make pnr-synth` |
+| Core area and utilization after routing | none set | 838,466 um2 at 31.8%, 802,159 standard cells with taps, ties and buffers | `make pnr` |
 | Router DRC violations and unrouted nets | 0 and 0 | 0 and 0 | `make pnr` |
-| Setup slack after extraction, WC and BC | 0 ps or better | +176.2 ps and +730.4 ps | `make pnr` |
-| Hold slack after extraction, WC and BC | 0 ps or better | +26.4 ps and +16.9 ps | `make pnr` |
+| Setup slack after extraction, WC and BC | 0 ps or better | +225.4 ps and +864.6 ps | `make pnr` |
+| Hold slack after extraction, WC and BC | 0 ps or better | +24.8 ps and +17.3 ps | `make pnr` |
 | Release check of the flow's reports | passes | passes | `make pnr` |
-| Hold buffers | none set | 11,306 after the clock tree and 4,518 after global routing | `make pnr` |
-| Flow run time, four cores | none set | 35 minutes, 25 of them layout | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved: every one of its 20 modules (the eviction unit from reset only), then the routed netlist against the synthesized one in 156 s and 2.3 GB, 795 s in all | `make eqcheck` |
-| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 830 cycles compared with no mismatch on every handshake, the interrupt and every valid payload (235 s) | `make gatesim` |
+| Hold buffers | none set | 9,471 after the clock tree and 5,893 after global routing | `make pnr` |
+| Maximum slew in the final report | none set | no violation, worst slack +13.4 ps against 320 ps | `make pnr` |
+| Flow run time, four cores | none set | 22 minutes, 15 of them layout | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: every one of its 20 modules (the eviction unit from reset only), then the routed netlist against the synthesized one in 38 s and 2.1 GB, 832 s in all | `make eqcheck` |
+| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 831 cycles compared with no mismatch on every handshake, the interrupt and every valid payload, 262 s in all | `make gatesim` |
 | Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
-| Second run, RTL before this round's RTL changes | as above | passed its release check: no router DRC violation or unrouted net, setup +92.9 ps at WC and +838.6 ps at BC, hold +27.5 ps at WC and +10.0 ps at BC, 807,172 standard cells, 41 minutes; its routed netlist proved equal to its RTL in 1,428 s (every one of 20 modules, the eviction unit from reset only, then the routed netlist against the synthesized one in 229 s and 2.5 GB) | `make pnr`, `make eqcheck` |
-| First run, RTL before this round's RTL changes, hold repaired to 40 ps everywhere | as above | failed its release check on BC hold (-3.3 ps, one endpoint); setup +65.6 ps at WC, 81,165 and 4,749 hold buffers, 880,887 standard cells, 36 minutes | `make pnr` |
 
-The flow's final report lists 47 maximum slew violations on the third run
-(the worst 402 ps against a limit of 320 ps, in the MSHR file's buffer
-trees) and 513 on the second, which the release check does not read.
+The run before it, on the RTL before this round's changes to the issue
+checks, the writeback buffer and the replay port, also passed (setup
++176.2 ps at WC, hold +16.9 ps at BC, 828,541 standard cells, 35 minutes),
+and its final report listed 47 maximum slew violations, which the release
+check does not read. The flow's run time depends on the load of the shared
+machine.
 The `fakeregfile_128x64` register file is left out because the router
 cannot enter its pins cleanly: its M4 supply straps end 0.024 um inside the
 pin edge, so a via's M4 pad on a pin level with a strap breaks M4 spacing
@@ -287,130 +282,137 @@ not been run as a whole.
 ## Known issues
 
 This tree is not a release. Timing is not closed before layout at any of
-the six synthesis runs, no per-request completion bound is proved, and the
-bank queue's budget rests on a gap that a bounded run has shown false.
-Nothing listed below is a known data corruption.
+the six synthesis runs, and no per-request completion bound is proved.
+Nothing listed below is a known data corruption or hang.
 
 * Timing is not closed on ideal clocks. `make synth` of the full slice gives
-  -12.5 ps worst and -0.03 ns total at seed 0 (544,537 cells), -75.1 ps and
-  -0.45 ns at seed 1 and -41.9 ps and -0.46 ns at seed 2. `make pnr-synth`
-  of the 256-set build, units kept, gives -97.8 ps and -3.77 ns at seed 0
-  (565,888 cells), -118.5 ps and -3.14 ns at seed 1 and -200.1 ps and
-  -11.9 ns at seed 2. Of the 20 worst endpoints that each run reports, none
-  has its worst path starting at the MSHR file's or the writeback buffer's
-  valid bits any more. Those paths start at a queue's own registers, or at
-  a writeback buffer entry's write-around flag, and run through a bank's eligibility checks, its age choice and the grant
-  into the MSHR file's state, target counts and targets in flight or into a
-  queue's pass counts. At seed 0 of the full slice the worst path runs from
-  a bank's check stage through its decide stage into its commit register.
-  The grant's append and replay issue arrive late and fan out to every MSHR,
-  so the next step would be to apply them in the MSHR file a cycle later,
-  which changes the target counts that the MSHR proofs read. This is the
-  third round of RTL changes on these paths. The first registered the
-  ingress read push and the hazard entries that cross units, and the second
-  registered the data banks' heads, the APB inputs and the target list
-  writes and took the tables' valid bits out of the issue path's write
-  checks. This one registered each queue entry's live MSHR flag, so the
-  issue checks see an MSHR free a cycle late, held maintenance by address on
-  every WBB entry of its line, picked the WBB's next AW a cycle ahead and
-  released WBB entries from registered pin counts. Against the second
-  round it improved the full slice at seeds 0 and 1 (from -82.5 and
-  -108.8 ps) and made seed 2 of the full slice (+8.2 ps) and every seed of
-  the 256-set build (-66.4, -37.6 and -124.2 ps) worse. Together with the
-  buffering now done in synthesis, the figures went from -898, -951 and
-  -948 ps (full slice) and -435, -80 and -234 ps (256-set build) over the
-  three rounds. The layout of the 256-set build met setup with +176.2 ps at
-  WC before this round's RTL changes (`make pnr`), since layout repairs what
-  synthesis leaves, and the present RTL has not been laid out. Each edit of
-  the text draws the gates anew, so a result at one seed says little about
-  the next.
-* The layout's final report lists 47 maximum slew violations (the worst
-  402 ps against 320 ps, in the MSHR file's buffer trees), which the release
-  check does not read.
+  -108.8 ps worst and -16.8 ns total at seed 0 (544,214 cells), -27.3 ps and
+  -0.05 ns at seed 1 and -99.1 ps and -3.67 ns at seed 2. `make pnr-synth`
+  of the 256-set build, units kept, gives -168.9 ps and -42.9 ns at seed 0
+  (557,791 cells), -84.1 ps and -0.60 ns at seed 1 and -197.7 ps and
+  -36.1 ns at seed 2. Apart from seed 0 of the full slice, whose worst path
+  is the write data of a sampler's tag macro, the failing paths run through
+  a tag bank's issue decision and the grant into the MSHR file's state,
+  target counts and served reads, the writeback buffer's pin counts or the
+  commit register. They start at a queue's own entries, at the registered
+  maintenance offer (through the append stop, which reaches every MSHR), or
+  at an MSHR's valid bit. The grant's append and replay issue arrive late
+  and fan out to every MSHR, so the next step would be to apply them in the
+  MSHR file a cycle later, which changes the target counts that the MSHR
+  proofs read. This was the third round of RTL changes on these paths. The
+  first registered the ingress read push and the hazard entries that cross
+  units. The second registered the data banks' heads, the APB inputs and
+  the target list writes and took the tables' valid bits out of the issue
+  path's write checks. The third registered each queue entry's live MSHR
+  flag, so the issue checks see an MSHR free a cycle late, held maintenance
+  by address on every WBB entry of its line, picked the WBB's next AW a
+  cycle ahead and released WBB entries from registered pin counts. On its
+  own branch it gave -12.5, -75.1 and -41.9 ps (full slice) and -97.8,
+  -118.5 and -200.1 ps (256-set build). Merged with the replay port's new
+  holds, which add the waiting replay's set and the prediction engine's
+  ready to the issue decision, the figures are those above, against -82.5,
+  -108.8 and +8.2 ps and -66.4, -37.6 and -124.2 ps before the round. Each
+  edit of the text draws the gates anew, so a result at one seed says
+  little about the next. The layout of the 256-set build meets setup with
+  +225.4 ps at WC all the same (`make pnr`), since layout repairs what
+  synthesis leaves.
 * `make eqcheck` proves the eviction unit's netlist equal to its RTL from
   reset only, because synthesis merged registers that agree only after
   reset.
 * No per-request completion bound is proved. Of the proof build's bound
   (`doc/specification.rst`), issue to commit, the writeback budget (80
   cycles) and both response budgets (16 cycles for B, 3,844 for R) are
-  proved by k-induction. The MSHR and target budgets now count a replay's
-  wait in the replay register (W_R = 221 cycles, counted by hand), which
-  takes them to 13,708 and 9,064 cycles. They are proved by k-induction on
-  step budgets that hold with every replay taken at once, and with replays
-  held up to W_R the step budgets are checked by a bounded run of 30 cycles
-  only (`mshr.holds`), which covers only the first passes. The fetch and
-  fill-operation waits are still taken at once, and the harness's memory
-  returns each owed beat within 2 cycles. The bank queue budget (143 cycles,
-  and the wait for reservations and credits that the pass limit bounds,
-  counted by hand) is not proved, and the gap of 8 cycles from which it is
-  counted does not hold. A bounded run with a fixed stimulus (`make
-  formal-tag.queue_case`, outside `make formal`, which fails as expected)
-  reaches a gap of 9. An older read of another line that has been passed
-  four times loses its line's MSHR while a younger request holds its set.
-  It then holds the followed read back until that set is free, and loses
-  the prediction slot to the other bank when it could issue. The induction
-  tasks `make formal-tag.queue0` and `make formal-tag.queue1` therefore
-  cannot pass. Whether the slice reaches the same sequence has not been
-  run; the simulation bind checks the gap of 8 in every top-level test and
-  no test has reached it.
-* The one-MSHR-per-line property at the pipeline level, with the real MSHR
-  file, is bounded at 15 cycles (`tag.bmc`), short of the 21 cycles of a
-  whole miss, fill and replay, so the first merged replay and re-arm lie
-  beyond it. The tag pipeline's allocation rule, and one MSHR per line, are
-  proved by k-induction without the MSHR file, on the file's guarantees to
-  the pipeline, which `mshr.prove` proves (`make formal-tag.lines`). That
-  run takes 1,400 s of processor time and stays outside `make formal`. The
-  recency rows of both banks, the MSHR file's merged-target and fetch
-  properties, and every writeback property are proved by induction
-  (`doc/formal.rst`).
+  proved by k-induction. The MSHR and target budgets count a replay's wait
+  in the replay register (W_R = 221 cycles, counted by hand) and a wait of
+  up to A_F = 1 cycle at the MSHR file's fetch and fill-operation
+  handshakes, which takes them to 13,718 and 9,069 cycles. They are proved
+  by k-induction (`mshr.ages`) on step budgets that are themselves proved by
+  k-induction with replays held for any number of cycles (`mshr.steps`).
+  The pass budget so proved is 22 cycles in which the replay register is not
+  held, and the earlier figure of 20 is checked only by a bounded run of 30
+  cycles (`mshr.holds`). W_R and A_F are assumed and not proved, with
+  A_F = 2 the induction of the fill-beat budget fails, and the harness's
+  memory returns each owed beat within 2 cycles. At 4 MSHRs the proofs also
+  pass on a copy whose replay pick does not rotate, so they do not show the
+  rotation.
+* The bank queue budget is proved with its bank holding every reservation
+  and credit. A waiting request or an older entry issues within 9 cycles
+  (PIPE_STAGES + 4), so the request waits at most T_Q = REQ_QUEUE_DEPTH
+  (PIPE_STAGES + 5) - 1 = 159 cycles. This is proved by k-induction in three
+  parts for each bank (`make formal-tag.queue0_rules`, `make
+  formal-tag.queue0` and `make formal-tag.queue0_age`, and the same for
+  queue1), which took 422 s, 1,845 s and 44 s of processor time for bank 0
+  and 515 s, 730 s and 44 s for bank 1 on the RTL before the merge of this
+  round's changes to the issue checks and the replay port, and run outside
+  `make formal`. The earlier gap of 8 (143 cycles) left
+  out an older entry that has been passed four times and guards the request
+  once its own line is free while a younger request holds its set, which
+  `make formal-tag.queue_case` reaches with a fixed stimulus. Whether the
+  slice reaches that sequence has not been run. The wait W_Q for
+  reservations and credits is counted by hand, and the budget excludes a
+  guard that waits for a write-around of its own line, which holds the
+  request until that write-around's AW goes out. The simulation bind checks
+  the gap of 9 and the 159 cycles on every queue entry outside those cases.
+  `queue_starve` keeps its limit of 143 cycles for the queue, which it has
+  always met. In the cycle after an MSHR frees, the queue still sees the
+  line held, so one younger lookup can pass an entry then without being
+  counted by its pass limit. This was found by reading and is not in the
+  count.
+* One MSHR per line at the pipeline level is proved by k-induction in two
+  halves that assume each other's rules. `tag.lines` proves the tag
+  pipeline's allocation rule without the MSHR file, on the file's
+  guarantees and on the queue selection rule that `order.prove` proves on
+  one queue alone, and `mshr.prove` proves those guarantees and one MSHR per
+  line in the file. That the halves compose is argued in `doc/formal.rst`,
+  not checked by a tool, and the append rules that `mshr.prove` assumes are
+  checked only in simulation. With the real MSHR file connected, the
+  property is bounded at 15 cycles (`tag.bmc`), short of the 21 cycles of a
+  whole miss, fill and replay. Both inductions run in `make formal`.
 * The slice testbench checks the composed bound on every request
-  (`dv/tb/hs_tb_bound.sv`), but a read's bound is now 23,276,669 cycles in
-  both builds against a longest response of 5,510 cycles in the tests (`atomic_pressure`),
-  so it catches hangs only. Requests outstanding across maintenance,
-  configuration drains, resets or stalled models are not checked
-  (221,737 responses of the lists, against 162,496 checked).
+  (`dv/tb/hs_tb_bound.sv`), but a read's bound is 23,276,669 cycles in both
+  builds against a longest response of 5,510 cycles in the tests
+  (`atomic_pressure`), so it catches hangs only. Requests outstanding across
+  maintenance, configuration drains, resets or stalled models are not
+  checked (221,737 responses of the lists, against 162,496 checked).
 * W_R still takes the prediction engine as ready, because the
   specification does not bound how long the engine stays not ready. A
-  replay waiting in the replay register now keeps its set and, while it
-  waits for the engine, its bank's lookups (`replay_wait_engine`). If no
-  run of cycles in which the engine is not ready lasts more than E cycles,
-  a predicted replay waits at most 4E cycles more than W_R. The engine of
-  the RTL gives E = 2, read from the RTL and not proved.
-* The bank queue budget leaves out an older entry at the pass limit whose
-  line waits for a write-around alone, whose guard holds the younger
-  lookups until the write-around's AW goes out. That wait is not counted,
-  and the simulation bind of the budget leaves the same case out.
+  replay waiting in the replay register keeps its set and, while it waits
+  for the engine, its bank's lookups (`replay_wait_engine`, which reads the
+  bank's issue inside the slice and saw 56 lookups of the replay's set
+  while it waited before the change). If no run of cycles in which the
+  engine is not ready lasts more than E cycles, a predicted replay waits at
+  most 4E cycles more than W_R. The engine of the RTL gives E = 2, read from
+  the RTL and not proved. `release_replay_engine` drives the same case from
+  the ports only and sees the replay's commit at most 14 cycles after its
+  fill, but it cannot tell from outside that the engine was busy.
 * A bank's maintenance yields to its queue after passing an eligible lookup
   eight times, so a read beside a flush walk waits for at most eight walk
   operations (`starve_flush_read`, at most 51 cycles from AR to the first R
-  beat, `make test`). This slows flushes under traffic. The first flush of
-  `maint_flush_random` and of `maint_flush_drain` took 1.7% to 1.9% longer
-  at seeds 1 and 2, timed by a print added to a copy of the testbench, and
-  the last flush of `maint_flush_random` now completes at cycle 198,071
-  (197,349 before), close to the testbench's limit of 200,000 cycles a
-  test (design review row L12).
+  beat, `make test`). This slows flushes under traffic. Before this round
+  the last flush of `maint_flush_random` completed at cycle 198,071, close
+  to the testbench's limit of 200,000 cycles a test (design review row
+  L12). The test passes on the present RTL, where it was not timed.
 * An access whose append a waiting maintenance operation has stopped waits
   in the queue until the MSHR frees, and after an invalidate it fetches its
-  line again. The stop for an operation by set and way, which starts after
-  eight appends during the wait, is reached by no test: in
-  `starve_maint_way`, `meet_maint_way` and `meet_maint_way_fill` the
-  operation issued first, and the first two pass on the RTL before the stop
-  was built as well (design review row L13).
-* `make ci` used 71.4 core-minutes in the last `.ci/run` on eight cores
-  (12.8 minutes of wall time), within its processor budget of about 90, but
-  no two-core run of this tree was made, and an earlier tree took 123.0
-  core-minutes in 61.9 minutes when held to two cores on a loaded machine
-  (see CI time).
+  line again. `release_way_stop` reaches the stop for an operation by set
+  and way, which starts after eight appends during the wait, in 3 of its 6
+  rounds. From the ports a read held by the stop cannot be told from one
+  held by a full list, so the test checks the limit of eight appends and
+  the data, and the tag bank's assertion checks the count (design review
+  row L13).
+* No `.ci/run` of the present tree has been made yet, and no two-core run
+  of a recent tree (see CI time).
 * 32-byte streaming reaches 90.3% of the read bandwidth against 90%, with
   the one-prediction slot about 90% busy, so the figure has little margin.
-  It was 90.5% before the latest changes to the issue checks and the
-  writeback buffer, and which of them costs the difference was not measured.
+  The README gave 90.5% before, but runs of that tree here also gave
+  90.3%, so the earlier figure was not reproduced.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. The end of a
   write-around or an outstanding write, and the free of an MSHR, are seen at
   issue one cycle late. A maintenance operation by address also waits while
-  a dirty victim of its line is in the writeback buffer.
-  During a flush maintenance and queued requests take turns in each bank.
+  a dirty victim of its line is in the writeback buffer, a wait that no test
+  measures. During a flush maintenance and queued requests take turns in
+  each bank.
 * A bank issues maintenance at most every other cycle, so a flush takes at
   least as many cycles as the slice has lines, even when few of them are
   dirty (4,096 cycles on the 256-set build, 32,768 on the full build).
@@ -422,7 +424,9 @@ Nothing listed below is a known data corruption.
   one per five cycles at best, while other accesses of the bank pass them.
   The data unit testbench measures this (`make test`, `unit_data`): eight
   atomics to rows of their own in one bank get a B every 5.0 cycles, and
-  eight to one row a B every 8.0 cycles.
+  eight to one row a B every 8.0 cycles. It does not check that no scrub
+  follows an atomic that corrected a single-bit error, only that no second
+  error is logged.
 * Two flipped bits among one way's reuse and lastmiss bits are not
   detected. The row is still a permutation, so only predictions are affected.
 * The scan-and-reuse figure is set for the full build. On the 256-set build
@@ -437,7 +441,17 @@ Nothing listed below is a known data corruption.
   P1 at the top level, because the evicted line's write is given its OWT
   entry before the waiting write gives way. The MSHR unit test checks the
   fix directly.
-* `meet_banks` counts busy banks, and `meet_append_gap` times appends, from
-  signals inside the slice that the testbench probes, so a rename there
-  stops the testbench from compiling. `meet_apb` and `meet_clear` accept a
-  `PRED_HIT` count from two or three cycles before the access phase.
+* `meet_append_gap` times appends from the MSHR file's append inputs, which
+  the testbench probes inside the slice, because the cycle of an append
+  shows at no port, so a rename there stops the testbench from compiling.
+  `meet_banks` now counts a data bank as busy from the commit record and the
+  data array's rules, a lower bound of the old measure, which gives 12.2% to
+  13.7% of cycles with all four banks busy at seeds 1 to 4 against its
+  floor of 10%.
+  `meet_apb` and `meet_clear` accept a `PRED_HIT` count from two or three
+  cycles before the access phase.
+* The specification gives the ingress's times into the bank queue (3 cycles
+  after AR, 2 after the last W beat) as budgets, so a read and a one-beat
+  write taken in one cycle can reach the bank in either order, an order
+  that `doc/interface.rst` leaves free. `release_list_full` saw the read
+  appended first and accepts either order.
