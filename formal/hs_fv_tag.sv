@@ -620,11 +620,11 @@ module hs_fv_tag
   // Directed case of the gap, for the queue_case task. Read S (line 2, set 2)
   // waits for an MSHR reservation while four younger writes pass it, so it is
   // starved, and then its line takes an MSHR whose list is full. The followed
-  // read T (line 0, set 0) is pushed while write X of set 0 issues, write Q
-  // of set 2 issues three cycles later, and S's MSHR frees in the next cycle.
-  // S then holds T back as a starved entry while Q holds set 2, and when the
-  // set is free bank 1 takes the prediction slot. S issues in cycle 25 with
-  // the gap at QUEUE_GAP, so the budget's gap is reached.
+  // read T (line 0, set 0) is pushed while write X of set 0 issues, and
+  // write Q of set 2 issues four cycles later, in the cycle in which S's MSHR
+  // frees. S then holds T back as a starved entry while Q holds set 2, and
+  // when the set is free bank 1 takes the prediction slot. S issues in cycle
+  // 25 with the gap at QUEUE_GAP, so the budget's gap is reached.
   logic           [5:0] case_cycle_q;
   hs_tag_commit_t       case_commit;
 
@@ -658,9 +658,12 @@ module hs_fv_tag
         assume (u_pipe.g_bank[1].u_bank.any_valid_o && u_pipe.g_bank[1].u_bank.any_pred_o);
       end
 
-      // MSHR 0 takes line 2 at the commit of cycle 14 and frees in cycle 20
+      // MSHR 0 takes line 2 at the commit of cycle 14 and frees in cycle 19.
+      // The queue's live flag is registered and sees the free in cycle 20,
+      // so S guards T from cycle 20 on. A free in cycle 20 would let T issue
+      // in that cycle, while S still waits for its MSHR.
       assume (mshr_valid_i[NUM_MSHRS-1:1] == '0);
-      assume (mshr_valid_i[0] == ((case_cycle_q >= 6'd15) && (case_cycle_q <= 6'd19)));
+      assume (mshr_valid_i[0] == ((case_cycle_q >= 6'd15) && (case_cycle_q <= 6'd18)));
       assume (mshr_line_i[0] == hs_line_t'(2));
       assume (mshr_full_i[0]);
       assume (mshr_rsv_valid_i[0] == (case_cycle_q >= 6'd15));
