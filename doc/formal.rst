@@ -1079,24 +1079,32 @@ pipeline:
        to sets 0 and 2 in cycles 4 to 7, which pass S while it has no MSHR
        reservation, so S is starved from cycle 12. The commit of cycle 14
        gives S's line MSHR 0, whose list is full and which frees in cycle
-       20. Write X (set 0) is pushed in cycle 8 and issues in cycle 15, in
+       19. Write X (set 0) is pushed in cycle 8 and issues in cycle 15, in
        which the followed read T (set 0) is pushed. Write Q (set 2) is
        pushed in cycle 18 and issues in cycle 19. From cycle 24 bank 1
        offers a predicted request in every cycle.
      - T or an older entry issues within G cycles of T's push
        (``queue_wait_gap``), and the gap reaches G in cycle 25
        (``queue_case_gap_reached``).
-     - With G = 8 the task failed ``queue_wait_gap`` on the gap of 9 in
-       cycle 25. S guards T from cycle 20 and waits for set 2 until Q's
-       commit in cycle 23. In cycle 24 bank 1 has priority and takes the
-       prediction slot, and S issues in cycle 25. With G = 9 both
-       properties hold.
+     - Both properties hold. The queue sees the MSHR free in cycle 20, and
+       from then on S guards T. S waits for set 2 until Q's commit in
+       cycle 23. In cycle 24 bank 1 has priority and takes the prediction
+       slot, and S issues in cycle 25 at the gap of 9. With G = 8 an
+       earlier harness failed ``queue_wait_gap`` on this gap.
 
 The task fixes its stimulus cycle by cycle and runs the ``queue0``
 properties and helpers to 27 cycles (cycles counted from 0, the reset
 cycle). It takes S's hazard from an MSHR that the cut commit record
 allocates, so the same sequence in the slice would need the line's MSHR or
 OWT entry to come and go in the same cycles, which has not been run.
+
+The queue keeps each entry's live MSHR flag in a register and sees a free
+one cycle late, so the stimulus frees MSHR 0 in cycle 19. With the free in
+cycle 20, S still had its MSHR in that cycle and did not guard T, while set
+0 was free again after X, so T issued in cycle 20 at a gap of 4 and the
+task failed ``queue_case_gap_reached``. The case therefore depends on the
+cycle in which the queue sees the free, and a change of that path by a
+cycle needs the stimulus moved with it.
 
 The budget is conditional. While the request waits:
 
@@ -1598,11 +1606,19 @@ and 150 s. The whole ``make formal`` run has not been measured again.
 600 s), because it fixes every cycle of its stimulus and a change of the
 RTL by one cycle would move the case rather than break the budget. With the
 gap of 8 it failed ``queue_wait_gap`` after 138 s of processor time,
-reporting the failure in its step 26 on the gap of 9 in cycle 25. With the
-gap of 9 and the cone cut it passed in 58 s of processor time (53 s user,
-5 s system, timed with ``time``), helpers included. A copy of the harness
-that asserts a gap of 8 in cycle 25 (``queue_case_gap_reached``) failed in
-step 26, so the gap there is exactly 9.
+reporting the failure in its step 26 on the gap of 9 in cycle 25. On the
+present RTL, whose queue sees an MSHR free a cycle late, the stimulus with
+the free in cycle 20 failed ``queue_case_gap_reached`` in step 26 after
+106 s of processor time (96 s user, 10 s system). With the free in cycle
+19 the task passed in 88 s of processor time (82 s user, 6 s system) and
+72 s of wall time, helpers included. Both runs were made with ``make
+formal-tag.queue_case`` and timed with ``time``. Because
+``queue_case_gap_reached`` asserts a gap of exactly 9 in cycle 25, the pass
+shows that gap. A copy of the harness whose ``queue_case_gap_reached``
+fails whenever cycle 25 is reached, run by hand with the task's script,
+failed in step 26, so the fixed stimulus meets every assumption up to that
+cycle and the pass is not vacuous. Its trace shows S guarding T from cycle
+20 and issuing in cycle 25.
 
 .. list-table::
    :header-rows: 1
