@@ -792,26 +792,18 @@ module hs_fv_tag
 `endif
 
 `ifdef HS_FV_QUEUE
-  `define HS_FV_QUEUE_HELPERS
-`endif
-`ifdef HS_FV_QUEUE_HELPERS
-  // Induction helpers. Each queue keeps a strict order over its valid
+  // Induction helpers. The followed queue keeps a strict order over its valid
   // entries, its same-line and same-set matrices agree with the lines, and
   // its stage hold flags agree with the sets in the pipeline. Without them an
   // induction step may start from a cycle in the age matrix, which selects
   // nothing, or from a same-line flag that waits on an entry of another line.
   //
   // The queue tasks cut the commit record, so the commit stage's set is free
-  // there and only the lines task checks the hold flag of that stage.
-`ifdef HS_FV_QUEUE
+  // there and its hold flag is not checked. The lines task has its own
+  // helpers of both queues (g_line_queue).
   localparam int unsigned HELPER_FIRST = TRACK_BANK;
   localparam int unsigned HELPER_LAST = TRACK_BANK;
   localparam int unsigned HELD_STAGES = HOLD_STAGES - 1;
-`else
-  localparam int unsigned HELPER_FIRST = 0;
-  localparam int unsigned HELPER_LAST = NUM_TAG_BANKS - 1;
-  localparam int unsigned HELD_STAGES = HOLD_STAGES;
-`endif
   for (genvar b = HELPER_FIRST; b <= HELPER_LAST; b++) begin : g_queue_helper
     logic    [REQ_QUEUE_DEPTH-1:0]                      q_valid;
     logic    [REQ_QUEUE_DEPTH-1:0][REQ_QUEUE_DEPTH-1:0] q_older;
