@@ -1587,6 +1587,11 @@ factor of 2.5, so their limits are three times the longer one. The proofs
 of ``make formal`` have a budget of about 20 core-minutes in all (see the
 README's CI time), which these tasks would more than double.
 
+After this round's changes to the issue checks and the replay port were
+merged, the six tasks were run again by hand with their make targets, all
+at once and beside a ``.ci/run``, and passed with 582 s, 1,140 s and 57 s of
+user time for bank 0 and 613 s, 1,254 s and 54 s for bank 1.
+
 The ``lines`` runs and the other runs reported above were made by hand
 from ``formal/`` with a limit of 30 minutes of processor time for each
 process, except the runs of ``lines`` and of the order harness in their cut

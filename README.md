@@ -110,12 +110,12 @@ The equivalence check of the layout netlist is described in
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,236 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,510 cycles (`atomic_pressure`), against a read's bound of 23,276,669 | `make test` |
+| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 6,269 cycles (`atomic_pressure`), against a read's bound of 23,276,669 in `smoke` | `make test` |
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -108.8 ps worst and -16.8 ns total at seed 0 (544,214 cells), -27.3 ps and -0.05 ns at seed 1, -99.1 ps and -3.67 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
 | Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -168.9 ps and -42.9 ns at seed 0 (557,791 cells), -84.1 ps and -0.60 ns at seed 1, -197.7 ps and -36.1 ns at seed 2 | `make pnr-synth` (seed 0 as the first step of `make pnr`), with `SYNTH_SEED=1` and `=2` |
-| Line coverage of `rtl/` | 90% | 99.8% | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 99.4% | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 72 killed, 2 proved equivalent, 2 waived (76 rows) | `make mutants` |
+| Line coverage of `rtl/` | 90% | 99.8% (3,999 of 4,008) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 99.4% (1,143 of 1,150) | `make coverage` |
+| Mutants killed | 30 rows, at most two waived | 78 killed, 2 proved equivalent, 2 waived (82 rows) | `make mutants` |
 
 The test figures are from the full 2 MB build in the simulator, seed 1, with
 four policies and stealing off, except the flush, which runs on the 256-set
@@ -212,29 +212,30 @@ versions are in `tools/README.rst`.
 
 CI allows 120 minutes for one `.ci/run`, and the run must finish on a
 two-core machine with a wide margin, so we budget processor time, about 90
-core-minutes for the whole of `make ci`. The last `.ci/run`, on a clean
-clone of the tree before the latest changes to the issue checks and the
-writeback buffer, with an empty HOME on eight cores of a machine
-that was otherwise nearly idle, passed in 12.8 minutes with 67.8 and 3.6
-core-minutes of user and system time. It passed lint, `make test` (180
-runs: 28 unit, 142 of the full build and 10 of the 256-set build, none
-failed and none known), elab, `make mutants` (76 rows: 72 killed, 2 proved
-equivalent, 2 waived), the 20 proofs of `make formal` (730 s of process
-time by the proof tool's own summaries) and `make coverage` (99.8% of lines
-and 99.4% of branches). Earlier runs, held to their cores with `taskset`
-on the same machine while it was loaded:
+core-minutes for the whole of `make ci`. The last `.ci/run` was made on a
+clean clone of the present tree, but for this README and the bank queue
+tasks' part of the tag harness (`formal/hs_fv_tag.sv`, read by none of the
+tasks of `make formal`), with an empty HOME on eight cores of a machine that
+also ran three to four proof tasks by hand. It passed in 22.5 minutes with 101.6 and 5.2 core-minutes of
+user and system time. It passed lint, `make test` (187 runs: 28 unit, 149 of
+the full build and 10 of the 256-set build, none failed and none known),
+elab, `make mutants` (82 rows: 78 killed, 2 proved equivalent, 2 waived),
+the 22 proofs of `make formal` (1,450 s of process time by the proof tool's
+own summaries) and `make coverage` (99.8% of lines and 99.4% of branches).
+The runs so far, on the same machine while it was loaded, the first two
+held to their cores with `taskset`:
 
 | Run | Wall time | Processor time, user and system | Result |
 | --- | --- | --- | --- |
 | Six cores (`taskset -c 2-7`), an earlier tree | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
 | Two cores (`taskset -c 0,1`), the same tree | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
-| Eight cores, the tree before this round | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
-| Eight cores, the tree before the latest issue and writeback buffer changes | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
+| Eight cores, an older tree | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
+| Eight cores, the tree before this round's changes to the issue checks, the writeback buffer and the replay port | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
+| Eight cores, the present tree, three to four proof tasks beside it | 22.5 minutes | 101.6 and 5.2 core-minutes | passed |
 
 The runs shared the machine's memory and its other work, which raises the
 processor time of a job (the same unit build took 1.7 times as long at a
-load of 30 as at 12). No two-core run of that tree was made, and no
-`.ci/run` of the present tree.
+load of 30 as at 12). No two-core run of the present tree was made.
 
 The stage figures below were measured on the same shared machine with our
 runs held to two cores, each after the last change to its stage. They add
@@ -246,13 +247,13 @@ grown since they were taken.
 | Lint, three builds | `make lint` | 1.2 | 5 with elab |
 | Elaboration | `make elab` | under 0.1 | |
 | Unit testbenches, 28 runs | `make test` | 2.2 | 25 |
-| Full build, top-level list | `make test` | 27.1 (102 runs, now 142) | |
+| Full build, top-level list | `make test` | 27.1 (102 runs, now 149) | |
 | 256-set build, top-level list | `make test` | 2.7 (8 runs, now 10) | |
-| Mutants | `make mutants` | 14.2 (59 rows, now 76) | 15 |
+| Mutants | `make mutants` | 14.2 (59 rows, now 82) | 15 |
 | Coverage, top-level conversion and compile | `make coverage-build` | 11.6 and 12.3 (74 tests then, 101.2 MB of C++) | 25 |
 | Coverage, unit builds | `make coverage-build` | 13.5 | |
 | Coverage runs | `make coverage-runs` | 7.7 (102 runs) | |
-| Proofs | `make formal` | 12.2 by the proof tool's summaries of the last `.ci/run` (20 tasks, eight cores) | 20 |
+| Proofs | `make formal` | 24.2 by the proof tool's summaries of the last `.ci/run` (22 tasks, eight cores, on a loaded machine) | 20 |
 
 The coverage build takes only the 75 tests that the coverage runs use,
 compiles the testbench's processes at `-O0`, the design at `-O1` and the unit
@@ -343,12 +344,16 @@ Nothing listed below is a known data corruption or hang.
   formal-tag.queue0` and `make formal-tag.queue0_age`, and the same for
   queue1), which took 422 s, 1,845 s and 44 s of processor time for bank 0
   and 515 s, 730 s and 44 s for bank 1 on the RTL before the merge of this
-  round's changes to the issue checks and the replay port, and run outside
-  `make formal`. The earlier gap of 8 (143 cycles) left
-  out an older entry that has been passed four times and guards the request
-  once its own line is free while a younger request holds its set, which
-  `make formal-tag.queue_case` reaches with a fixed stimulus. Whether the
-  slice reaches that sequence has not been run. The wait W_Q for
+  round's changes to the issue checks and the replay port. On the merged RTL
+  they passed again with 582 s, 1,140 s and 57 s, and 613 s, 1,254 s and
+  54 s, run by hand at the same time as each other and `.ci/run`. They run
+  outside `make formal`, which they would more than double. The earlier gap
+  of 8 (143 cycles) left out an older entry that has been passed four times
+  and guards the request once its own line is free while a younger request
+  holds its set, which `make formal-tag.queue_case` reaches with a fixed
+  stimulus (its MSHR free moved a cycle earlier for the merged RTL, where the
+  queue sees a free a cycle late). Whether the slice reaches that sequence
+  has not been run. The wait W_Q for
   reservations and credits is counted by hand, and the budget excludes a
   guard that waits for a write-around of its own line, which holds the
   request until that write-around's AW goes out. The simulation bind checks
@@ -370,10 +375,10 @@ Nothing listed below is a known data corruption or hang.
   whole miss, fill and replay. Both inductions run in `make formal`.
 * The slice testbench checks the composed bound on every request
   (`dv/tb/hs_tb_bound.sv`), but a read's bound is 23,276,669 cycles in both
-  builds against a longest response of 5,510 cycles in the tests
+  builds against a longest response of 6,269 cycles in the tests
   (`atomic_pressure`), so it catches hangs only. Requests outstanding across
   maintenance, configuration drains, resets or stalled models are not
-  checked (221,737 responses of the lists, against 162,496 checked).
+  checked (220,018 responses of the lists, against 170,083 checked).
 * W_R still takes the prediction engine as ready, because the
   specification does not bound how long the engine stays not ready. A
   replay waiting in the replay register keeps its set and, while it waits
@@ -400,8 +405,13 @@ Nothing listed below is a known data corruption or hang.
   held by a full list, so the test checks the limit of eight appends and
   the data, and the tag bank's assertion checks the count (design review
   row L13).
-* No `.ci/run` of the present tree has been made yet, and no two-core run
-  of a recent tree (see CI time).
+* `make ci` used 106.9 core-minutes in the last `.ci/run` (22.5 minutes of
+  wall time on eight cores, while three to four proof runs shared the
+  machine), above its processor budget of about 90, and `make formal` used
+  24.2 core-minutes by the proof tool's summaries against its 20. No
+  two-core run of this tree was made. An earlier tree took 123.0
+  core-minutes in 61.9 minutes when held to two cores on a loaded machine,
+  within CI's 120 minutes (see CI time).
 * 32-byte streaming reaches 90.3% of the read bandwidth against 90%, with
   the one-prediction slot about 90% busy, so the figure has little margin.
   The README gave 90.5% before, but runs of that tree here also gave
