@@ -209,10 +209,14 @@ package hs_tb_regs_pkg;
     return addr >= REG_POLICY_BASE && addr < REG_POLICY_BASE + 12'(NUM_POLICIES) * POLICY_STRIDE;
   endfunction
 
-  // Value a register reads back after a write of data, for the shadowed
-  // registers whose read-back the interface fixes
+  // Value a register reads back after a write of data, for the RW registers
   function automatic bit [31:0] readback(bit [11:0] addr, bit [31:0] data);
     bit [11:0] field;
+    if (addr == REG_IRQ_ENABLE) return data & (32'h7f | (32'h1 << IRQ_MAINT_DONE));
+    if (addr == REG_MAINT_CTRL) return data & 32'h0000_000f;
+    if (addr == REG_MAINT_ADDR_LO) return data;
+    if (addr == REG_MAINT_ADDR_HI) return data & 32'h0000_ffff;
+    if (addr == REG_MAINT_SETWAY) return data & 32'h000f_07ff;
     if (addr == REG_CTRL) return data & 32'(H_CTRL_FORCE_LRU);
     if (addr == REG_LEADERS_MIN) return 32'(leader_count(data));
     if (addr >= REG_LEADERS_BASE && addr < REG_LEADERS_BASE + 12'(4 * NUM_POLICIES))
@@ -229,7 +233,7 @@ package hs_tb_regs_pkg;
     case (field)
       POL_PC_TABLES: return {31'b0, data[0]};
       POL_TAU_HIT, POL_TAU_INS: return data & 32'h001f_1f1f;
-      POL_SAMPLE_OFFSET: return data;
+      POL_SAMPLE_OFFSET: return data & ((32'h1 << SET_W) - 1);
       default: return 32'(signed'(data[YOUT_W-1:0]));
     endcase
   endfunction

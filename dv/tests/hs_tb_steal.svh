@@ -604,7 +604,7 @@ function automatic bit [31:0] extreme_feature(int unsigned p);
   return {1'($urandom_range(1)), 3'b0, 4'(hist), 4'b0, 4'(shift), 2'b0, 6'(assoc), 5'b0, kind};
 endfunction
 
-// Write and read back; SAMPLE_OFFSET is written only through reg_write
+// Write and read back
 task automatic reg_write_check(bit [11:0] addr, bit [31:0] data);
   bit [31:0] value;
   reg_write(addr, data);
