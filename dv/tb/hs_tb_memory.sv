@@ -37,7 +37,9 @@ module hs_tb_memory
     input  logic                  rready_i
 );
 
-  // Knobs: latencies in cycles, rates in percent
+  // Knobs: latencies in cycles, rates in percent. A fetch's first R beat is
+  // offered read_latency cycles after its AR handshake, so with RREADY high
+  // it is taken a cycle later.
   int unsigned                      read_latency = 20;
   int unsigned                      write_latency = 10;
   int unsigned                      jitter = 0;
@@ -118,8 +120,8 @@ module hs_tb_memory
   int unsigned  read_beats;
   int unsigned  writes_accepted;
 
-  // Address, last W beat and response cycles of every write, and address and
-  // last R beat cycles of every read, for order checks
+  // Address, last W beat and response cycles of every write, and address,
+  // first R beat and last R beat cycles of every read, for order checks
   typedef struct {
     hs_line_t line;
     longint   aw_cycle;
@@ -132,6 +134,7 @@ module hs_tb_memory
   typedef struct {
     hs_line_t line;
     longint   ar_cycle;
+    longint   r_first_cycle;
     longint   r_cycle;
   } read_event_t;
   read_event_t read_log      [$];
@@ -247,7 +250,7 @@ module hs_tb_memory
         rd.beat = 0;
         check_line_free("read", rd.line, 1);
         read_log_index[rd.id] = read_log.size();
-        read_log.push_back('{rd.line, cycle, -1});
+        read_log.push_back('{rd.line, cycle, -1, -1});
         for (int b = 0; b < BEATS_PER_LINE; b++) rd.resp[b] = RESP_OKAY;
         if (fail_next_read.exists(rd.line)) begin
           automatic bit [BEATS_PER_LINE-1:0] halves = fail_next_read[rd.line];
@@ -273,6 +276,7 @@ module hs_tb_memory
 
       if (rvalid_o && rready_i) begin
         read_beats++;
+        if (reads[r_sel].beat == 0) read_log[read_log_index[reads[r_sel].id]].r_first_cycle = cycle;
         reads[r_sel].beat++;
         if (reads[r_sel].beat == BEATS_PER_LINE) begin
           read_log[read_log_index[reads[r_sel].id]].r_cycle = cycle;

@@ -312,17 +312,20 @@ task automatic test_fig_hit_rate(int unsigned lines = 512, int unsigned count = 
   check(rate >= 0.5, "random read hit rate");
 endtask
 
-// Streaming misses against a 100-cycle memory: manager read bandwidth
+// Streaming misses against a slow memory: manager read bandwidth, with the
+// first R beat of a fetch taken first_beat cycles after its AR handshake
 int unsigned mem_beats_at[$];
 
-task automatic test_fig_stream(int unsigned variant, int unsigned count = 2000);
+task automatic test_fig_stream(int unsigned variant, int unsigned first_beat = 101,
+                               int unsigned count = 2000);
   int unsigned beats0;
   longint start;
   longint stop;
   longint first_cycle = cycle;
+  longint shortest = -1;
   real bandwidth;
   string name;
-  u_mem.read_latency = 100;
+  u_mem.read_latency = first_beat - 1;
   u_mem.jitter = 0;
   u_mem.reorder = 0;
   set_backpressure(0);
@@ -356,10 +359,20 @@ task automatic test_fig_stream(int unsigned variant, int unsigned count = 2000);
   stop = cycle;
   bandwidth = real'(u_mem.read_beats - beats0) / real'(stop - start);
   name = (variant == 0) ? "64-byte reads" : (variant == 1) ? "32-byte reads" : "64-byte reads, dirty victims";
-  $display("figure: streaming misses, %s: %0.3f of the manager read bandwidth (target 0.9)", name,
-           bandwidth);
   wait_idle();
-  check(bandwidth >= 0.9, "streaming miss bandwidth");
+  foreach (u_mem.read_log[i])
+  if (u_mem.read_log[i].ar_cycle >= first_cycle) begin
+    longint wait_cycles = u_mem.read_log[i].r_first_cycle - u_mem.read_log[i].ar_cycle;
+    if (shortest < 0 || wait_cycles < shortest) shortest = wait_cycles;
+  end
+  $display(
+      "figure: streaming misses, %s, first beat %0d cycles after AR: %0.3f of the manager read bandwidth (target 0.9)",
+      name, shortest, bandwidth);
+  check(shortest == first_beat, $sformatf(
+        "first R beat taken %0d cycles after the AR handshake, expected %0d", shortest, first_beat));
+  check(bandwidth >= 0.9, $sformatf(
+        "streaming miss bandwidth %0.3f with the first beat after %0d cycles", bandwidth,
+        first_beat));
 
   // Both halves of a line come from one read at the manager port
   if (variant == 1) begin
@@ -378,6 +391,19 @@ task automatic test_fig_stream(int unsigned variant, int unsigned count = 2000);
   if (variant == 2)
     check(model.counters[CNT_DIRTY_VICTIM] >= count, $sformatf(
           "%0d dirty victims", model.counters[CNT_DIRTY_VICTIM]));
+endtask
+
+// 32-byte streaming with the first beat 100, 101 and 102 cycles after AR.
+// Each run starts from reset, so that no run trains the predictor for the
+// next.
+task automatic test_fig_stream32();
+  for (int first_beat = 100; first_beat <= 102; first_beat++) begin
+    if (first_beat > 100) begin
+      apply_reset();
+      wait_init();
+    end
+    test_fig_stream(1, first_beat);
+  end
 endtask
 
 // Scan-and-reuse trace: misses against the same slice in force-LRU mode
@@ -749,7 +775,7 @@ task automatic run_basic_test(string name, output bit found);
     "fig_hit_latency":       test_fig_hit_latency();
     "fig_hit_rate":          test_fig_hit_rate();
     "fig_stream":            test_fig_stream(0);
-    "fig_stream32":          test_fig_stream(1);
+    "fig_stream32":          test_fig_stream32();
     "fig_stream_dirty":      test_fig_stream(2);
     "fig_scan":              test_fig_scan();
     "same_line":             test_same_line();
