@@ -198,6 +198,19 @@ module tb;
     return 32'(signed'(value));
   endfunction
 
+  // Leader count fields, and their reset values in each build
+  function automatic logic [31:0] leader_field(logic [31:0] data);
+    return (data[11:0] > NUM_SETS) ? NUM_SETS : 32'(data[11:0]);
+  endfunction
+
+`ifdef HS_CFG_FORMAL
+  localparam logic [31:0] LEADERS_RESET_VALUE = 32'd2;
+  localparam logic [31:0] LEADERS_MIN_RESET_VALUE = 32'd1;
+`else
+  localparam logic [31:0] LEADERS_RESET_VALUE = H_LEADERS_RESET;
+  localparam logic [31:0] LEADERS_MIN_RESET_VALUE = H_LEADERS_MIN_RESET;
+`endif
+
   // Reset values of every register
   task automatic check_reset_values();
     logic [31:0] feat_reset[H_POL_FEATURES];
@@ -435,6 +448,8 @@ module tb;
     int unsigned reseeds;
     int unsigned clears;
     logic [31:0] epoch;
+    logic [31:0] saved_min;
+    logic [31:0] saved_count;
 
     reseeds = reseed_pulses;
     clears  = clear_pulses;
@@ -444,29 +459,29 @@ module tb;
     write_reg(APB_ADDR_W'(H_LEADERS_0 + 4), 32'd100);
     write_reg(APB_ADDR_W'(H_LEADERS_0 + 8), 32'hFFFF_FFFF);
     write_reg(APB_ADDR_W'(H_LEADERS_0 + 12), 32'h0000_0155, 4'b0001);
-    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 4), 32'd100);
-    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 8), NUM_SETS);
-    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 12), (32'h55 > NUM_SETS) ? NUM_SETS : 32'h55);
+    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 4), leader_field(32'd100));
+    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 8), (NUM_POLICIES > 2) ? NUM_SETS : 0);
+    expect_reg(APB_ADDR_W'(H_LEADERS_0 + 12), (NUM_POLICIES > 3) ? leader_field(32'h55) : 0);
     expect_reg(APB_ADDR_W'(H_STATUS), H_STATUS_INIT_DONE | H_STATUS_DRAIN);
-    check("live count before the drain", 32'(cfg.leader_reset[1]), H_LEADERS_RESET);
+    check("live count before the drain", 32'(cfg.leader_reset[1]), LEADERS_RESET_VALUE);
     wait_drain();
-    check("live count 1", 32'(cfg.leader_reset[1]), (NUM_SETS < 100) ? NUM_SETS : 100);
-    check("live count 2", 32'(cfg.leader_reset[2]), NUM_SETS);
-    check("live count 0 kept", 32'(cfg.leader_reset[0]), H_LEADERS_RESET);
+    check("live count 1", 32'(cfg.leader_reset[1]), leader_field(32'd100));
+    if (NUM_POLICIES > 2) check("live count 2", 32'(cfg.leader_reset[2]), NUM_SETS);
+    check("live count 0 kept", 32'(cfg.leader_reset[0]), LEADERS_RESET_VALUE);
     check("re-seeds after count writes", reseed_pulses - reseeds, 0);
     check("clears after count writes", clear_pulses - clears, 0);
 
     // A minimum write clears the scores once, in the cycle after the copy
     write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'd12);
-    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'd12);
-    check("live minimum before the drain", 32'(cfg.leader_min), H_LEADERS_MIN_RESET);
+    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), leader_field(32'd12));
+    check("live minimum before the drain", 32'(cfg.leader_min), LEADERS_MIN_RESET_VALUE);
     check("clear before the drain", clear_pulses - clears, 0);
     wait_drain();
-    check("live minimum", 32'(cfg.leader_min), 32'd12);
+    check("live minimum", 32'(cfg.leader_min), leader_field(32'd12));
     check("clears after a minimum write", clear_pulses - clears, 1);
     check("re-seeds after a minimum write", reseed_pulses - reseeds, 0);
     write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'h0001_0000);
-    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), NUM_SETS);
+    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), 0);
     wait_drain();
     check("clears after a second minimum write", clear_pulses - clears, 2);
 
@@ -506,6 +521,17 @@ module tb;
     for (int p = 1; p < NUM_POLICIES; p++) begin
       write_reg(APB_ADDR_W'(H_LEADERS_0 + 4 * p), H_LEADERS_RESET);
     end
+    wait_drain();
+
+    // The clamp looks at the 12-bit field alone
+    read_reg(APB_ADDR_W'(H_LEADERS_MIN), saved_min);
+    read_reg(APB_ADDR_W'(H_LEADERS_0), saved_count);
+    write_reg(APB_ADDR_W'(H_LEADERS_MIN), 32'h0000_1003);
+    write_reg(APB_ADDR_W'(H_LEADERS_0), 32'hFFFF_F005);
+    expect_reg(APB_ADDR_W'(H_LEADERS_MIN), leader_field(32'h0000_1003));
+    expect_reg(APB_ADDR_W'(H_LEADERS_0), leader_field(32'hFFFF_F005));
+    write_reg(APB_ADDR_W'(H_LEADERS_MIN), saved_min);
+    write_reg(APB_ADDR_W'(H_LEADERS_0), saved_count);
     wait_drain();
 
     // Unbuilt policies' counts read zero and start no drain
