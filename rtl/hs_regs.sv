@@ -115,10 +115,14 @@ module hs_regs
   localparam int unsigned CTRL_FORCE_LRU = 0;
   localparam int unsigned CTRL_RESEED = 1;
 
-  typedef logic [LEADER_CNT_W-1:0] count_t;
+  // Leader count fields are [11:0] of their word
+  localparam int unsigned LEADERS_FIELD_W = 12;
 
-  function automatic count_t clamp_count(logic [31:0] value);
-    return (value > 32'(NUM_SETS)) ? count_t'(NUM_SETS) : count_t'(value);
+  typedef logic [LEADER_CNT_W-1:0] count_t;
+  typedef logic [LEADERS_FIELD_W-1:0] count_field_t;
+
+  function automatic count_t clamp_count(count_field_t value);
+    return (value > count_field_t'(NUM_SETS)) ? count_t'(NUM_SETS) : count_t'(value);
   endfunction
 
   // Event counters
@@ -651,7 +655,7 @@ module hs_regs
           reseed_req_d = 1'b1;
         end
       end else if (addr_q == ADDR_LEADERS_MIN) begin
-        leader_min_shadow_d = clamp_count(merged);
+        leader_min_shadow_d = clamp_count(merged[LEADERS_FIELD_W-1:0]);
         min_written_d       = 1'b1;
         shadow_write        = 1'b1;
       end else if (addr_q == ADDR_STEAL_THRESHOLD) begin
@@ -661,7 +665,7 @@ module hs_regs
       begin
         for (int unsigned p = 0; p < NUM_POLICIES; p++) begin
           if (addr_q[3:2] == 2'(p)) begin
-            leaders_shadow_d[p] = clamp_count(merged);
+            leaders_shadow_d[p] = clamp_count(merged[LEADERS_FIELD_W-1:0]);
             shadow_write        = 1'b1;
           end
         end
