@@ -822,7 +822,8 @@ ignored and answered with OKAY. Reserved bits read as zero.
    * - 0x080 + 4n
      - ``PART_MASK[n]``
      - RW
-     - way mask of partition n, n = 0 to 15 (shadowed)
+     - [NUM_WAYS-1:0] way mask of partition n, n = 0 to 15 (shadowed); bits
+       of ways that the build lacks read 0
    * - 0x0BC + 4k
      - ``ERR_KIND_COUNT[k]``
      - RO
@@ -871,11 +872,11 @@ Reset values
      - 0
      -
    * - ``LEADERS_MIN``
-     - 8
+     - 8 (1 in the proof build)
      -
    * - ``LEADERS[p]``
-     - 32 for a built policy, 0 otherwise
-     - clamped to the number of sets
+     - 32 for a built policy (2 in the proof build), 0 otherwise
+     -
    * - ``STEAL_THRESHOLD``
      - 0
      - stealing is off until software sets a threshold
@@ -890,7 +891,7 @@ Reset values
      - 0
      -
    * - ``PART_MASK[n]``
-     - all ways set (0xFFFF)
+     - all ways set (0xFFFF, 0xF in the proof build)
      -
    * - counters
      - 0
@@ -979,7 +980,8 @@ predictor rules in the specification.
    * - 0x4C
      - ``TAU_HIT``
      - [4:0] τ\ :sub:`1`, [12:8] τ\ :sub:`2`, [20:16] τ\ :sub:`3`
-     - 16 to 31 act as 15
+     - values above the highest position (15, or 3 in the proof build) act
+       as the highest position
    * - 0x50 + 4i
      - ``PI_INS[i]``
      - [12:0] signed, π\ :sup:`i`\ :sub:`i` for i = 0 to 2
@@ -988,12 +990,13 @@ predictor rules in the specification.
      - ``TAU_INS``
      - [4:0] τ\ :sup:`i`\ :sub:`1`, [12:8] τ\ :sup:`i`\ :sub:`2`, [20:16]
        τ\ :sup:`i`\ :sub:`3`
-     - 16 to 31 act as 15
+     - values above the highest position (15, or 3 in the proof build) act
+       as the highest position
    * - 0x60
      - ``SAMPLE_OFFSET``
      - [10:0] set offset of the policy's sampled sets
-     - bits above the set index width are ignored; the value is used modulo
-       the sampler stride
+     - bits above the set index width are not stored and read as zero; the
+       value is used modulo the sampler stride
 
 The signed fields read back sign-extended to 32 bits, so C code can write and
 read them as ``int32_t``. ``SHIFT`` and ``HIST`` are valid over their whole
@@ -1213,7 +1216,9 @@ error in word 1 of beat 0 met by the readout of the dirty line at 0x221F40,
 held in way 0 of set 125 and evicted by a miss to another line, logs kind 2,
 source 1, set 125, way 0, beat 0, ``WORDS`` = 0x2 and address 0x221F40. A
 state error gives the lowest way whose parity failed, or way 0 when only the
-positions were wrong (``specification.rst``, "State faults").
+positions were wrong (``specification.rst``, "State faults"). A ``FILL`` event
+gives the line's set and its first failing beat, and a ``WRITEBACK`` event
+the line's set. Their other fields are free.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1229,7 +1234,8 @@ appears in the record. Writing 1 to ``CNT_CLEAR`` clears the counters,
 ``ERR_COUNT`` and every ``ERR_KIND_COUNT[k]``. Commits that appear in the
 record in the cycle of the write's access phase or later are counted after
 the clear, and earlier ones are not, and so are error events that reach the
-register file in that cycle or later.
+register file in that cycle or later. ``CYCLES`` is 0 in the cycle after the
+clearing write's access phase.
 
 .. list-table:: Event counters
    :header-rows: 1

@@ -105,7 +105,8 @@ Sampler ways are 20 for policies 0, 1 and 3 and 32 for policy 2 (4 in the
 proof build). The sampler stride is ``NUM_SETS / SAMPLER_SETS`` (64 in the
 full build, 8 in the layout build). Counters are 6 bits signed, y\ :sub:`out`
 is 13 bits signed, recency positions are 4 bits. In the proof build the two
-policies lead two of the four sets each.
+policies lead two of the four sets each. The misses of one tag bank hold at
+most 63 of the MSHRs at once (2 of 4 in the proof build).
 
 Geometry
 --------
@@ -170,8 +171,8 @@ while their banks keep up.
 
 A read reaches its bank queue 3 cycles after the AR handshake, and a write 2
 cycles after its last W beat. The first R beat of a read leaves 3 cycles
-after its last RDB row is written, and an idle read hit takes 16 cycles from
-the AR handshake to its first R beat.
+after its last RDB row is written. An idle 64-byte read hit takes 16 cycles
+from the AR handshake to its first R beat, and a read of one half 15.
 
 AWREADY, WREADY and ARREADY each come from a skid buffer's register and a
 register of the slice's open flag, which is set while neither the
@@ -563,8 +564,8 @@ every miss of that partition a ``NOALLOC``.
 Placement of predicted operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The π thresholds are compared as signed 13-bit values. A τ value above the
-highest position (15) acts as the highest position.
+The π thresholds are compared as signed 13-bit values. τ values above the
+highest position (15, or 3 in the proof build) act as the highest position.
 
 On a ``MISS`` the new line is inserted at:
 
@@ -1019,7 +1020,7 @@ miss rates without a divider. Writes, hits, error completions and
 limits.
 
 For example, with counts 40, 32, 32 and 24, a read miss in a leader set of
-policy 1 adds -32 to D\ :sub:`01`, +32 to D\ :sub:`12` and +24 to D\ :sub:`13`.
+policy 1 adds -40 to D\ :sub:`01`, +32 to D\ :sub:`12` and +24 to D\ :sub:`13`.
 
 Threshold and scheduling
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2426,4 +2427,6 @@ Performance targets
    * - Cyclic scan larger than a set, interleaved with short reuse
      - at least 25% fewer misses than the same slice with ``force_lru``
 
-These are targets. Measured results go in the README.
+These are targets. Measured results go in the README. The targets are for
+the full build, with no two outstanding reads sharing an ID. The layout and
+proof builds have none.

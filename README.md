@@ -117,9 +117,11 @@ The equivalence check of the layout netlist is described in
 | Branch coverage of `rtl/` | 90% | 99.4% (1,143 of 1,150) | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 78 killed, 2 proved equivalent, 2 waived (82 rows) | `make mutants` |
 
-The test figures are from the full 2 MB build in the simulator, seed 1, with
-four policies and stealing off, except the flush, which runs on the 256-set
-build with a 20-cycle memory write latency. Coverage is measured in
+The targets are for the full build, with no two outstanding reads sharing
+an ID. The layout and proof builds have none. The test figures are from the
+full 2 MB build in the simulator, seed 1, with four policies and stealing
+off, except the flush, which runs on the 256-set build with a 20-cycle
+memory write latency. Coverage is measured in
 Verilator over the top-level tests of the 256-set build's lists
 (`dv/tests_pnr.list` and `dv/regress_pnr.list`, each test once, 75 runs) and every unit
 test, with the exclusions and their reasons in `dv/coverage/exclusions.txt`.
