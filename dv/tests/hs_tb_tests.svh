@@ -786,6 +786,7 @@ endtask
 `include "hs_tb_meet.svh"
 `include "hs_tb_replay_wait.svh"
 `include "hs_tb_release.svh"
+`include "hs_tb_rdb.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
 // runs from the one that knows its name. Verilator inlines every task into its
@@ -839,6 +840,7 @@ initial begin
   `HS_RUN_TESTS(run_meet_test)
   `HS_RUN_TESTS(run_replay_wait_test)
   `HS_RUN_TESTS(run_release_test)
+  `HS_RUN_TESTS(run_rdb_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end
