@@ -148,7 +148,9 @@ is numbered after its first row. A read becomes ready for R when all of its
 rows are written, and it is picked no earlier than two cycles after its
 same-ID predecessor. Picked reads stream out in pick order, one beat a cycle,
 so everything after the pick is in order and R keeps the order per ID. A row
-frees when the last beat of its burst is read from the RDB. Refused reads
+frees when the last beat of its burst is read from the RDB. A read takes its
+rows as it leaves the two-place AR skid buffer and waits there while they
+are not free. With every row taken, AR can therefore still take two reads. Refused reads
 take one row, which holds only their SLVERR response. An atomic that owes an
 R beat takes one row when its last W beat is taken, which receives the
 original value (or only the SLVERR response, when the atomic is refused).
