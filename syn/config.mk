@@ -46,16 +46,18 @@ export MACRO_PLACE_HALO = 10 10
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 
 # From clock tree synthesis on, port delays count from registers beside the
-# ports and the reset is timed
+# ports, the reset is timed, and the macros' clock pins take extra hold
+# uncertainty until global routing is done (hs_post_grt.tcl)
 export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_pre_cts.tcl
 
 # Slack of each corner and unrouted nets, after the final extraction
 export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl
 
-# Hold is repaired to 20 ps of slack after the clock tree and after global
-# routing, and to 60 ps at the macros' pins (hs_pre_cts.tcl). A margin of
-# 40 ps on every endpoint took 81,165 hold buffers and still left a data
-# bank macro 3.3 ps short at the fast corner.
+# Hold is repaired to 20 ps of slack over the clock's 50 ps of uncertainty
+# after the clock tree and after global routing, and to 60 ps at the
+# macros' clock pins (hs_pre_cts.tcl). When hold was still repaired against
+# 20 ps of uncertainty, a margin of 40 ps on every endpoint took 81,165 hold
+# buffers and still left a data bank macro 3.3 ps short at the fast corner.
 export HOLD_SLACK_MARGIN = 20
 export POST_GLOBAL_ROUTE_TCL = $(HS_ROOT)/syn/hs_post_grt.tcl
 

@@ -1,6 +1,7 @@
 # Slice constraints: one clock at 384 MHz (ASAP7 time unit is the picosecond)
 
 set clock_period 2604
+set clock_uncertainty 50
 
 # Ports of the slice get 40% of the period on each side. A unit synthesized
 # alone sees its ports as inner nets of the slice, driven by or feeding a
@@ -16,7 +17,7 @@ set output_max [expr {$port_share * $clock_period}]
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]

@@ -1,29 +1,23 @@
 # Port and reset timing from clock tree synthesis on
 
-# Reload the slice constraints for their port budgets
+# Slice constraints, port budgets and the 50 ps uncertainty
 source [file join [file dirname [file normalize [info script]]] hs_llc.sdc]
-
-# Hold takes a smaller uncertainty once the tree is built. The built tree
-# replaces the skew that the 50 ps stood for, and a hold check compares
-# launch and capture on one edge, so no cycle-to-cycle jitter enters it.
-# Setup keeps the full 50 ps.
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # The macros' clock pins take 40 ps more hold uncertainty for the hold
 # repairs after the clock tree and after global routing, and
 # hs_post_grt.tcl takes it off again before routing, so the final check
-# sees the clock's 20 ps. From global to detailed routing the wires into
-# the data banks' macros lost up to 48 ps of hold slack, where the margin
-# of the repair covers 20 ps on every endpoint.
+# times hold with the clock's own 50 ps. From global to detailed routing the
+# wires into the data banks' macros lost up to 48 ps of hold slack, more
+# than the repair margin keeps on other endpoints.
 set macro_clock_pins [get_pins -hierarchical {*u_macro/clk *u_macro/wclk}]
-set_clock_uncertainty -hold 60 $macro_clock_pins
+set_clock_uncertainty -hold [expr {$clock_uncertainty + 40}] $macro_clock_pins
 
 # Each port's delays count from the clock's arrival at one register beside
-# it, the first that the port feeds or that drives it. The neighbours sit on
-# the same tree as our registers, so from here on a port loses no insertion
-# delay on hold and gains none on setup, at every corner. Before the tree
-# that arrival is the ideal edge, and the timing is unchanged.
+# it, the first that the port feeds or that drives it. This assumes that the
+# neighbour's register is clocked at the same instant as ours, so from here
+# on a port loses no insertion delay on hold and gains none on setup, at
+# every corner. Before the tree that arrival is the ideal edge, and the
+# timing is unchanged.
 proc reference_clock_pin {pins} {
   foreach pin $pins {
     set name [get_full_name $pin]
