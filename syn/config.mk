@@ -25,7 +25,10 @@ HS_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export GDS_ALLOW_EMPTY  = fake.*
+
+# The fakeram and fakeregfile macros have abstracts only, so the GDS merge
+# leaves their cells empty instead of stopping on them
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
 # Floorplan. The macros are about 70% of the cell area, so the core is sized
 # for them and the standard cells fill it at low density. At 40% and a
@@ -50,7 +53,9 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 # uncertainty until global routing is done (hs_post_grt.tcl)
 export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_pre_cts.tcl
 
-# Slack of each corner and unrouted nets, after the final extraction
+# Slack of each corner and of the port paths, the final clock uncertainty,
+# ports timed from the ideal edge and unrouted nets, after the final
+# extraction
 export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl
 
 # Hold is repaired to 20 ps of slack over the clock's 50 ps of uncertainty
