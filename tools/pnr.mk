@@ -24,9 +24,10 @@ pnr_synth = mkdir -p $(PNR_BUILD)/synth && TMPDIR=/tmp $(GATESYN) tools/pnr_synt
   rtl/hs_llc_pnr.f $(PNR_BUILD)/synth -threads 2 -seed $(SYNTH_SEED) -keep $(subst $(space),$(comma),$(PNR_KEEP)) \
   > $(PNR_BUILD)/synth/synth.log 2>&1
 
-# The stock flow up to its final report, from a clean folder. The first call
-# copies the netlist in. Later calls name those copies as old (-o), since the
-# flow would otherwise copy the netlist anew and redo every stage.
+# The stock flow up to its final GDS, merged by KLayout, from a clean folder.
+# The first call copies the netlist in. Later calls name those copies as old
+# (-o), since the flow would otherwise copy the netlist anew and redo every
+# stage.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW) \
   OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
@@ -35,10 +36,10 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 pnr_layout = rm -rf $(PNR_FLOW) && mkdir -p $(PNR_FLOW) && cd $(PNR_FLOW) && \
   { $(call pnr_flow,synth) && \
     $(call pnr_flow,-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
-      $(PNR_LOGS)/6_report.log); } > $(PNR_BUILD)/flow.log 2>&1
+      $(PNR_RESULTS)/6_final.gds); } > $(PNR_BUILD)/flow.log 2>&1
 
-# Release check of the flow's reports
-pnr_check = python3 tools/check_pnr.py $(PNR_REPORTS) $(PNR_LOGS)
+# Release check of the flow's reports and its GDS
+pnr_check = python3 tools/check_pnr.py $(PNR_REPORTS) $(PNR_LOGS) $(PNR_RESULTS)
 
 # Equivalence in two steps. Step one proves each module of the synthesized
 # netlist equal to its RTL at the parameters of its place, one eqcheck job a
