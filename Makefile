@@ -218,7 +218,7 @@ synth-unit:
 	@cat $(BUILD)/synth/$(UNIT)/results.txt
 
 # Release checks of the 256-set build, outside CI (tools/pnr.mk): synthesis
-# and layout to the final report, equivalence of the routed netlist to the
+# and layout to the merged GDS, equivalence of the routed netlist to the
 # RTL in two steps (doc/equivalence.rst), one top-level test with the
 # synthesized netlist beside the RTL, and reset of the netlist from unknown
 # registers
