@@ -25,7 +25,10 @@ HS_MACROS = fakeram7_2048x39 fakeram7_128x64 fakeram7_256x32 fakeram7_64x25 \
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(HS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export GDS_ALLOW_EMPTY  = fake.*
+
+# The fakeram and fakeregfile macros have abstracts only, so the GDS merge
+# leaves their cells empty instead of stopping on them
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
 # Floorplan. The macros are about 70% of the cell area, so the core is sized
 # for them and the standard cells fill it at low density. At 40% and a
@@ -46,16 +49,20 @@ export MACRO_PLACE_HALO = 10 10
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 
 # From clock tree synthesis on, port delays count from registers beside the
-# ports and the reset is timed
+# ports, the reset is timed, and the macros' clock pins take extra hold
+# uncertainty until global routing is done (hs_post_grt.tcl)
 export PRE_CTS_TCL           = $(HS_ROOT)/syn/hs_pre_cts.tcl
 
-# Slack of each corner and unrouted nets, after the final extraction
+# Slack of each corner and of the port paths, the final clock uncertainty,
+# ports timed from the ideal edge and unrouted nets, after the final
+# extraction
 export POST_FINAL_REPORT_TCL = $(HS_ROOT)/syn/hs_corner_report.tcl
 
-# Hold is repaired to 20 ps of slack after the clock tree and after global
-# routing, and to 60 ps at the macros' pins (hs_pre_cts.tcl). A margin of
-# 40 ps on every endpoint took 81,165 hold buffers and still left a data
-# bank macro 3.3 ps short at the fast corner.
+# Hold is repaired to 20 ps of slack over the clock's 50 ps of uncertainty
+# after the clock tree and after global routing, and to 60 ps at the
+# macros' clock pins (hs_pre_cts.tcl). When hold was still repaired against
+# 20 ps of uncertainty, a margin of 40 ps on every endpoint took 81,165 hold
+# buffers and still left a data bank macro 3.3 ps short at the fast corner.
 export HOLD_SLACK_MARGIN = 20
 export POST_GLOBAL_ROUTE_TCL = $(HS_ROOT)/syn/hs_post_grt.tcl
 

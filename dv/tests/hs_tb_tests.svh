@@ -812,6 +812,7 @@ endtask
 `include "hs_tb_meet.svh"
 `include "hs_tb_replay_wait.svh"
 `include "hs_tb_release.svh"
+`include "hs_tb_rdb.svh"
 `include "hs_tb_fields.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
@@ -866,6 +867,7 @@ initial begin
   `HS_RUN_TESTS(run_meet_test)
   `HS_RUN_TESTS(run_replay_wait_test)
   `HS_RUN_TESTS(run_release_test)
+  `HS_RUN_TESTS(run_rdb_test)
   `HS_RUN_TESTS(run_field_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
