@@ -157,10 +157,13 @@ First review
        64 slots carry only 0.27 lines per cycle. A FIFO bank queue held by
        the same-set rule adds a five-cycle period per line.
      - medium
-     - The RDB has 128 rows of 32 bytes and a read takes one per line half.
-       The bank arbiter issues the oldest eligible request. Until MSHR
-       merging is built, the second half of a line waits in its bank's
-       request queue, so the queues hold 32 requests each.
+     - The RDB has 160 rows of 32 bytes and a read takes one per line half,
+       which covers the lines of all 64 MSHRs and both bank queues. The bank
+       arbiter issues the oldest eligible request, and the second half of a
+       line is appended to its first half's MSHR, so the queues hold 16
+       requests each. Every line then takes the prediction slot twice, and
+       a bank whose lookup slot closes in the next cycle gets the slot
+       first, so that the other bank uses the closed cycle.
      - ``fig_stream32``
    * - 12
      - Hashed tables in flip-flops are 4 x 10 x 256 x 6 = 61,440 flops with
@@ -509,9 +512,10 @@ reproduced by a top-level test before it was fixed.
        choice that favoured one bank, or one made from the unpredicted
        candidates, could give the slot to bank 1 in every cycle.
      - medium
-     - None in the RTL, which alternates priority every cycle and puts a
-       predicted replay first, looking only at the predicted valids and the
-       replay. The specification now states that rule, and ``hs_tag_issue``
+     - None in the RTL, which puts a predicted replay first, then a bank
+       passed over in the cycle before, and otherwise decides from registers,
+       looking only at the predicted valids and the replay. The
+       specification now states that rule, and ``hs_tag_issue``
        asserts that a bank offering a predicted candidate in two cycles
        running, with no predicted replay in the other bank, is granted in one
        of them (``pred_slot_fair``).

@@ -66,8 +66,8 @@ Parameters
      - 2
      - ``NUM_OWT``
    * - Read data buffer rows, 32 bytes each
-     - 128
-     - 128
+     - 160
+     - 160
      - 4
      - ``NUM_RDB_ROWS``
    * - Write slots, 64 bytes each
@@ -213,17 +213,30 @@ The pipeline never stalls after issue, so each bank commits in issue order.
 Both banks may commit in one cycle, and bank 0 is then first in commit order.
 At most one predicted operation (a read, an atomic, or a replay of one)
 issues per cycle across both banks. When both banks offer a predicted
-candidate, the slot goes to the bank with priority. A bank that offers a
-predicted replay has priority (there is one replay port, so at most one bank
-offers a replay). Otherwise priority alternates between the banks in every
-cycle. Which bank has it in the first cycle after reset is free. The choice
-looks only at whether each bank's best candidate is predicted and whether it
-is a replay, never at the unpredicted candidates. A bank that offers a
-predicted candidate in two cycles running is therefore granted in one of them,
-unless the other bank offers a predicted replay, and ``hs_tag_issue`` asserts
-this (``pred_slot_fair``). The bank that loses the slot may still issue an
-unpredicted operation in the same cycle ("Appends"). The model takes the order
-of the two banks' commits from the commit record.
+candidate, the slot goes to the bank with priority, which is the first of
+these that applies:
+
+#. the bank that offers a predicted replay (there is one replay port, so at
+   most one bank offers a replay);
+#. the bank that offered a predicted candidate in the cycle before and was
+   not granted the slot;
+#. the bank whose operation in check is a read, write or atomic that is not
+   a replay, when the other bank has no such operation in check;
+#. the bank whose turn it is, where turns alternate in every cycle and the
+   turn in the first cycle after reset is free.
+
+Rule 3 is there because such an operation may miss and rewrite its set row,
+which closes its bank's lookup slot in the next cycle. Granting that bank now
+leaves the closed cycle to the other bank ("32-byte streaming"). The rule
+reads only the operation's kind, so the tag compare stays off the grant.
+Besides these registered facts, the choice looks only at whether each
+bank's best candidate is predicted and whether it is a replay, never at the
+unpredicted candidates. A bank that offers a predicted candidate in two
+cycles running is therefore granted in one of them, unless the other bank
+offers a predicted replay, and ``hs_tag_issue`` asserts this
+(``pred_slot_fair``). The bank that loses the slot may still issue an
+unpredicted operation in the same cycle ("Appends"). The model takes the
+order of the two banks' commits from the commit record.
 
 Hold rules
 ~~~~~~~~~~
@@ -1489,12 +1502,41 @@ queue for the line's MSHR, about 120 cycles, so the queues needed 32 entries
 to keep feeding new lines. With merging it waits for the same-set hold of
 its primary, 5 cycles after the primary issues, and then for a cycle in
 which its bank has no lookup ready or keeps the lookup slot empty
-("Appends"). In the 32-byte streaming figure a second half spends about 15
-cycles in its queue, and the two queues hold 5 and 7 requests on average.
-The rest covers bursts from the ingress and the cycles when the
-one-prediction slot goes to the other bank. Once all 64
-MSHRs are busy the queues fill whatever their depth, and the manager port
-is then the limit.
+("Appends"). The rest covers bursts from the ingress and the cycles when
+the one-prediction slot goes to the other bank. A requester that offers
+more than the slice can take fills the queues whatever their depth, and
+the prediction slot, the MSHRs or the manager port is then the limit.
+
+32-byte streaming
+~~~~~~~~~~~~~~~~~
+
+When a stream of lines is read as two 32-byte reads, every line takes the
+prediction slot twice. The first half's lookup misses, and the second half,
+appended to that MSHR, replays into the filled way. Half a line per cycle
+therefore needs the slot in every cycle, and the streaming figure is about
+the share of cycles in which the slot is used. At a memory latency of 100
+cycles the slot is used in 94% of them. In most of the rest the engine
+holds its tables' one port for a training step whose window has opened
+("Training delay"). The step takes two cycles of the port and cannot be
+moved earlier, because the predictions before its window must not see it.
+
+Each first half closes its bank's lookup slot three cycles after it issues.
+Because AR is taken in order, the bank whose queue is full sets the pace,
+and the other bank's queue holds only the line or two that the ingress lets
+past. With turns alone, that bank's candidate was often granted in the
+cycle before the full bank's closed cycle, and the closed cycle was lost
+(about 4% of all cycles). The third rule of the prediction slot gives the
+full bank the cycle before, so the other bank takes the closed one.
+
+A read holds its RDB rows from AR to its last R beat, which takes about 150
+cycles for a first half and 160 for a second half, so the stream keeps
+about 140 rows in use. With 128 rows the ingress ran out of rows, which held
+the figure at 90% under turns alone and at 92% with the third rule. The 160
+rows cover the lines of all 64 MSHRs (128 rows) and both request queues (32
+rows). With 192 or 256 rows the figure is the same, because the prediction
+slot is then the limit, and more rows would only let more reads wait on a
+slow R channel. At full rate about 55 MSHRs are live, each from its miss's
+commit to its replay's issue (about 120 cycles).
 
 Atomics
 -------
@@ -2268,8 +2310,9 @@ cycles. We call the cycle after that last issue, or after the push, gap 0:
   MSHR or an OWT entry held its line, still holds the set until gap 7.
 * At gap 8 the pipeline is empty and the slot open, so the request or the
   oldest entry that guards it is eligible. A predicted one may still lose
-  the prediction slot to the other bank, which has priority in every other
-  cycle, so it or an older entry issues at gap 9 at the latest.
+  the prediction slot to the other bank, and a bank that loses the slot has
+  priority in the next cycle, so it or an older entry issues at gap 9 at the
+  latest.
 
 An earlier count gave 8 cycles (143 in all) and left out the guard in the
 third case, which a bounded run in the formal proof document reaches with a

@@ -6,7 +6,8 @@
 
 package hs_pkg;
 
-  // Build sizes
+  // Build sizes. The 160 read data buffer rows cover the lines of all 64
+  // MSHRs and both bank queues in 32-byte streaming.
 `ifdef HS_CFG_FORMAL
   localparam int unsigned NUM_SETS        = 4;
   localparam int unsigned NUM_WAYS        = 4;
@@ -26,7 +27,7 @@ package hs_pkg;
   localparam int unsigned MSHR_TARGETS    = 8;
   localparam int unsigned NUM_WBB         = 16;
   localparam int unsigned NUM_OWT         = 64;
-  localparam int unsigned NUM_RDB_ROWS    = 128;
+  localparam int unsigned NUM_RDB_ROWS    = 160;
   localparam int unsigned NUM_WSLOTS      = 32;
   localparam int unsigned NUM_POLICIES    = 4;
   localparam int unsigned SAMPLER_SETS    = 32;
@@ -38,7 +39,7 @@ package hs_pkg;
   localparam int unsigned MSHR_TARGETS    = 8;
   localparam int unsigned NUM_WBB         = 16;
   localparam int unsigned NUM_OWT         = 64;
-  localparam int unsigned NUM_RDB_ROWS    = 128;
+  localparam int unsigned NUM_RDB_ROWS    = 160;
   localparam int unsigned NUM_WSLOTS      = 32;
   localparam int unsigned NUM_POLICIES    = 4;
   localparam int unsigned SAMPLER_SETS    = 32;

@@ -117,6 +117,7 @@ module hs_tag_bank
     input  hs_owner_t  owner_i,
     input  hs_policy_t dominant_i,        // for the operation in decide
     output logic       decide_valid_o,
+    output logic       lookup_closing_o,
 
     output logic        err_valid_o,
     output hs_err_evt_t err_o,
@@ -189,6 +190,11 @@ module hs_tag_bank
   logic  [BANK_DQ-1:0] data_take;
 
   assign lookup_open = !(valid_d_q && may_write_d_q);
+
+  // A new access in check may miss and rewrite its set row, which closes the
+  // slot in the next cycle. The cross-bank grant reads only its kind, so the
+  // tag compare stays off the grant.
+  assign lookup_closing_o = valid_c_q && is_access(op_c_q.req.op) && !op_c_q.req.replay;
 
   hs_tag_select #(
       .BANK(BANK)

@@ -11,7 +11,9 @@
 // Each bank offers its best candidate and its best unpredicted one. The bank
 // with priority issues its best, and when that is predicted the other bank
 // may issue only an unpredicted one. A bank offering a predicted replay gets
-// priority; otherwise priority alternates every cycle.
+// priority, then a bank that was passed over in the cycle before, then a bank
+// whose lookup slot is likely to close in the next cycle. Otherwise priority
+// alternates every cycle.
 
 module hs_tag_issue
   import hs_pkg::*;
@@ -35,6 +37,7 @@ module hs_tag_issue
     input  logic [NUM_TAG_BANKS-1:0] any_pred_i,
     input  logic [NUM_TAG_BANKS-1:0] any_replay_i,
     input  logic [NUM_TAG_BANKS-1:0] np_valid_i,
+    input  logic [NUM_TAG_BANKS-1:0] lookup_closing_i,
     output logic [NUM_TAG_BANKS-1:0] grant_any_o,
     output logic [NUM_TAG_BANKS-1:0] grant_np_o
 );
@@ -68,10 +71,24 @@ module hs_tag_issue
   assign replay_owt    = replay_owt_i & owt_valid_i;
   assign replay_wait_o = ((replay_wbb & wbb_around_i) != '0) || (replay_owt != '0);
 
-  // Prediction slot
-  logic prio_q;
-  logic first;
-  logic second;
+  // Prediction slot. A bank whose lookup slot is likely to close in the next
+  // cycle goes first, so that the other bank can use the closed cycle. The
+  // turn comes from registers alone and stays off the late path.
+  logic                     prio_q;
+  logic [NUM_TAG_BANKS-1:0] passed_q;
+  logic                     turn;
+  logic                     first;
+  logic                     second;
+
+  always_comb begin
+    if (passed_q != '0) begin
+      turn = passed_q[1];
+    end else if (lookup_closing_i[0] != lookup_closing_i[1]) begin
+      turn = lookup_closing_i[1];
+    end else begin
+      turn = prio_q;
+    end
+  end
 
   always_comb begin
     if (any_replay_i[1] && any_pred_i[1]) begin
@@ -79,7 +96,7 @@ module hs_tag_issue
     end else if (any_replay_i[0] && any_pred_i[0]) begin
       first = 1'b0;
     end else begin
-      first = prio_q;
+      first = turn;
     end
   end
 
@@ -96,6 +113,11 @@ module hs_tag_issue
     end
   end
 
+  // Banks that offered a predicted candidate and were not granted
+  logic [NUM_TAG_BANKS-1:0] passed;
+
+  assign passed = any_valid_i & any_pred_i & ~grant_any_o;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prio_q <= 1'b0;
@@ -104,7 +126,16 @@ module hs_tag_issue
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      passed_q <= passed;
+    end
+  end
+
   `HS_ASSERT(one_pin, $onehot0(replay_pin_vec))
+  `HS_ASSERT(one_passed, $onehot0(passed))
 
   // At most one predicted operation issues in a cycle
   `HS_ASSERT(one_prediction, !(grant_any_o[0] && any_pred_i[0] && grant_any_o[1] && any_pred_i[1]))

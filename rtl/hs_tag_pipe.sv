@@ -134,6 +134,7 @@ module hs_tag_pipe
   logic        [NUM_TAG_BANKS-1:0] any_pred;
   logic        [NUM_TAG_BANKS-1:0] any_replay;
   logic        [NUM_TAG_BANKS-1:0] np_valid;
+  logic        [NUM_TAG_BANKS-1:0] lookup_closing;
   logic        [NUM_TAG_BANKS-1:0] grant_any;
   logic        [NUM_TAG_BANKS-1:0] grant_np;
   logic        [NUM_TAG_BANKS-1:0] issue;
@@ -156,6 +157,7 @@ module hs_tag_pipe
       .any_pred_i        (any_pred),
       .any_replay_i      (any_replay),
       .np_valid_i        (np_valid),
+      .lookup_closing_i  (lookup_closing),
       .grant_any_o       (grant_any),
       .grant_np_o        (grant_np)
   );
@@ -299,6 +301,7 @@ module hs_tag_pipe
         .owner_i            (owner_i[b]),
         .dominant_i         (bank_dominant[b]),
         .decide_valid_o     (decide_valid[b]),
+        .lookup_closing_o   (lookup_closing[b]),
         .err_valid_o        (err_valid[b]),
         .err_o              (err[b]),
         .commit_valid_o     (commit_valid_o[b]),
