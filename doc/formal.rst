@@ -1048,8 +1048,8 @@ the gap is 0 in cycle e + 1. The count follows the issue rules of the bank:
   or an OWT entry, holds until gap 7.
 * At gap 8 the slot is open and the followed request or the oldest entry
   that guards it is eligible. A predicted one may lose the prediction slot
-  to the other bank, whose priority alternates with ours, so it or an older
-  entry issues at gap 9 at the latest.
+  to the other bank, and a bank that loses the slot has priority in the
+  next cycle, so it or an older entry issues at gap 9 at the latest.
 
 The gap therefore reaches 9 in the cycle of that issue and never passes it.
 A queue holds at most REQ_QUEUE_DEPTH - 1 older entries and each leaves only
@@ -1181,8 +1181,12 @@ design, so that a change of the RTL that keeps the rule keeps the helper:
        ``valid_m_q``)
    * - ``helper_gap_turn``
      - At gap 9 the followed bank has priority for the prediction slot,
-       because it lost the slot at gap 8
-     - ``u_issue.prio_q``
+       because it offered a predicted candidate at gap 8 and lost the slot
+     - ``u_issue.passed_q``
+   * - ``helper_passed_onehot``
+     - At most one bank was passed over for the prediction slot in the
+       cycle before, so that flag alone gives the priority
+     - ``u_issue.passed_q``
    * - ``helper_maint_idle``
      - No maintenance offer is registered in the followed bank while the
        request waits
@@ -1194,9 +1198,9 @@ design, so that a change of the RTL that keeps the rule keeps the helper:
 The helpers read no MSHR, WBB or OWT state and no pass count. They hold
 whenever a younger lookup issues only while the request's set is held, a
 set is held for 4 cycles after its operation issues, a closed slot falls 3
-cycles after its operation issues and the prediction slot alternates
-between the banks. A change that holds a set or closes a slot a cycle
-longer, or lets the guard see its line's hazard end later than its
+cycles after its operation issues and a bank that loses the prediction
+slot has it in the next cycle. A change that holds a set or closes a slot a
+cycle longer, or lets the guard see its line's hazard end later than its
 eligibility does, moves the counts of ``helper_hold_before_gap``,
 ``helper_stage_in_gap`` and ``helper_gap_turn`` and G with them.
 

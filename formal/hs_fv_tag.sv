@@ -770,15 +770,20 @@ module hs_fv_tag
 
   // From gap 8 the pipeline is empty and the lookup slot open, so the
   // followed request or the oldest entry that guards it is eligible. Only
-  // the other bank's turn at the prediction slot keeps it out, and the turn
-  // then passes to this bank.
+  // the other bank's priority at the prediction slot keeps it out, and a
+  // bank passed over that way has priority in the next cycle.
   logic track_prio;
 
-  assign track_prio = u_pipe.u_issue.prio_q == 1'(TRACK_BANK);
+  assign track_prio = u_pipe.u_issue.passed_q[TRACK_BANK];
 
   helper_gap_turn :
   assert property (@(posedge clk_i) !rst_ni || !tracking_q || (32'(gap_q) != QUEUE_GAP)
                    || track_prio);
+
+  // At most one of the two banks is passed over in a cycle, so the flag
+  // alone decides the next cycle's priority
+  helper_passed_onehot :
+  assert property (@(posedge clk_i) !rst_ni || !(&u_pipe.u_issue.passed_q));
   helper_maint_idle :
   assert property (@(posedge clk_i) !rst_ni || !tracking_q
                    || !u_pipe.g_bank[TRACK_BANK].u_bank.u_select.maint_valid_q);
