@@ -2439,7 +2439,7 @@ counts from the later of the response's readiness and the pick of the
 previous response of its ID, a response may also take T\ :sub:`O` after that
 previous response has left. With the testbench's default models (20-cycle
 reads, 10-cycle writes, every ready high) a read's bound in the full build
-is 23,276,669 cycles, as the ``smoke`` test of ``make test`` prints it.
+is 23,284,861 cycles, as the ``smoke`` test of ``make test`` prints it.
 
 A request is not checked when it is outstanding during, or accepted in, a
 configuration drain, a re-seed or a maintenance operation, which this
