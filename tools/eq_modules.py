@@ -136,6 +136,8 @@ def main():
     parser.add_argument("--from-reset", default="",
                         help="RTL modules whose jobs name the reset, parted by commas")
     parser.add_argument("--reset", default="rst_ni=0", help="the reset input and its active level")
+    parser.add_argument("--x-choice", default="",
+                        help="RTL modules whose unknown values the netlist may fill freely, parted by commas")
     parser.add_argument("--only", default="", help="modules of the netlist to run, parted by commas")
     parser.add_argument("--gatesyn", default="gatesyn")
     parser.add_argument("--eqcheck", default="eqcheck")
@@ -152,6 +154,7 @@ def main():
     libs = ", ".join(f"'{lib}'" for lib in args.lib)
     only = set(filter(None, args.only.split(",")))
     from_reset = set(filter(None, args.from_reset.split(",")))
+    x_choice = set(filter(None, args.x_choice.split(",")))
     reset_name, reset_level = args.reset.split("=")
 
     # Top down, so that each module gets the parameters of its place from its parent's reference
@@ -217,6 +220,8 @@ def main():
         job = template.replace("@TOP@", rtl).replace("@LIBS@", libs).replace("@BUDGET@", str(args.budget))
         if rtl in from_reset:
             job += f"reset: {{{reset_name}: {reset_level}}}\nreset_cycles: 1\n"
+        if rtl in x_choice:
+            job = job.replace("golden_x: free", "golden_x: dont_care")
         (folder / "job.yml").write_text(job)
         print(f"{module}: {cells} cells, {len(children)} boxes", flush=True)
         code, wall, rss = run_measured([args.eqcheck, "--config", "job.yml"], folder, folder / "eqcheck.log",
@@ -229,6 +234,8 @@ def main():
         status = {0: "equivalent", 1: "different", 2: "no answer", -9: "time-out"}.get(code, f"exit {code}")
         if rtl in from_reset:
             status += " from reset"
+        if rtl in x_choice:
+            status += " where the RTL is known"
         results.append((module, rtl, cells, status, wall, rss, verdict))
         print(f"  {status} in {wall:.0f} s, {rss:.0f} MB", flush=True)
 
@@ -241,7 +248,8 @@ def main():
         for module, rtl, cells, status, wall, rss, verdict in results:
             values = ",".join(f"{name}={value}" for name, value in placed_as.get(module, (rtl, []))[1]) or "-"
             out.write(f"{module}\t{rtl}\t{values}\t{cells}\t{status}\t{wall:.0f}\t{rss:.0f}\t{verdict}\n")
-    failed = [row for row in results if row[3] not in ("equivalent", "equivalent from reset")]
+    passed = ("equivalent", "equivalent from reset", "equivalent where the RTL is known")
+    failed = [row for row in results if row[3] not in passed]
     for row in failed:
         print(f"{row[0]}: {row[3]}: {row[6]}")
     print(f"{len(results) - len(failed)} of {len(results)} modules equivalent")

@@ -60,6 +60,13 @@ EQ_ONLY   ?=
 # registers that agree only after reset, such as the write pointers of the
 # AW FIFO and the W queue.
 EQ_FROM_RESET := hs_evict
+
+# The ingress's job lets the netlist fill the RTL's unknown values freely.
+# Its per-row arrays have NUM_RDB_ROWS (160) entries and are read by 8-bit
+# row numbers, so a read past the end is unknown in the RTL, and synthesis
+# gives it some value. The slice reads only rows that it has allocated.
+# With unknowns taken as free inputs the job gave no answer in 250 s.
+EQ_X_CHOICE := hs_ingress
 EQ_CELLS  := $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
                $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group))
@@ -69,7 +76,8 @@ eq_modules = python3 tools/eq_modules.py $(PNR_NETLIST) $(EQ_DIR)/modules --top 
   --filelist rtl/hs_llc_pnr.f --keep $(subst $(space),$(comma),$(PNR_KEEP)) \
   $(addprefix --lib ,$(EQ_LIBS)) --define HS_MACROS --define HS_NO_ASSERT \
   --job tools/eqcheck.yml --budget $(EQ_BUDGET) --gatesyn $(GATESYN) --eqcheck $(EQCHECK) \
-  --from-reset $(subst $(space),$(comma),$(EQ_FROM_RESET)) $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
+  --from-reset $(subst $(space),$(comma),$(EQ_FROM_RESET)) --x-choice $(subst $(space),$(comma),$(EQ_X_CHOICE)) \
+  $(if $(EQ_ONLY),--only $(EQ_ONLY)) \
   > $(EQ_DIR)/modules.log 2>&1
 
 eq_routed = python3 tools/eq_routed.py $(EQ_GOLDEN) $(EQ_ROUTED) $(EQ_DIR)/routed --top hs_llc \
