@@ -31,11 +31,23 @@ power-up state of the netlist module acts as some power-up state of the RTL
 module, for every input sequence. The claim holds for the module alone with
 free inputs, whatever its neighbours do.
 
-The eviction unit (``hs_evict``) is the one exception. Synthesis merged some
+The eviction unit (``hs_evict``) and the ingress (``hs_ingress``) are the
+two exceptions. Synthesis merged some
 of its registers that agree only after reset, such as the write pointers of
 the AW FIFO and the W queue, and without the reset its job gave no answer in
 469 s. Its job therefore starts from one clock with ``rst_ni`` low
 (``EQ_FROM_RESET`` in ``tools/pnr.mk``), and its proof holds from reset.
+
+The ingress keeps its per-row state in arrays of ``NUM_RDB_ROWS`` (160)
+entries, which are read by 8-bit row numbers. A read past the end is
+unknown in the RTL, and synthesis gives it some value. With unknowns taken
+as free inputs, its job found no relation between the registers in 250 s.
+Its job therefore lets the netlist fill every unknown value of the RTL
+freely (``EQ_X_CHOICE``), and its proof holds wherever the RTL's value is
+known. The ingress hands out only rows below ``NUM_RDB_ROWS`` and reads
+only rows that it has handed out, and its assertions check in simulation
+that each row it allocates was free (``alloc_row_free``) and each row
+written is held (``rdb_write_held_row``).
 
 A job fails if it finds a difference, gives no answer, runs past its wall
 budget (``EQ_BUDGET``, 1,800 s by default), or crashes. A netlist module
@@ -68,7 +80,7 @@ boxes stand for the same modules on both sides, so by induction from the
 banks and policies up to ``hs_llc`` the synthesized netlist equals the RTL.
 Because the eviction unit is proved from reset, the whole claim holds for
 the slice after ``rst_ni`` has been low for one clock, which the slice
-needs anyway.
+needs anyway, and for the ingress wherever its RTL reads a known value.
 
 ``make layout-netlist`` writes a Verilog netlist of an earlier stage of the
 layout (``EQ_LAYOUT``, by default ``3_place.odb``), so that step two can be
@@ -263,7 +275,12 @@ and 2,298 MB. On the fourth, on the RTL with a maintenance hold that was
 taken out again afterwards, ``make eqcheck-modules`` proved all 20 modules
 in 1,176 s
 and ``make eqcheck-routed`` the routed netlist in 120 s and 2,308 MB, each
-run on its own. No routed netlist of the present RTL exists.
+run on its own. On the present RTL, with the 160-row read data buffer,
+``make eqcheck`` ran whole and passed in 915 s: step one proved all 20
+modules, the eviction unit from reset and the ingress where its RTL is
+known, and step two proved the routed netlist in 29 s and 2,285 MB. Before
+the ingress's job took the RTL's unknown values as free choices, it gave no
+answer in 250 s.
 
 Planted differences
 -------------------

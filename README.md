@@ -51,8 +51,11 @@ The equivalence check of the layout netlist is described in
   MSHR, writeback-buffer and outstanding-write checks at issue that see
   every allocation of the cycle before, and the free of an MSHR or the end
   of a write at most one cycle late. The
-  prediction slot alternates between the banks, and a queued request that
-  younger lookups have passed four times is not passed again. A replay that
+  prediction slot goes to a predicted replay first, then to a bank passed
+  over in the cycle before, then to a bank whose lookup slot is about to
+  close for a tag write, and otherwise alternates between the banks. A
+  queued request that younger lookups have passed four times is not passed
+  again. A replay that
   waits at issue keeps its set from other lookups and from maintenance, and
   while a predicted replay waits for the prediction engine its bank issues
   only appends.
@@ -104,15 +107,15 @@ The equivalence check of the layout netlist is described in
 | Idle read hit, AR handshake to first R beat | 20 cycles | 16 cycles | `make test` (`fig_hit_latency`) |
 | Random read hits | 0.5 lines per cycle | 0.500 | `make test` (`fig_hit_rate`) |
 | Streaming misses, 64-byte reads, 100-cycle memory | 90% of read bandwidth | 100% | `make test` (`fig_stream`) |
-| Streaming misses, 32-byte reads, with merging | 90% | 90.3%, no line fetched twice | `make test` (`fig_stream32`) |
+| Streaming misses, 32-byte reads, with merging, first R beat 100, 101 and 102 cycles after AR | 90% | 93.5%, 93.7% and 93.6%, no line fetched twice | `make test` (`fig_stream32`) |
 | Eight 8-byte reads merged onto one bypassed fill | none set | one memory read | `make test` (`merge_bypass_once`) |
 | Streaming misses, dirty victims | 90% | 100% | `make test` (`fig_stream_dirty`) |
 | Scan-and-reuse trace, misses against force-LRU | 25% fewer | 45% fewer | `make test` (`fig_scan`) |
 | Full flush of 4,096 dirty lines, against the manager port's write bound of 8,192 cycles | none set | 8,236 cycles (1.01 times the bound) | `make test` (`fig_flush`, 256-set build) |
 | Replays of other lines while one re-arm waits 300 cycles for its line's B | none set | done at most 21 cycles after their fills | `make test` (`replay_hol`) |
-| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 6,269 cycles (`atomic_pressure`), against a read's bound of 23,276,669 in `smoke` | `make test` |
-| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | -108.8 ps worst and -16.8 ns total at seed 0 (544,214 cells), -27.3 ps and -0.05 ns at seed 1, -99.1 ps and -3.67 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
-| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -168.9 ps and -42.9 ns at seed 0 (557,791 cells), -84.1 ps and -0.60 ns at seed 1, -197.7 ps and -36.1 ns at seed 2 | `make pnr-synth` (seed 0 as the first step of `make pnr`), with `SYNTH_SEED=1` and `=2` |
+| Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,945 cycles (`atomic_pressure`), against a read's bound of 23,284,861 in `smoke` | `make test` |
+| Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | +39.9 ps worst and no negative slack at seed 0 (556,518 cells), -364.6 ps and -221.2 ns total at seed 1, -121.4 ps and -6.99 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
+| Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -142.4 ps and -46.0 ns at seed 0 (567,639 cells), -188.5 ps and -25.7 ns at seed 1, -31.4 ps and -0.29 ns at seed 2 | `make pnr-synth` (seed 0 as the first step of `make pnr`), with `SYNTH_SEED=1` and `=2` |
 | Line coverage of `rtl/` | 90% | 99.8% (3,999 of 4,008) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 99.4% (1,143 of 1,150) | `make coverage` |
 | Mutants killed | 30 rows, at most two waived | 78 killed, 2 proved equivalent, 2 waived (82 rows) | `make mutants` |
@@ -130,24 +133,29 @@ reports (`tools/synth.tcl`). The worst path of each synthesis run:
 
 | Run | Worst endpoint, from |
 | --- | --- |
-| `make synth`, seed 0 | a write data pin of a tag macro of the third policy's sampler, from the RAM wrapper's row select register |
-| `make synth`, seed 1 | an MSHR's state, from a bank 0 queue entry's valid bit through the bank's issue decision and the grant |
-| `make synth`, seed 2 | a writeback buffer entry's pin count, from a bank 0 queue entry's valid bit through the issue decision and the forward pin |
-| `make pnr-synth`, seed 0 | an MSHR's target count, from bank 1's registered maintenance offer through the append stop, the queue's append choice and the grant |
-| `make pnr-synth`, seed 1 | bank 1's commit register, from an MSHR's valid bit |
-| `make pnr-synth`, seed 2 | an MSHR's served-read register, from a bank 0 queue entry's valid bit through the issue decision and the grant |
+| `make synth`, seed 0 | an MSHR's target count, from a bank 0 queue entry's valid bit through the bank's issue decision and the grant (met) |
+| `make synth`, seed 1 | an MSHR's state, from a bank 0 queue entry's valid bit through the issue decision and the grant |
+| `make synth`, seed 2 | an MSHR's state, from a bank 0 queue entry's valid bit through the issue decision and the grant |
+| `make pnr-synth`, seed 0 | a target list's read flag in the MSHR file, from an MSHR's valid bit |
+| `make pnr-synth`, seed 1 | an MSHR's state, from a bank 0 queue entry's valid bit through the issue decision and the grant |
+| `make pnr-synth`, seed 2 | bank 0's commit register, from its commit stage's valid bit |
 
 ### Release checks of the 256-set build
 
 These run outside CI. `make pnr` synthesizes the 256-set build with each unit
 kept as a module of its own (the tag banks, data banks and policies a level
 further down) and lays it out in one command, from synthesis to the flow's
-final report and the release check of its reports. Synthesis now buffers
+merged GDS and the release check of its reports and GDS. Synthesis buffers
 and sizes every net that reaches four or more data pins before it reports,
 as layout will, so its slacks count those trees (`tools/synth.tcl`). Hold
-is repaired to 20 ps of slack on every endpoint and to 60 ps at the
-macros' pins, then checked with the clock's own uncertainty
-(`syn/hs_pre_cts.tcl`, `syn/hs_post_grt.tcl`).
+is repaired to 20 ps of slack over the clock's 50 ps of uncertainty on
+every endpoint and to 60 ps at the macros' clock pins, and the final check
+times hold with the same 50 ps as setup (`syn/hs_pre_cts.tcl`,
+`syn/hs_post_grt.tcl`). The fakeram and fakeregfile macros have abstracts
+only, so their layouts are empty cells in the merged GDS
+(`GDS_ALLOW_EMPTY` in `syn/config.mk`). The port budgets and the skew to a
+neighbour's register that the sign-off covers are in `doc/interface.rst`
+("Port timing").
 
 `make pnr` was run whole on the present RTL, on four cores of a shared
 machine, and passed its release check. Its netlist was then checked by the
@@ -156,31 +164,33 @@ own make target.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Synthesized cells and registers | none set | 557,791 cells, 92,153 registers, 276 macros | `make pnr-synth` |
-| Core area and utilization after routing | none set | 838,466 um2 at 31.8%, 802,159 standard cells with taps, ties and buffers | `make pnr` |
+| Synthesized cells and registers | none set | 567,639 cells, 94,035 registers, 297 macros | `make pnr-synth` |
+| Core area and utilization after routing | none set | 859,362 um2 at 33.2%, 960,762 standard cells with taps, ties and buffers | `make pnr` |
 | Router DRC violations and unrouted nets | 0 and 0 | 0 and 0 | `make pnr` |
-| Setup slack after extraction, WC and BC | 0 ps or better | +225.4 ps and +864.6 ps | `make pnr` |
-| Hold slack after extraction, WC and BC | 0 ps or better | +24.8 ps and +17.3 ps | `make pnr` |
-| Release check of the flow's reports | passes | passes | `make pnr` |
-| Hold buffers | none set | 9,471 after the clock tree and 5,893 after global routing | `make pnr` |
-| Maximum slew in the final report | none set | no violation, worst slack +13.4 ps against 320 ps | `make pnr` |
-| Flow run time, four cores | none set | 22 minutes, 15 of them layout | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved: every one of its 20 modules (the eviction unit from reset only), then the routed netlist against the synthesized one in 38 s and 2.1 GB, 832 s in all | `make eqcheck` |
-| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 831 cycles compared with no mismatch on every handshake, the interrupt and every valid payload, 262 s in all | `make gatesim` |
-| Control outputs after reset from unknown registers | all known | all known for 200 cycles | `make xstart` |
+| Setup slack after extraction, WC and BC | 0 ps or better | +60.0 ps and +781.4 ps | `make pnr` |
+| Hold slack after extraction at 50 ps of uncertainty, WC and BC | 0 ps or better | +13.6 ps and +2.0 ps | `make pnr` |
+| Hold slack of the port paths, WC and BC | 0 ps or better | +13.6 ps and +9.1 ps (inputs), +113.1 ps and +46.3 ps (outputs) | `make pnr` |
+| Merged GDS | written | written, 1,331 MiB, the macros as empty abstracts | `make pnr` |
+| Release check of the flow's reports and GDS | passes | passes | `make pnr` |
+| Hold buffers | none set | 132,013 after the clock tree and 11,837 after global routing | `make pnr` |
+| Maximum slew in the final report | none set | no violation, worst slack +7.6 ps against 320 ps | `make pnr` |
+| Flow run time, four cores | none set | 22.5 minutes, 19 of them layout, 10.3 GB at most | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved: every one of its 20 modules (the eviction unit from reset only, the ingress where its RTL is known), then the routed netlist against the synthesized one in 29 s and 2.3 GB, 915 s in all | `make eqcheck` |
+| `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 831 cycles compared with no mismatch on every handshake, the interrupt and every valid payload | `make gatesim` |
+| Control outputs from unknown registers through reset and first traffic | all known | all known for 842 cycles, through `INIT_DONE` at cycle 512, two reads, a full-line write, a clean and nine APB accesses, each within its cycle limit | `make xstart` |
 
-The run before it, on the RTL before this round's changes to the issue
-checks, the writeback buffer and the replay port, also passed (setup
-+176.2 ps at WC, hold +16.9 ps at BC, 828,541 standard cells, 35 minutes),
-and its final report listed 47 maximum slew violations, which the release
-check does not read. The flow's run time depends on the load of the shared
-machine.
+Timing hold with the clock's full 50 ps of uncertainty took about 128,000
+more hold buffers than the run before, which timed hold with 20 ps (+24.8
+ps at WC and +17.3 ps at BC then, about -5 ps and -13 ps at 50 ps). That
+earlier run's final report also had no maximum slew violation. The flow's
+run time depends on the load of the shared machine.
 The `fakeregfile_128x64` register file is left out because the router
 cannot enter its pins cleanly: its M4 supply straps end 0.024 um inside the
 pin edge, so a via's M4 pad on a pin level with a strap breaks M4 spacing
 (236 to 445 violations in a trial outside the repository at every setting
-tried), while two `fakeregfile_64x64`, as the RAM wrapper now builds each
-128-entry array, routed clean.
+tried), while the grids of `fakeregfile_64x64` that the RAM wrapper now
+builds for the larger arrays (three rows of them for the 160-row read data
+buffer) route clean.
 
 ## Using it
 
@@ -195,13 +205,13 @@ tried), while two `fakeregfile_64x64`, as the RAM wrapper now builds each
 | `make formal` | SymbiYosys proofs on the proof build (`doc/formal.rst`) |
 | `make model` | the Murphi models of the line protocol (`doc/models.rst`, outside CI) |
 | `make synth` | synthesis of the full slice at the slow corner, with a timing report (outside CI) |
-| `make pnr` | synthesis of the 256-set build with every RAM as a macro and each unit kept as a module, the layout flow of `syn/config.mk` to its final report, and the release check of its reports (outside CI) |
+| `make pnr` | synthesis of the 256-set build with every RAM as a macro and each unit kept as a module, the layout flow of `syn/config.mk` to its merged GDS, and the release check of its reports and GDS (outside CI) |
 | `make eqcheck` | proof that the routed netlist of `make pnr` equals the RTL of the 256-set build, in the two steps below (outside CI, `doc/equivalence.rst`) |
 | `make eqcheck-modules` | step one: each module of the synthesized netlist against its RTL module, kept modules below it and macros compared at their pins, one job a module |
 | `make eqcheck-routed` | step two: the routed netlist against the synthesized netlist it was built from, registers paired |
 | `make layout-netlist` | the Verilog netlist of a saved layout stage (`EQ_LAYOUT`), for step two before routing is done |
 | `make gatesim` | the top-level test `gate_paths` with the synthesized netlist of the 256-set build running beside the RTL (outside CI) |
-| `make xstart` | the synthesized netlist from unknown register contents through reset, with every control output known afterwards (outside CI) |
+| `make xstart` | the synthesized netlist from unknown register contents through reset, the initialisation walk, a read miss, a full-line write, a read of the written line, a clean by address and APB accesses, with every control output known in every cycle and each step within its cycle limit (outside CI) |
 
 `make ci` (lint, test, elab, mutants, coverage and formal) is the test
 command, and `.ci/run` runs it on a clean clone. The proofs and the coverage
@@ -288,40 +298,32 @@ This tree is not a release. Timing is not closed before layout at any of
 the six synthesis runs, and no per-request completion bound is proved.
 Nothing listed below is a known data corruption or hang.
 
-* Timing is not closed on ideal clocks. `make synth` of the full slice gives
-  -108.8 ps worst and -16.8 ns total at seed 0 (544,214 cells), -27.3 ps and
-  -0.05 ns at seed 1 and -99.1 ps and -3.67 ns at seed 2. `make pnr-synth`
-  of the 256-set build, units kept, gives -168.9 ps and -42.9 ns at seed 0
-  (557,791 cells), -84.1 ps and -0.60 ns at seed 1 and -197.7 ps and
-  -36.1 ns at seed 2. Apart from seed 0 of the full slice, whose worst path
-  is the write data of a sampler's tag macro, the failing paths run through
-  a tag bank's issue decision and the grant into the MSHR file's state,
-  target counts and served reads, the writeback buffer's pin counts or the
-  commit register. They start at a queue's own entries, at the registered
-  maintenance offer (through the append stop, which reaches every MSHR), or
-  at an MSHR's valid bit. The grant's append and replay issue arrive late
-  and fan out to every MSHR, so the next step would be to apply them in the
-  MSHR file a cycle later, which changes the target counts that the MSHR
-  proofs read. This was the third round of RTL changes on these paths. The
-  first registered the ingress read push and the hazard entries that cross
-  units. The second registered the data banks' heads, the APB inputs and
-  the target list writes and took the tables' valid bits out of the issue
-  path's write checks. The third registered each queue entry's live MSHR
-  flag, so the issue checks see an MSHR free a cycle late, held maintenance
-  by address on every WBB entry of its line, picked the WBB's next AW a
-  cycle ahead and released WBB entries from registered pin counts. On its
-  own branch it gave -12.5, -75.1 and -41.9 ps (full slice) and -97.8,
-  -118.5 and -200.1 ps (256-set build). Merged with the replay port's new
-  holds, which add the waiting replay's set and the prediction engine's
-  ready to the issue decision, the figures are those above, against -82.5,
-  -108.8 and +8.2 ps and -66.4, -37.6 and -124.2 ps before the round. Each
-  edit of the text draws the gates anew, so a result at one seed says
-  little about the next. The layout of the 256-set build meets setup with
-  +225.4 ps at WC all the same (`make pnr`), since layout repairs what
-  synthesis leaves.
+* Timing is not closed on ideal clocks. `make synth` of the full slice
+  meets the clock at seed 0 (+39.9 ps, 556,518 cells) but gives -364.6 ps
+  worst and -221.2 ns total at seed 1 and -121.4 ps and -6.99 ns at seed 2.
+  `make pnr-synth` of the 256-set build, units kept, gives -142.4 ps and
+  -46.0 ns at seed 0 (567,639 cells), -188.5 ps and -25.7 ns at seed 1 and
+  -31.4 ps and -0.29 ns at seed 2. The failing paths run from a bank
+  queue's entries through the bank's issue decision and the grant into the
+  MSHR file's state, or from an MSHR's valid bit into its target lists, or
+  through bank 0's commit stage. The grant's append and replay issue arrive
+  late and fan out to every MSHR, so the next step would be to apply them
+  in the MSHR file a cycle later, which changes the target counts that the
+  MSHR proofs read. Three rounds of RTL changes on these paths have not
+  closed them, and each edit of the text draws the gates anew, so a result
+  at one seed says little about the next. The layout of the 256-set build
+  meets setup with +60.0 ps at WC all the same (`make pnr`), since layout
+  repairs what synthesis leaves.
+* Hold is signed off with the clock's 50 ps of uncertainty as the only
+  allowance for on-chip variation. No derate is applied, and one RC corner
+  serves both WC and BC. The port paths' hold slack at BC (+9.1 ps) is the
+  largest skew to a neighbour's register that the sign-off covers.
 * `make eqcheck` proves the eviction unit's netlist equal to its RTL from
   reset only, because synthesis merged registers that agree only after
-  reset.
+  reset. It proves the ingress's netlist equal to its RTL only where the RTL
+  is known, because the ingress's 160-entry row arrays are read by 8-bit
+  row numbers and a read past the end is unknown in the RTL
+  (`doc/equivalence.rst`).
 * No per-request completion bound is proved. Of the proof build's bound
   (`doc/specification.rst`), issue to commit, the writeback budget (80
   cycles) and both response budgets (16 cycles for B, 3,844 for R) are
@@ -376,11 +378,12 @@ Nothing listed below is a known data corruption or hang.
   property is bounded at 15 cycles (`tag.bmc`), short of the 21 cycles of a
   whole miss, fill and replay. Both inductions run in `make formal`.
 * The slice testbench checks the composed bound on every request
-  (`dv/tb/hs_tb_bound.sv`), but a read's bound is 23,276,669 cycles in both
-  builds against a longest response of 6,269 cycles in the tests
+  (`dv/tb/hs_tb_bound.sv`), but a read's bound is 23,284,861 cycles in both
+  builds against a longest response of 5,945 cycles in the tests
   (`atomic_pressure`), so it catches hangs only. Requests outstanding across
   maintenance, configuration drains, resets or stalled models are not
-  checked (220,018 responses of the lists, against 170,083 checked).
+  checked (220,636 responses in the runs of `make test`, against 180,114
+  checked).
 * W_R still takes the prediction engine as ready, because the
   specification does not bound how long the engine stays not ready. A
   replay waiting in the replay register keeps its set and, while it waits
@@ -414,10 +417,17 @@ Nothing listed below is a known data corruption or hang.
   two-core run of this tree was made. An earlier tree took 123.0
   core-minutes in 61.9 minutes when held to two cores on a loaded machine,
   within CI's 120 minutes (see CI time).
-* 32-byte streaming reaches 90.3% of the read bandwidth against 90%, with
-  the one-prediction slot about 90% busy, so the figure has little margin.
-  The README gave 90.5% before, but runs of that tree here also gave
-  90.3%, so the earlier figure was not reproduced.
+* In 32-byte streaming every line takes the prediction slot twice, and the
+  prediction engine holds its tables' one port for training steps in about
+  6% of cycles, so that figure cannot pass about 94% (93.5% to 93.7% at
+  100 to 102 cycles of memory latency). With the read data buffer at 160
+  rows, `atomic_pressure`'s oldest R response waits up to 3,793 cycles,
+  against 4,096 in the simulation bind's fixed R age check. At 192 rows it
+  reached 4,451 and failed that check, so a larger buffer needs the check's
+  bound restated first.
+* The register unit test checks the leader count clamp on the proof build's
+  four sets only when run by hand with `+define+HS_CFG_FORMAL`, because
+  `make test` runs the unit testbenches on the full build alone.
 * After a clean, accesses to the line wait at issue while its writeback is in
   the outstanding-write table, about one memory write latency. The end of a
   write-around or an outstanding write, and the free of an MSHR, are seen at
