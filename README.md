@@ -294,7 +294,7 @@ not been run as a whole.
 
 ## Known issues
 
-This tree is not a release. Timing is not closed before layout at any of
+This tree is not a release. Timing is not closed before layout at five of
 the six synthesis runs, and no per-request completion bound is proved.
 Nothing listed below is a known data corruption or hang.
 
