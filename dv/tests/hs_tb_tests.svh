@@ -814,6 +814,7 @@ endtask
 `include "hs_tb_release.svh"
 `include "hs_tb_rdb.svh"
 `include "hs_tb_fields.svh"
+`include "hs_tb_slot.svh"
 
 // Test selection. Each file of tests has its own dispatch task, and the test
 // runs from the one that knows its name. Verilator inlines every task into its
@@ -869,6 +870,7 @@ initial begin
   `HS_RUN_TESTS(run_release_test)
   `HS_RUN_TESTS(run_rdb_test)
   `HS_RUN_TESTS(run_field_test)
+  `HS_RUN_TESTS(run_slot_test)
   if (!found) check(0, $sformatf("unknown test %s", test_name));
   finish_test();
 end
