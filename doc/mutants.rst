@@ -340,6 +340,44 @@ own hold rules. The row now names ``maint_flush_random``, and ``run.sh m96``
 kills it there through ``maint_turn_np`` in both banks. The same run also
 reached the test's cycle limit, because the flushes under traffic took longer.
 
+Rows m105 to m110 were drawn by ``draw.sh 6 BASE`` from the lines added for
+the 12-bit field of the leader count clamp and for rules 2 and 3 of the
+prediction slot in ``hs_tag_issue.sv``. The tag pipeline unit test killed
+m106 and m107 through ``pred_slot_fair`` and m110 through ``one_passed`` in
+their first run. Rows m108 and m109 survived it. Both break rule 3, m108 by
+applying it only when both banks or neither hold a new access in check, and
+m109 by giving the slot to the bank that does not. That changes no data and
+keeps the slot fair, so no assertion sees it. Only the cycle that a closed
+lookup slot leaves is lost.
+
+The top-level test ``slot_priority`` was written for them. It judges every
+cycle in which both banks offer a predicted candidate. It reads each bank's
+offer and grant at the issue arbiter, takes the operation in check from the
+bank's commit two cycles later, and checks the winner against the four rules
+in the specification's order. The turn after reset is free, so the first
+contest that the turn decides gives its parity. The traffic is 800 lines of
+32-byte streaming against a 100-cycle memory, then 3,000 random reads, half
+reads and writes over both banks with backpressure. The test fails unless
+each rule has decided some contests. Seed 1 of the full build judged 505
+contests by the replay, 247 by the bank passed over, 200 by the closing slot
+and 88 by the turn. The two rows now name this test, and ``run.sh m108
+m109`` killed both through its check. On copies built without assertions
+the test also catches m106, m107 and m110.
+
+Row m105 sends a written count equal to ``NUM_SETS`` through the clamping
+branch, which gives ``NUM_SETS`` as well. It survived ``unit_regs`` and is
+proved equivalent by eqy with the two shadow registers that the clamp
+writes left unmatched (``prove.sh m105 leader_min_shadow_d
+leaders_shadow_d``).
+The script stopped twice at its limit of 600 s while the partition of
+``policy_shadow_d``, which the row does not touch, was still running, so
+neither run was a proof. The ``.eqy`` file that the script wrote, run by hand
+without a limit, then proved all 2,835 partitions in 658 s, with 915 s of
+processor time.
+
+The table now holds 88 rows. Of these, 83 are killed, three (m52, m74 and
+m105) are proved equivalent and two (m23 and m29) are waived.
+
 ====  ======================  ====  =======  ==================  ==========
 id    file                    line  kind     test                result
 ====  ======================  ====  =======  ==================  ==========
@@ -425,6 +463,12 @@ m101  rtl/hs_tag_queue.sv     229   data     unit_tag_pipe       killed
 m102  rtl/hs_tag_queue.sv     255   control  unit_tag_pipe       killed
 m103  rtl/hs_tag_queue.sv     501   data     unit_tag_pipe       killed
 m104  rtl/hs_tag_queue.sv     502   control  unit_tag_pipe       killed
+m105  rtl/hs_regs.sv          125   control  unit_regs           equivalent
+m106  rtl/hs_tag_issue.sv     84    control  unit_tag_pipe       killed
+m107  rtl/hs_tag_issue.sv     85    data     unit_tag_pipe       killed
+m108  rtl/hs_tag_issue.sv     86    control  slot_priority       killed
+m109  rtl/hs_tag_issue.sv     87    data     slot_priority       killed
+m110  rtl/hs_tag_issue.sv     119   data     unit_tag_pipe       killed
 ====  ======================  ====  =======  ==================  ==========
 
 The kills of m11 (before it left) and m38 came from the testbenches' own
