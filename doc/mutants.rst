@@ -495,6 +495,6 @@ The two waived rows:
   ``sample_train_q`` is set, and that register is reset, so the change is
   invisible at the engine's ports. This has not been proved with a tool.
 * m29 changes the reset value of the bank priority in ``hs_tag_issue``. It
-  only picks which bank takes the first contested predicted issue after
-  reset, an order the specification leaves free, and every later contest
-  alternates.
+  only picks which bank takes the first contest after reset that the turn
+  decides, an order the specification leaves free, and every later contest
+  that the turn decides alternates.
