@@ -425,6 +425,14 @@ Nothing listed below is a known data corruption or hang.
   against 4,096 in the simulation bind's fixed R age check. At 192 rows it
   reached 4,451 and failed that check, so a larger buffer needs the check's
   bound restated first.
+* `slot_priority` judges every contest for the prediction slot from the
+  tag pipeline's offers and grant, which the testbench reads inside the
+  slice, because neither shows at a port. A rename there stops the
+  testbench from compiling.
+* Mutant row m105 is proved equivalent by the equivalence tool on the file
+  that `dv/mutants/prove.sh` writes, run by hand without the script's
+  600 s limit, which stopped the script twice in a partition that the row
+  does not touch. The hand run took 658 s.
 * The register unit test checks the leader count clamp on the proof build's
   four sets only when run by hand with `+define+HS_CFG_FORMAL`, because
   `make test` runs the unit testbenches on the full build alone.
