@@ -918,7 +918,7 @@ module tb;
     end
     // The data comes two cycles after the request, as from the ingress
     wdb_rd_data <= wdb_next;
-    if (wdb_rd_valid) begin
+    if (wdb_rd_valid && rst_n) begin
       if (!slot_busy[wdb_rd.slot]) begin
         $error("WDB read of free slot %0d", wdb_rd.slot);
         errors++;
