@@ -346,18 +346,15 @@ Nothing listed below is a known data corruption or hang.
   (PIPE_STAGES + 5) - 1 = 159 cycles. This is proved by k-induction in three
   parts for each bank (`make formal-tag.queue0_rules`, `make
   formal-tag.queue0` and `make formal-tag.queue0_age`, and the same for
-  queue1), which took 422 s, 1,845 s and 44 s of processor time for bank 0
-  and 515 s, 730 s and 44 s for bank 1 on the RTL before the merge of this
-  round's changes to the issue checks and the replay port. On the merged RTL
-  they passed again with 582 s, 1,140 s and 57 s, and 613 s, 1,254 s and
-  54 s, run by hand at the same time as each other and `.ci/run`. They run
-  outside `make formal`, which they would more than double. The earlier gap
-  of 8 (143 cycles) left out an older entry that has been passed four times
-  and guards the request once its own line is free while a younger request
-  holds its set, which `make formal-tag.queue_case` reaches with a fixed
-  stimulus (its MSHR free moved a cycle earlier for the merged RTL, where the
-  queue sees a free a cycle late). Whether the slice reaches that sequence
-  has not been run. The wait W_Q for
+  queue1). On the present RTL, where a bank passed over for the prediction
+  slot has it in the next cycle, they passed with 468 s, 1,095 s and 60 s
+  of processor time for bank 0 and 525 s, 991 s and 48 s for bank 1, run by
+  hand beside other work. They run outside `make formal`, which they would
+  more than double. The earlier gap of 8 (143 cycles) left out an older
+  entry that has been passed four times and guards the request once its own
+  line is free while a younger request holds its set, which `make
+  formal-tag.queue_case` reaches with a fixed stimulus (it passed on the
+  present RTL). Whether the slice reaches that sequence has not been run. The wait W_Q for
   reservations and credits is counted by hand, and the budget excludes a
   guard that waits for a write-around of its own line, which holds the
   request until that write-around's AW goes out. The simulation bind checks
