@@ -116,9 +116,9 @@ The equivalence check of the layout netlist is described in
 | Composed completion bound, every checked request of the top-level tests | none over | none over; longest response 5,945 cycles (`atomic_pressure`), against a read's bound of 23,284,861 in `smoke` | `make test` |
 | Synthesis of the full slice at 384 MHz, ideal clocks | 0 ps worst slack | +39.9 ps worst and no negative slack at seed 0 (556,518 cells), -364.6 ps and -221.2 ns total at seed 1, -121.4 ps and -6.99 ns at seed 2 | `make synth`, `make synth SYNTH_SEED=1`, `make synth SYNTH_SEED=2` |
 | Synthesis of the 256-set build, units kept, ideal clocks | 0 ps worst slack | -142.4 ps and -46.0 ns at seed 0 (567,639 cells), -188.5 ps and -25.7 ns at seed 1, -31.4 ps and -0.29 ns at seed 2 | `make pnr-synth` (seed 0 as the first step of `make pnr`), with `SYNTH_SEED=1` and `=2` |
-| Line coverage of `rtl/` | 90% | 99.8% (3,999 of 4,008) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 99.4% (1,143 of 1,150) | `make coverage` |
-| Mutants killed | 30 rows, at most two waived | 78 killed, 2 proved equivalent, 2 waived (82 rows) | `make mutants` |
+| Line coverage of `rtl/` | 90% | 99.8% (4,011 of 4,020) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 99.3% (1,144 of 1,152) | `make coverage` |
+| Mutants killed | 30 rows, at most two waived | 83 killed, 3 proved equivalent, 2 waived (88 rows) | `make mutants` |
 
 The targets are for the full build, with no two outstanding reads sharing
 an ID. The layout and proof builds have none. The test figures are from the
@@ -225,15 +225,13 @@ versions are in `tools/README.rst`.
 CI allows 120 minutes for one `.ci/run`, and the run must finish on a
 two-core machine with a wide margin, so we budget processor time, about 90
 core-minutes for the whole of `make ci`. The last `.ci/run` was made on a
-clean clone of the present tree, but for this README and the bank queue
-tasks' part of the tag harness (`formal/hs_fv_tag.sv`, read by none of the
-tasks of `make formal`), with an empty HOME on eight cores of a machine that
-also ran three to four proof tasks by hand. It passed in 22.5 minutes with 101.6 and 5.2 core-minutes of
-user and system time. It passed lint, `make test` (187 runs: 28 unit, 149 of
-the full build and 10 of the 256-set build, none failed and none known),
-elab, `make mutants` (82 rows: 78 killed, 2 proved equivalent, 2 waived),
-the 22 proofs of `make formal` (1,450 s of process time by the proof tool's
-own summaries) and `make coverage` (99.8% of lines and 99.4% of branches).
+clean clone of the present tree, but for this README's figures and the bank
+queue proof times, with an empty HOME on eight cores of a shared machine. It
+passed in 16.2 minutes with 89.3 and 4.6 core-minutes of user and system
+time. It passed lint, `make test` (199 runs, none failed and none known),
+elab, `make mutants` (88 rows: 83 killed, 3 proved equivalent, 2 waived),
+the 22 proofs of `make formal` (1,168 s of process time by the proof tool's
+own summaries) and `make coverage` (99.8% of lines and 99.3% of branches).
 The runs so far, on the same machine while it was loaded, the first two
 held to their cores with `taskset`:
 
@@ -243,7 +241,8 @@ held to their cores with `taskset`:
 | Two cores (`taskset -c 0,1`), the same tree | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
 | Eight cores, an older tree | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
 | Eight cores, the tree before this round's changes to the issue checks, the writeback buffer and the replay port | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
-| Eight cores, the present tree, three to four proof tasks beside it | 22.5 minutes | 101.6 and 5.2 core-minutes | passed |
+| Eight cores, the tree before this round's changes, three to four proof tasks beside it | 22.5 minutes | 101.6 and 5.2 core-minutes | passed |
+| Eight cores, the present tree | 16.2 minutes | 89.3 and 4.6 core-minutes | passed |
 
 The runs shared the machine's memory and its other work, which raises the
 processor time of a job (the same unit build took 1.7 times as long at a
@@ -407,11 +406,10 @@ Nothing listed below is a known data corruption or hang.
   held by a full list, so the test checks the limit of eight appends and
   the data, and the tag bank's assertion checks the count (design review
   row L13).
-* `make ci` used 106.9 core-minutes in the last `.ci/run` (22.5 minutes of
-  wall time on eight cores, while three to four proof runs shared the
-  machine), above its processor budget of about 90, and `make formal` used
-  24.2 core-minutes by the proof tool's summaries against its 20. No
-  two-core run of this tree was made. An earlier tree took 123.0
+* `make ci` used 93.9 core-minutes in the last `.ci/run` (16.2 minutes of
+  wall time on eight cores), a little above its processor budget of about
+  90, and `make formal` used 19.5 core-minutes by the proof tool's
+  summaries against its 20. No two-core run of this tree was made. An earlier tree took 123.0
   core-minutes in 61.9 minutes when held to two cores on a loaded machine,
   within CI's 120 minutes (see CI time).
 * In 32-byte streaming every line takes the prediction slot twice, and the
