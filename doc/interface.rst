@@ -238,12 +238,15 @@ clock edge, and ``make pnr`` reports how many there are.
      - Source
    * - Largest skew between a neighbour's register and the slice's register
        beside the port
-     - 7.2 ps
-     - last run of ``make pnr``
+     - 9.1 ps, the worst hold slack of the port paths at BC (an input's)
+     - ``make pnr``, the layout whose release checks the README gives
    * - Ports timed from the ideal clock edge
      - 60, each an input that the slice ignores or an output tied to a
        constant, so none has a timed path
-     - last run of ``make pnr``
+     - ``make pnr``, the layout before that one, whose RTL differs at most
+       in the prediction slot's turn, the read data buffer's depth and the
+       leader count clamp, none on a port's path; the count of the layout
+       above was not kept
 
 Subordinate port
 ----------------

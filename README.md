@@ -179,11 +179,7 @@ own make target.
 | `gate_paths` on the synthesized netlist beside the RTL | passes | passes, 831 cycles compared with no mismatch on every handshake, the interrupt and every valid payload | `make gatesim` |
 | Control outputs from unknown registers through reset and first traffic | all known | all known for 842 cycles, through `INIT_DONE` at cycle 512, two reads, a full-line write, a clean and nine APB accesses, each within its cycle limit | `make xstart` |
 
-Timing hold with the clock's full 50 ps of uncertainty took about 128,000
-more hold buffers than the run before, which timed hold with 20 ps (+24.8
-ps at WC and +17.3 ps at BC then, about -5 ps and -13 ps at 50 ps). That
-earlier run's final report also had no maximum slew violation. The flow's
-run time depends on the load of the shared machine.
+The flow's run time depends on the load of the shared machine.
 The `fakeregfile_128x64` register file is left out because the router
 cannot enter its pins cleanly: its M4 supply straps end 0.024 um inside the
 pin edge, so a via's M4 pad on a pin level with a strap breaks M4 spacing
@@ -315,8 +311,8 @@ Nothing listed below is a known data corruption or hang.
   repairs what synthesis leaves.
 * Hold is signed off with the clock's 50 ps of uncertainty as the only
   allowance for on-chip variation. No derate is applied, and one RC corner
-  serves both WC and BC. The port paths' hold slack at BC (+9.1 ps) is the
-  largest skew to a neighbour's register that the sign-off covers.
+  serves both WC and BC. The largest skew to a neighbour's register that
+  the sign-off covers is in `doc/interface.rst` ("Port timing").
 * `make eqcheck` proves the eviction unit's netlist equal to its RTL from
   reset only, because synthesis merged registers that agree only after
   reset. It proves the ingress's netlist equal to its RTL only where the RTL
