@@ -300,8 +300,8 @@ task automatic flush_check_guarantees(string what, bit idle);
           u_mem.responses.size()
           ));
   end
-  $display("%s: %0d lines checked in memory, %0d lines cached after the walk", what,
-           flush_snapshot.size(), cached);
+  $display("%s: %0d lines checked in memory, %0d lines cached after the walk, cycle %0d", what,
+           flush_snapshot.size(), cached, cycle);
 endtask
 
 // Memory holds the architectural image of every line the test touched
@@ -691,12 +691,14 @@ task automatic test_maint_flush_random();
     ));
     wait_transfers(40);
   end
+  $display("dirtying writes issued by cycle %0d", cycle);
   fork
     flush_traffic(stop);
     begin
       for (int round = 0; round < 3; round++) begin
         cycles(200 + $urandom_range(600));
         maint_start(0, MAINT_MODE_FLUSH, '0, 0, 0, error);
+        $display("flush %0d under traffic started at cycle %0d", round, cycle);
         check(!error, "flush under traffic: START answered OKAY");
         maint_wait(round % 2, status, $sformatf("flush %0d under traffic", round));
         check(!status[MAINT_STATUS_ERROR], "flush under traffic: ERROR is clear");

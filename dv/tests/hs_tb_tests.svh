@@ -181,9 +181,9 @@ task automatic finish_test();
         "%0d reads answered and never committed", sb.reads_uncommitted()));
   failures = checks_failed + model.mismatches + sb.errors + protocol_errors;
   $display(
-      "summary: %0d commits (hit %0d, miss %0d, bypass %0d, noalloc %0d), %0d R beats checked, %0d writebacks checked",
+      "summary: %0d commits (hit %0d, miss %0d, bypass %0d, noalloc %0d), %0d R beats checked, %0d writebacks checked, ended at cycle %0d of %0d",
       stat_commits, stat_outcome[OUT_HIT], stat_outcome[OUT_MISS], stat_outcome[OUT_BYPASS],
-      stat_outcome[OUT_NOALLOC], sb.beats_checked, sb.writebacks_checked);
+      stat_outcome[OUT_NOALLOC], sb.beats_checked, sb.writebacks_checked, cycle, max_cycles);
   merge_report();
   if (failures == 0) $display("TEST PASSED %s", test_name);
   else begin
