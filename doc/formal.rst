@@ -1591,10 +1591,11 @@ factor of 2.5, so their limits are three times the longer one. The proofs
 of ``make formal`` have a budget of about 20 core-minutes in all (see the
 README's CI time), which these tasks would more than double.
 
-After this round's changes to the issue checks and the replay port were
-merged, the six tasks were run again by hand with their make targets, all
-at once and beside a ``.ci/run``, and passed with 582 s, 1,140 s and 57 s of
-user time for bank 0 and 613 s, 1,254 s and 54 s for bank 1.
+On the present RTL, where a bank passed over for the prediction slot has it
+in the next cycle, the six tasks were run by hand with their make targets
+beside other work and passed with 468 s, 1,095 s and 60 s of processor time
+for bank 0 (``queue0_rules``, ``queue0``, ``queue0_age``) and 525 s, 991 s
+and 48 s for bank 1. ``queue_case`` passed too.
 
 The ``lines`` runs and the other runs reported above were made by hand
 from ``formal/`` with a limit of 30 minutes of processor time for each

@@ -228,16 +228,13 @@ time. It passed lint, `make test` (199 runs, none failed and none known),
 elab, `make mutants` (88 rows: 83 killed, 3 proved equivalent, 2 waived),
 the 22 proofs of `make formal` (1,168 s of process time by the proof tool's
 own summaries) and `make coverage` (99.8% of lines and 99.3% of branches).
-The runs so far, on the same machine while it was loaded, the first two
+The runs kept here, on the same machine while it was loaded, the first two
 held to their cores with `taskset`:
 
 | Run | Wall time | Processor time, user and system | Result |
 | --- | --- | --- | --- |
 | Six cores (`taskset -c 2-7`), an earlier tree | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
 | Two cores (`taskset -c 0,1`), the same tree | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
-| Eight cores, an older tree | 16.6 minutes | 85.8 and 4.6 core-minutes | passed |
-| Eight cores, the tree before this round's changes to the issue checks, the writeback buffer and the replay port | 12.8 minutes | 67.8 and 3.6 core-minutes | passed |
-| Eight cores, the tree before this round's changes, three to four proof tasks beside it | 22.5 minutes | 101.6 and 5.2 core-minutes | passed |
 | Eight cores, the present tree | 16.2 minutes | 89.3 and 4.6 core-minutes | passed |
 
 The runs shared the machine's memory and its other work, which raises the
@@ -341,11 +338,9 @@ Nothing listed below is a known data corruption or hang.
   (PIPE_STAGES + 5) - 1 = 159 cycles. This is proved by k-induction in three
   parts for each bank (`make formal-tag.queue0_rules`, `make
   formal-tag.queue0` and `make formal-tag.queue0_age`, and the same for
-  queue1). On the present RTL, where a bank passed over for the prediction
-  slot has it in the next cycle, they passed with 468 s, 1,095 s and 60 s
-  of processor time for bank 0 and 525 s, 991 s and 48 s for bank 1, run by
-  hand beside other work. They run outside `make formal`, which they would
-  more than double. The earlier gap of 8 (143 cycles) left out an older
+  queue1). They pass on the present RTL, run by hand (times in
+  `doc/formal.rst`), and run outside `make formal`, which they would more
+  than double. The earlier gap of 8 (143 cycles) left out an older
   entry that has been passed four times and guards the request once its own
   line is free while a younger request holds its set, which `make
   formal-tag.queue_case` reaches with a fixed stimulus (it passed on the
@@ -390,10 +385,13 @@ Nothing listed below is a known data corruption or hang.
 * A bank's maintenance yields to its queue after passing an eligible lookup
   eight times, so a read beside a flush walk waits for at most eight walk
   operations (`starve_flush_read`, at most 51 cycles from AR to the first R
-  beat, `make test`). This slows flushes under traffic. Before this round
-  the last flush of `maint_flush_random` completed at cycle 198,071, close
-  to the testbench's limit of 200,000 cycles a test (design review row
-  L12). The test passes on the present RTL, where it was not timed.
+  beat, `make test`). This slows flushes under traffic: in
+  `maint_flush_random` a flush of the full build under traffic takes 43,000
+  to 46,000 cycles against its floor of 32,768 (one line every two cycles in
+  each bank), and the test, with its four flushes, ends at cycle 195,770 at
+  seed 1 and 196,868 to 197,527 at seeds 2 to 4, within 2.2% of the
+  testbench's limit of 200,000 cycles a test (design review row L12). A
+  change that slows flushes by a few percent would fail it by the watchdog.
 * An access whose append a waiting maintenance operation has stopped waits
   in the queue until the MSHR frees, and after an invalidate it fetches its
   line again. `release_way_stop` reaches the stop for an operation by set
