@@ -221,12 +221,11 @@ versions are in `tools/README.rst`.
 CI allows 120 minutes for one `.ci/run`, and the run must finish on a
 two-core machine with a wide margin, so we budget processor time, about 90
 core-minutes for the whole of `make ci`. The last `.ci/run` was made on a
-clean clone of the present tree, but for this README's figures and the bank
-queue proof times, with an empty HOME on eight cores of a shared machine. It
-passed in 16.2 minutes with 89.3 and 4.6 core-minutes of user and system
-time. It passed lint, `make test` (199 runs, none failed and none known),
+clean clone of the present tree, but for this README's figures, with an
+empty HOME on eight cores of a shared machine. It passed in 18.0 minutes
+with 93.7 and 4.6 core-minutes of user and system time. It passed lint, `make test` (199 runs, none failed and none known),
 elab, `make mutants` (88 rows: 83 killed, 3 proved equivalent, 2 waived),
-the 22 proofs of `make formal` (1,168 s of process time by the proof tool's
+the 22 proofs of `make formal` (1,215 s of process time by the proof tool's
 own summaries) and `make coverage` (99.8% of lines and 99.3% of branches).
 The runs kept here, on the same machine while it was loaded, the first two
 held to their cores with `taskset`:
@@ -235,7 +234,7 @@ held to their cores with `taskset`:
 | --- | --- | --- | --- |
 | Six cores (`taskset -c 2-7`), an earlier tree | 28.2 minutes | 134.4 and 6.3 core-minutes | passed |
 | Two cores (`taskset -c 0,1`), the same tree | 61.9 minutes | 118.6 and 4.4 core-minutes | passed |
-| Eight cores, the present tree | 16.2 minutes | 89.3 and 4.6 core-minutes | passed |
+| Eight cores, the present tree | 18.0 minutes | 93.7 and 4.6 core-minutes | passed |
 
 The runs shared the machine's memory and its other work, which raises the
 processor time of a job (the same unit build took 1.7 times as long at a
@@ -388,10 +387,16 @@ Nothing listed below is a known data corruption or hang.
   beat, `make test`). This slows flushes under traffic: in
   `maint_flush_random` a flush of the full build under traffic takes 43,000
   to 46,000 cycles against its floor of 32,768 (one line every two cycles in
-  each bank), and the test, with its four flushes, ends at cycle 195,770 at
-  seed 1 and 196,868 to 197,527 at seeds 2 to 4, within 2.2% of the
-  testbench's limit of 200,000 cycles a test (design review row L12). A
-  change that slows flushes by a few percent would fail it by the watchdog.
+  each bank; design review row L12).
+* Three tests of the full build end close to the testbench's limit of
+  200,000 cycles a test, each test's log giving its last cycle:
+  `ecc_words_flush` at cycle 199,334 (six flushes of a nearly empty slice,
+  each at the floor of 32,768 cycles), `maint_flush_random` at 195,770 at
+  seed 1 (196,868 to 197,527 at seeds 2 to 4, run by hand) and
+  `maint_flush_drain` at 183,212 (`make test` in the last `.ci/run`). A
+  change that slows a flush walk by half a percent would fail
+  `ecc_words_flush` by the watchdog, and one of a few percent
+  `maint_flush_random`. The limit is the testbench's and is not raised.
 * An access whose append a waiting maintenance operation has stopped waits
   in the queue until the MSHR frees, and after an invalidate it fetches its
   line again. `release_way_stop` reaches the stop for an operation by set
@@ -400,10 +405,10 @@ Nothing listed below is a known data corruption or hang.
   held by a full list, so the test checks the limit of eight appends and
   the data, and the tag bank's assertion checks the count (design review
   row L13).
-* `make ci` used 93.9 core-minutes in the last `.ci/run` (16.2 minutes of
-  wall time on eight cores), a little above its processor budget of about
-  90, and `make formal` used 19.5 core-minutes by the proof tool's
-  summaries against its 20. No two-core run of this tree was made. An earlier tree took 123.0
+* `make ci` used 98.3 core-minutes in the last `.ci/run` (18.0 minutes of
+  wall time on eight cores), above its processor budget of about 90, and
+  `make formal` used 20.3 core-minutes by the proof tool's summaries
+  against its 20. No two-core run of this tree was made. An earlier tree took 123.0
   core-minutes in 61.9 minutes when held to two cores on a loaded machine,
   within CI's 120 minutes (see CI time).
 * In 32-byte streaming every line takes the prediction slot twice, and the
