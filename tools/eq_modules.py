@@ -155,6 +155,9 @@ def main():
     only = set(filter(None, args.only.split(",")))
     from_reset = set(filter(None, args.from_reset.split(",")))
     x_choice = set(filter(None, args.x_choice.split(",")))
+    if x_choice and "golden_x: free" not in template:
+        print(f"{args.job}: no 'golden_x: free' line for --x-choice to change")
+        return 1
     reset_name, reset_level = args.reset.split("=")
 
     # Top down, so that each module gets the parameters of its place from its parent's reference
@@ -248,8 +251,7 @@ def main():
         for module, rtl, cells, status, wall, rss, verdict in results:
             values = ",".join(f"{name}={value}" for name, value in placed_as.get(module, (rtl, []))[1]) or "-"
             out.write(f"{module}\t{rtl}\t{values}\t{cells}\t{status}\t{wall:.0f}\t{rss:.0f}\t{verdict}\n")
-    passed = ("equivalent", "equivalent from reset", "equivalent where the RTL is known")
-    failed = [row for row in results if row[3] not in passed]
+    failed = [row for row in results if not row[3].startswith("equivalent")]
     for row in failed:
         print(f"{row[0]}: {row[3]}: {row[6]}")
     print(f"{len(results) - len(failed)} of {len(results)} modules equivalent")
