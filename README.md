@@ -221,7 +221,8 @@ versions are in `tools/README.rst`.
 CI allows 120 minutes for one `.ci/run`, and the run must finish on a
 two-core machine with a wide margin, so we budget processor time, about 90
 core-minutes for the whole of `make ci`. The last `.ci/run` was made on a
-clean clone of the present tree, but for this README's figures, with an
+clean clone of the present tree, but for this README's figures and a
+check added to the module equivalence script, which CI does not run, with an
 empty HOME on eight cores of a shared machine. It passed in 18.0 minutes
 with 93.7 and 4.6 core-minutes of user and system time. It passed lint, `make test` (199 runs, none failed and none known),
 elab, `make mutants` (88 rows: 83 killed, 3 proved equivalent, 2 waived),
